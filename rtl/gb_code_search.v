@@ -1,0 +1,38 @@
+module gb_code_search #(
+    parameter NCH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [NCH*3-1:0] reg_srch_nlog2,
+    input wire [NCH*2-1:0] reg_srch_klog2,
+    input wire [NCH*4-1:0] reg_srch_dwells,
+    input wire [NCH*4-1:0] reg_srch_accept,
+    input wire [NCH*8-1:0] reg_srch_passes,
+    input wire [NCH*16-1:0] reg_srch_theta,
+    input wire [NCH*10-1:0] reg_srch_code_start,
+    input wire [NCH-1:0] seq_srch_req,
+    input wire [NCH-1:0] seq_abort,
+    input wire [NCH-1:0] trk_chip_valid,
+    input wire [NCH*4-1:0] trk_chip_i,
+    input wire [NCH*4-1:0] trk_chip_q,
+    input wire [NCH*10-1:0] trk_chip_index,
+    input wire [NCH-1:0] trk_code_valid,
+    input wire [NCH-1:0] trk_code_bit,
+    output wire [NCH-1:0] srch_grant,
+    output wire [NCH-1:0] srch_code_req,
+    output wire [9:0] srch_code_start,
+    output wire [NCH-1:0] srch_slew_valid,
+    output wire [7:0] srch_slew_frac,
+    output wire [NCH-1:0] srch_done,
+    output wire srch_found,
+    output wire [9:0] srch_target_chip,
+    output wire [7:0] srch_target_frac,
+    output wire [31:0] srch_peak_metric,
+    output wire srch_obs_valid,
+    output wire [9:0] srch_obs_index,
+    output wire [31:0] srch_obs_rn,
+    output wire [15:0] srch_obs_amag,
+    output wire srch_obs_hit,
+    output wire [NCH-1:0] srch_abort_ack
+);
+endmodule

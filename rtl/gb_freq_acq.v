@@ -1,0 +1,37 @@
+module gb_freq_acq #(
+    parameter NCH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [NCH*9-1:0] reg_fll_weight,
+    input wire [NCH*8-1:0] reg_fll_lock_bound,
+    input wire [NCH-1:0] seq_abort,
+    input wire [NCH-1:0] ddc_fq_valid,
+    input wire [NCH*16-1:0] ddc_fq_i,
+    input wire [NCH*16-1:0] ddc_fq_q,
+    input wire fft_fll_grant,
+    input wire [0:0] fft_grant_chan,
+    input wire fft_wr_ready,
+    input wire fft_done,
+    input wire [4:0] fft_exponent,
+    input wire fft_rd_ready,
+    input wire fft_rd_data_valid,
+    input wire [31:0] fft_rd_data,
+    output wire fqa_release,
+    output wire fqa_wr_valid,
+    output wire [13:0] fqa_wr_addr,
+    output wire [31:0] fqa_wr_data,
+    output wire fqa_start,
+    output wire [3:0] fqa_log2n,
+    output wire fqa_scale_fixed,
+    output wire [13:0] fqa_sched,
+    output wire fqa_rd_valid,
+    output wire [13:0] fqa_rd_addr,
+    output wire [NCH-1:0] fqa_dop_add_valid,
+    output wire [31:0] fqa_dop_delta,
+    output wire [NCH-1:0] fqa_upd_valid,
+    output wire fqa_upd_in_bound,
+    output wire [31:0] fqa_upd_estimate,
+    output wire [NCH-1:0] fqa_abort_ack
+);
+endmodule

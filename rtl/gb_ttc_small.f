@@ -1,0 +1,20 @@
++incdir+include
+gb_ram_sp.v
+gb_sync.v
+gb_rst_sync.v
+gb_regs.v
+gb_irq.v
+gb_ddc.v
+gb_agc.v
+gb_trk_chan.v
+gb_symsync.v
+gb_loop.v
+gb_chan_seq.v
+gb_fft.v
+gb_freq_acq.v
+gb_code_search.v
+gb_viterbi.v
+gb_frame_sync.v
+gb_dma.v
+gb_ttc_core.v
+gb_ttc_small.v
