@@ -1,0 +1,125 @@
+/* DPI entry points of the receive-side model */
+#include <stdlib.h>
+#include "gb_model_rx.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void *gb_stim_new(int seed, double chip_snr_db, double doppler_hz, double doppler_rate,
+                  double carrier_phase, double code_phase, int sf, int m0, int taps, int init);
+void gb_stim_signal_off(void *handle, int off);
+void gb_stim_push_symbol(void *handle, int value);
+void gb_stim_random_symbols(void *handle, int count, int seed);
+int gb_stim_next_sample(void *handle);
+double gb_stim_true_code_phase(void *handle);
+double gb_stim_true_doppler(void *handle);
+int gb_stim_clip_count(void *handle);
+void gb_stim_delete(void *handle);
+int gb_code_chip(int taps, int init, int index);
+
+#ifdef __cplusplus
+}
+#endif
+
+typedef struct {
+    gb_stim_t *st;
+    gb_stim_cfg_t cfg;
+    int *symbols;
+    int count;
+    int cap;
+} dpi_stim_t;
+
+/* Generator is built on first use so symbols can be pushed after creation. */
+static gb_stim_t *dpi_stim(dpi_stim_t *d)
+{
+    if (!d->st) {
+        d->st = gb_stim_create(&d->cfg);
+        gb_stim_set_symbols(d->st, d->symbols, d->count);
+    }
+    return d->st;
+}
+
+void *gb_stim_new(int seed, double chip_snr_db, double doppler_hz, double doppler_rate,
+                  double carrier_phase, double code_phase, int sf, int m0, int taps, int init)
+{
+    dpi_stim_t *d = (dpi_stim_t *)calloc(1, sizeof(dpi_stim_t));
+    gb_stim_default(&d->cfg);
+    d->cfg.seed = (uint64_t)(unsigned)seed;
+    d->cfg.chip_snr_db = chip_snr_db;
+    d->cfg.doppler_hz = doppler_hz;
+    d->cfg.doppler_rate_hz_s = doppler_rate;
+    d->cfg.carrier_phase_cyc = carrier_phase;
+    d->cfg.code_phase_chips = code_phase;
+    d->cfg.sf = sf;
+    d->cfg.m0 = m0;
+    d->cfg.g1_taps = taps & 0x3FF;
+    d->cfg.g2_taps = (taps >> 16) & 0x3FF;
+    d->cfg.g1_init = init & 0x3FF;
+    d->cfg.g2_init = (init >> 16) & 0x3FF;
+    return d;
+}
+
+void gb_stim_signal_off(void *handle, int off)
+{
+    ((dpi_stim_t *)handle)->cfg.signal_off = off;
+}
+
+void gb_stim_push_symbol(void *handle, int value)
+{
+    dpi_stim_t *d = (dpi_stim_t *)handle;
+    if (d->count == d->cap) {
+        d->cap = d->cap ? 2 * d->cap : 64;
+        d->symbols = (int *)realloc(d->symbols, sizeof(int) * (size_t)d->cap);
+    }
+    d->symbols[d->count++] = value;
+}
+
+void gb_stim_random_symbols(void *handle, int count, int seed)
+{
+    gb_rng_t rng;
+    int k;
+    gb_rng_seed(&rng, (uint64_t)(unsigned)seed ^ 0x5EED5EEDULL);
+    for (k = 0; k < count; k++)
+        gb_stim_push_symbol(handle, (gb_rng_next(&rng) >> 63) ? -1 : 1);
+}
+
+int gb_stim_next_sample(void *handle)
+{
+    return gb_stim_sample(dpi_stim((dpi_stim_t *)handle));
+}
+
+/* truth at the sample last returned */
+double gb_stim_true_code_phase(void *handle)
+{
+    gb_stim_t *st = dpi_stim((dpi_stim_t *)handle);
+    int64_t n = gb_stim_index(st);
+    return gb_stim_code_phase_at(st, n > 0 ? n - 1 : 0);
+}
+
+double gb_stim_true_doppler(void *handle)
+{
+    gb_stim_t *st = dpi_stim((dpi_stim_t *)handle);
+    int64_t n = gb_stim_index(st);
+    return gb_stim_doppler_at(st, n > 0 ? n - 1 : 0);
+}
+
+int gb_stim_clip_count(void *handle)
+{
+    return gb_stim_clips(dpi_stim((dpi_stim_t *)handle));
+}
+
+void gb_stim_delete(void *handle)
+{
+    dpi_stim_t *d = (dpi_stim_t *)handle;
+    gb_stim_free(d->st);
+    free(d->symbols);
+    free(d);
+}
+
+int gb_code_chip(int taps, int init, int index)
+{
+    uint8_t chips[1023];
+    gb_code_gen(taps & 0x3FF, (taps >> 16) & 0x3FF, init & 0x3FF, (init >> 16) & 0x3FF, chips);
+    return chips[((index % 1023) + 1023) % 1023];
+}
