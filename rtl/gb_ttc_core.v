@@ -39,4 +39,922 @@ module gb_ttc_core #(
     input wire bvalid,
     output wire bready
 );
+
+  `include "gb_params.vh"
+  `include "gb_regmap.vh"
+
+  localparam CH_RO_W = 6 * 32;
+  localparam CH_CNT_W = 6;
+
+  // reset and trigger synchronizers
+  wire core_rst_n;
+  wire core_meas_trig;
+
+  gb_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_sync(core_rst_n)
+  );
+
+  gb_sync #(
+      .WIDTH(1)
+  ) u_meas_sync (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .sync_d(meas_trig),
+      .sync_q(core_meas_trig)
+  );
+
+  // register outputs
+  wire [31:0] reg_if_fcw;
+  wire [31:0] reg_code_fcw;
+  wire [NCH*8-1:0] reg_ch_ctrl;
+  wire [NCH-1:0] reg_commit_apply;
+  wire [NCH*32-1:0] reg_ch_sf;
+  wire [NCH*32-1:0] reg_ch_srch;
+  wire [NCH*32-1:0] reg_ch_theta;
+  wire [NCH*32-1:0] reg_ch_srch_code;
+  wire [NCH*32-1:0] reg_ch_code_taps;
+  wire [NCH*32-1:0] reg_ch_code_init;
+  wire [NCH*32-1:0] reg_ch_fll;
+  wire [NCH*32-1:0] reg_ch_loop0;
+  wire [NCH*32-1:0] reg_ch_loop1;
+  wire [NCH*32-1:0] reg_ch_loop2;
+  wire [NCH*32-1:0] reg_ch_agc;
+  wire [NCH*32-1:0] reg_ch_trk;
+  wire [NCH*32-1:0] reg_ch_limits;
+  wire [NCH*32-1:0] reg_ch_frame;
+  wire [NCH*32-1:0] reg_ch_aos;
+  wire reg_dma_enable;
+  wire reg_dma_stop;
+  wire [3*32-1:0] reg_ring_base;
+  wire [3*32-1:0] reg_ring_size;
+  wire [3*32-1:0] reg_ring_rptr;
+  wire [2:0] reg_ring_init;
+  wire [IRQ_W-1:0] reg_irq_enable;
+  wire [IRQ_W-1:0] reg_irq_clear;
+  wire [IRQ_W-1:0] irq_status;
+
+  // per-channel unit outputs
+  wire [NCH*18-1:0] ddc_early_i;
+  wire [NCH*18-1:0] ddc_early_q;
+  wire [NCH*18-1:0] ddc_prompt_i;
+  wire [NCH*18-1:0] ddc_prompt_q;
+  wire [NCH*18-1:0] ddc_late_i;
+  wire [NCH*18-1:0] ddc_late_q;
+  wire [NCH-1:0] ddc_early_valid;
+  wire [NCH-1:0] ddc_prompt_valid;
+  wire [NCH-1:0] ddc_late_valid;
+  wire [NCH-1:0] ddc_fq_valid;
+  wire [NCH*16-1:0] ddc_fq_i;
+  wire [NCH*16-1:0] ddc_fq_q;
+  wire [NCH*32-1:0] ddc_doppler_fcw;
+  wire [NCH*64-1:0] ddc_dop_phase;
+
+  wire [NCH-1:0] agc_early_valid;
+  wire [NCH-1:0] agc_prompt_valid;
+  wire [NCH-1:0] agc_late_valid;
+  wire [NCH*4-1:0] agc_early_i;
+  wire [NCH*4-1:0] agc_early_q;
+  wire [NCH*4-1:0] agc_prompt_i;
+  wire [NCH*4-1:0] agc_prompt_q;
+  wire [NCH*4-1:0] agc_late_i;
+  wire [NCH*4-1:0] agc_late_q;
+  wire [NCH*12-1:0] agc_gain;
+
+  wire [NCH-1:0] trk_early_stb;
+  wire [NCH-1:0] trk_prompt_stb;
+  wire [NCH-1:0] trk_late_stb;
+  wire [NCH-1:0] trk_chip_valid;
+  wire [NCH*4-1:0] trk_chip_i;
+  wire [NCH*4-1:0] trk_chip_q;
+  wire [NCH*10-1:0] trk_chip_index;
+  wire [NCH-1:0] trk_code_valid;
+  wire [NCH-1:0] trk_code_bit;
+  wire [NCH-1:0] trk_desp_valid;
+  wire [NCH*5-1:0] trk_desp_i;
+  wire [NCH*5-1:0] trk_desp_q;
+  wire [NCH-1:0] trk_dump_valid;
+  wire [NCH*24-1:0] trk_early_i;
+  wire [NCH*24-1:0] trk_early_q;
+  wire [NCH*24-1:0] trk_prompt_i;
+  wire [NCH*24-1:0] trk_prompt_q;
+  wire [NCH*24-1:0] trk_late_i;
+  wire [NCH*24-1:0] trk_late_q;
+  wire [NCH*10-1:0] trk_code_chip;
+  wire [NCH*32-1:0] trk_code_frac;
+  wire [NCH*32-1:0] trk_code_epoch;
+
+  wire [NCH-1:0] sym_boundary;
+  wire [NCH-1:0] sym_valid;
+  wire [NCH*3-1:0] sym_soft;
+  wire [NCH-1:0] sym_lock;
+
+  wire [NCH*3-1:0] seq_state;
+  wire [NCH*2-1:0] seq_dop_owner;
+  wire [NCH-1:0] seq_fll_req;
+  wire [NCH-1:0] seq_srch_req;
+  wire [NCH-1:0] seq_weak_req;
+  wire [NCH-1:0] seq_abort;
+  wire [NCH-1:0] seq_chan_clear;
+  wire [NCH-1:0] seq_slew_valid;
+  wire [NCH*11-1:0] seq_slew_chips;
+  wire [NCH*8-1:0] seq_slew_frac;
+  wire [NCH-1:0] seq_dop_set_valid;
+  wire [NCH*32-1:0] seq_dop_set_word;
+  wire [NCH-1:0] seq_freq_lock;
+  wire [NCH-1:0] seq_search_fail;
+  wire [NCH-1:0] seq_srst_ack;
+  wire [NCH-1:0] seq_evt_track;
+  wire [NCH-1:0] seq_evt_lock_loss;
+  wire [NCH-1:0] seq_evt_search_fail;
+  wire [NCH-1:0] seq_evt_holdoff;
+  wire [NCH-1:0] seq_track;
+
+  // shared unit outputs
+  wire [NCH-1:0] loop_dop_wr_valid;
+  wire [NCH*32-1:0] loop_dop_word;
+  wire [NCH-1:0] loop_code_valid;
+  wire [NCH*32-1:0] loop_code_offset;
+  wire [NCH-1:0] loop_code_lock;
+  wire [NCH-1:0] loop_carr_lock;
+  wire [NCH-1:0] loop_abort_ack;
+
+  wire fft_fll_grant;
+  wire [0:0] fft_grant_chan;
+  wire fft_weak_grant;
+  wire fft_busy;
+  wire fft_wr_ready;
+  wire fft_done;
+  wire [4:0] fft_exponent;
+  wire fft_rd_ready;
+  wire fft_rd_data_valid;
+  wire [31:0] fft_rd_data;
+  wire [NCH-1:0] fft_abort_ack;
+
+  wire fqa_release;
+  wire fqa_wr_valid;
+  wire [13:0] fqa_wr_addr;
+  wire [31:0] fqa_wr_data;
+  wire fqa_start;
+  wire [3:0] fqa_log2n;
+  wire fqa_scale_fixed;
+  wire [13:0] fqa_sched;
+  wire fqa_rd_valid;
+  wire [13:0] fqa_rd_addr;
+  wire [NCH-1:0] fqa_dop_add_valid;
+  wire [31:0] fqa_dop_delta;
+  wire [NCH-1:0] fqa_upd_valid;
+  wire fqa_upd_in_bound;
+  wire [31:0] fqa_upd_estimate;
+  wire [NCH-1:0] fqa_abort_ack;
+
+  wire [NCH-1:0] srch_grant;
+  wire [NCH-1:0] srch_code_req;
+  wire [9:0] srch_code_start;
+  wire [NCH-1:0] srch_slew_valid;
+  wire [7:0] srch_slew_frac;
+  wire [NCH-1:0] srch_done;
+  wire srch_found;
+  wire [9:0] srch_target_chip;
+  wire [7:0] srch_target_frac;
+  wire [31:0] srch_peak_metric;
+  wire srch_obs_valid;
+  wire [9:0] srch_obs_index;
+  wire [31:0] srch_obs_rn;
+  wire [15:0] srch_obs_amag;
+  wire srch_obs_hit;
+  wire [NCH-1:0] srch_abort_ack;
+
+  wire vit_bit_valid;
+  wire [0:0] vit_bit_chan;
+  wire vit_bit;
+  wire [NCH-1:0] vit_node_lock;
+  wire [NCH-1:0] vit_abort_ack;
+
+  wire fsy_bit_ready;
+  wire fsy_frame_valid;
+  wire [0:0] fsy_frame_chan;
+  wire fsy_frame_slot;
+  wire [10:0] fsy_frame_bytes;
+  wire [31:0] fsy_frame_status;
+  wire fsy_fb_ack;
+  wire fsy_fb_rvalid;
+  wire [31:0] fsy_fb_rdata;
+  wire [NCH-1:0] fsy_lock;
+  wire [NCH-1:0] fsy_polarity;
+  wire [NCH-1:0] fsy_evt_frame_ok;
+  wire [NCH-1:0] fsy_evt_crc_fail;
+  wire [NCH-1:0] fsy_evt_hdr_fail;
+  wire [NCH-1:0] fsy_evt_drop_slot;
+  wire [NCH-1:0] fsy_evt_drop_lock;
+  wire [NCH-1:0] fsy_evt_drop_fail;
+  wire [NCH-1:0] fsy_abort_ack;
+
+  wire [3*32-1:0] dma_ring_wptr;
+  wire [2:0] dma_ring_halted;
+  wire dma_idle;
+  wire [2:0] dma_evt_record;
+  wire [2:0] dma_evt_drop;
+  wire [2:0] dma_evt_error;
+  wire dma_frame_ready;
+  wire dma_frame_done;
+  wire [0:0] dma_frame_done_chan;
+  wire dma_frame_done_slot;
+  wire dma_fb_req;
+  wire [9:0] dma_fb_addr;
+  wire dma_meas_ready;
+
+  // Units that land later: the weak-signal search, the measurement latch
+  // and the return link. Their inputs are tied off here.
+  wire weak_req = 1'b0;
+  wire weak_release = 1'b0;
+  wire weak_wr_valid = 1'b0;
+  wire [13:0] weak_wr_addr = 14'd0;
+  wire [31:0] weak_wr_data = 32'd0;
+  wire weak_start = 1'b0;
+  wire [3:0] weak_log2n = 4'd0;
+  wire [13:0] weak_base = 14'd0;
+  wire weak_scale_fixed = 1'b0;
+  wire [13:0] weak_sched = 14'd0;
+  wire weak_rd_valid = 1'b0;
+  wire [13:0] weak_rd_addr = 14'd0;
+  wire meas_rec_valid = 1'b0;
+  wire [255:0] meas_rec_data = 256'd0;
+
+  assign dac_i = 12'd0;
+  assign dac_q = 12'd0;
+
+  // registers and interrupts
+  wire [NCH*CH_RO_W-1:0] core_ch_ro;
+  wire [NCH*CH_CNT_W-1:0] core_ch_cnt_evt;
+  wire [IRQ_W-1:0] core_irq_evt;
+  wire [NCH-1:0] core_abort_ack;
+
+  gb_regs #(
+      .NCH(NCH),
+      .WEAK_EN(WEAK_EN)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .reg_if_fcw(reg_if_fcw),
+      .reg_code_fcw(reg_code_fcw),
+      .reg_ch_ctrl(reg_ch_ctrl),
+      .reg_commit_apply(reg_commit_apply),
+      .reg_ch_sf(reg_ch_sf),
+      .reg_ch_srch(reg_ch_srch),
+      .reg_ch_theta(reg_ch_theta),
+      .reg_ch_srch_code(reg_ch_srch_code),
+      .reg_ch_code_taps(reg_ch_code_taps),
+      .reg_ch_code_init(reg_ch_code_init),
+      .reg_ch_fll(reg_ch_fll),
+      .reg_ch_loop0(reg_ch_loop0),
+      .reg_ch_loop1(reg_ch_loop1),
+      .reg_ch_loop2(reg_ch_loop2),
+      .reg_ch_agc(reg_ch_agc),
+      .reg_ch_trk(reg_ch_trk),
+      .reg_ch_limits(reg_ch_limits),
+      .reg_ch_frame(reg_ch_frame),
+      .reg_ch_aos(reg_ch_aos),
+      .seq_state(seq_state),
+      .sym_boundary(sym_boundary),
+      .core_ch_ro(core_ch_ro),
+      .core_ch_cnt_evt(core_ch_cnt_evt),
+      .reg_dma_enable(reg_dma_enable),
+      .reg_dma_stop(reg_dma_stop),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_rptr(reg_ring_rptr),
+      .reg_ring_init(reg_ring_init),
+      .dma_ring_wptr(dma_ring_wptr),
+      .dma_ring_halted(dma_ring_halted),
+      .dma_idle(dma_idle),
+      .dma_evt_drop(dma_evt_drop),
+      .reg_irq_enable(reg_irq_enable),
+      .reg_irq_clear(reg_irq_clear),
+      .irq_status(irq_status)
+  );
+
+  gb_irq u_irq (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .core_irq_evt(core_irq_evt),
+      .reg_irq_enable(reg_irq_enable),
+      .reg_irq_clear(reg_irq_clear),
+      .irq_status(irq_status),
+      .irq(irq)
+  );
+
+  // DMA idle event on the rising edge
+  reg core_dma_idle_s1;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_dma_idle_s1 <= 1'b0;
+    end else begin
+      core_dma_idle_s1 <= dma_idle;
+    end
+  end
+
+  assign core_irq_evt[IRQ_MEAS] = dma_evt_record[RING_MEAS];
+  assign core_irq_evt[IRQ_MEAS_RING_ERROR] = dma_evt_error[RING_MEAS];
+  assign core_irq_evt[IRQ_MEAS_DROP] = dma_evt_drop[RING_MEAS];
+  assign core_irq_evt[IRQ_DMA_IDLE] = dma_idle & ~core_dma_idle_s1 & reg_dma_stop;
+  assign core_irq_evt[IRQ_W-1:IRQ_DMA_IDLE+1] = {(IRQ_W - IRQ_DMA_IDLE - 1) {1'b0}};
+
+  // receive channels
+  genvar ch;
+  generate
+    for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
+      wire [7:0] ctrl = reg_ch_ctrl[ch*8+:8];
+      wire [31:0] sf_word = reg_ch_sf[ch*32+:32];
+      wire [31:0] taps_word = reg_ch_code_taps[ch*32+:32];
+      wire [31:0] init_word = reg_ch_code_init[ch*32+:32];
+      wire [31:0] fll_word = reg_ch_fll[ch*32+:32];
+      wire [31:0] agc_word = reg_ch_agc[ch*32+:32];
+      wire [31:0] trk_word = reg_ch_trk[ch*32+:32];
+      wire dop_wr_valid = loop_dop_wr_valid[ch] | seq_dop_set_valid[ch];
+      wire [31:0] dop_word = seq_dop_set_valid[ch] ? seq_dop_set_word[ch*32+:32]
+                                                   : loop_dop_word[ch*32+:32];
+      reg [31:0] srch_result;
+      reg srst_ack_s1;
+
+      gb_ddc u_ddc (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_srst(seq_chan_clear[ch]),
+          .adc_data(adc_data[ch*10+:10]),
+          .reg_if_fcw(reg_if_fcw),
+          .seq_dop_owner(seq_dop_owner[ch*2+:2]),
+          .fqa_dop_add_valid(fqa_dop_add_valid[ch]),
+          .fqa_dop_delta(fqa_dop_delta),
+          .loop_dop_wr_valid(dop_wr_valid),
+          .loop_dop_word(dop_word),
+          .trk_early_stb(trk_early_stb[ch]),
+          .trk_prompt_stb(trk_prompt_stb[ch]),
+          .trk_late_stb(trk_late_stb[ch]),
+          .ddc_early_valid(ddc_early_valid[ch]),
+          .ddc_early_i(ddc_early_i[ch*18+:18]),
+          .ddc_early_q(ddc_early_q[ch*18+:18]),
+          .ddc_prompt_valid(ddc_prompt_valid[ch]),
+          .ddc_prompt_i(ddc_prompt_i[ch*18+:18]),
+          .ddc_prompt_q(ddc_prompt_q[ch*18+:18]),
+          .ddc_late_valid(ddc_late_valid[ch]),
+          .ddc_late_i(ddc_late_i[ch*18+:18]),
+          .ddc_late_q(ddc_late_q[ch*18+:18]),
+          .ddc_fq_valid(ddc_fq_valid[ch]),
+          .ddc_fq_i(ddc_fq_i[ch*16+:16]),
+          .ddc_fq_q(ddc_fq_q[ch*16+:16]),
+          .ddc_doppler_fcw(ddc_doppler_fcw[ch*32+:32]),
+          .ddc_dop_phase(ddc_dop_phase[ch*64+:64])
+      );
+
+      gb_agc u_agc (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_srst(seq_chan_clear[ch]),
+          .reg_agc_window(agc_word[AGC_WINDOW_LSB+:AGC_WINDOW_W]),
+          .reg_agc_freeze(agc_word[AGC_FREEZE]),
+          .reg_agc_manual(agc_word[AGC_MANUAL]),
+          .reg_agc_target(agc_word[AGC_TARGET_LSB+:AGC_TARGET_W]),
+          .reg_agc_gain(agc_word[AGC_GAIN_LSB+:AGC_GAIN_W]),
+          .ddc_early_valid(ddc_early_valid[ch]),
+          .ddc_early_i(ddc_early_i[ch*18+:18]),
+          .ddc_early_q(ddc_early_q[ch*18+:18]),
+          .ddc_prompt_valid(ddc_prompt_valid[ch]),
+          .ddc_prompt_i(ddc_prompt_i[ch*18+:18]),
+          .ddc_prompt_q(ddc_prompt_q[ch*18+:18]),
+          .ddc_late_valid(ddc_late_valid[ch]),
+          .ddc_late_i(ddc_late_i[ch*18+:18]),
+          .ddc_late_q(ddc_late_q[ch*18+:18]),
+          .agc_early_valid(agc_early_valid[ch]),
+          .agc_early_i(agc_early_i[ch*4+:4]),
+          .agc_early_q(agc_early_q[ch*4+:4]),
+          .agc_prompt_valid(agc_prompt_valid[ch]),
+          .agc_prompt_i(agc_prompt_i[ch*4+:4]),
+          .agc_prompt_q(agc_prompt_q[ch*4+:4]),
+          .agc_late_valid(agc_late_valid[ch]),
+          .agc_late_i(agc_late_i[ch*4+:4]),
+          .agc_late_q(agc_late_q[ch*4+:4]),
+          .agc_gain(agc_gain[ch*12+:12])
+      );
+
+      gb_trk_chan u_trk (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_srst(seq_chan_clear[ch]),
+          .reg_code_fcw(reg_code_fcw),
+          .reg_g1_taps(taps_word[CODE_G1_LSB+:GB_LFSR_W]),
+          .reg_g2_taps(taps_word[CODE_G2_LSB+:GB_LFSR_W]),
+          .reg_g1_init(init_word[CODE_G1_LSB+:GB_LFSR_W]),
+          .reg_g2_init(init_word[CODE_G2_LSB+:GB_LFSR_W]),
+          .reg_spacing(trk_word[TRK_SPACING_LSB+:GB_SPACING_W]),
+          .reg_dump_len(trk_word[TRK_DUMP_LEN_LSB+:TRK_DUMP_LEN_W]),
+          .loop_code_valid(loop_code_valid[ch]),
+          .loop_code_offset(loop_code_offset[ch*32+:32]),
+          .seq_slew_valid(seq_slew_valid[ch]),
+          .seq_slew_chips(seq_slew_chips[ch*11+:11]),
+          .seq_slew_frac(seq_slew_frac[ch*8+:8]),
+          .sym_boundary(sym_boundary[ch]),
+          .agc_early_valid(agc_early_valid[ch]),
+          .agc_early_i(agc_early_i[ch*4+:4]),
+          .agc_early_q(agc_early_q[ch*4+:4]),
+          .agc_prompt_valid(agc_prompt_valid[ch]),
+          .agc_prompt_i(agc_prompt_i[ch*4+:4]),
+          .agc_prompt_q(agc_prompt_q[ch*4+:4]),
+          .agc_late_valid(agc_late_valid[ch]),
+          .agc_late_i(agc_late_i[ch*4+:4]),
+          .agc_late_q(agc_late_q[ch*4+:4]),
+          .srch_code_req(srch_code_req[ch]),
+          .srch_code_start(srch_code_start),
+          .trk_early_stb(trk_early_stb[ch]),
+          .trk_prompt_stb(trk_prompt_stb[ch]),
+          .trk_late_stb(trk_late_stb[ch]),
+          .trk_chip_valid(trk_chip_valid[ch]),
+          .trk_chip_i(trk_chip_i[ch*4+:4]),
+          .trk_chip_q(trk_chip_q[ch*4+:4]),
+          .trk_chip_index(trk_chip_index[ch*10+:10]),
+          .trk_code_valid(trk_code_valid[ch]),
+          .trk_code_bit(trk_code_bit[ch]),
+          .trk_desp_valid(trk_desp_valid[ch]),
+          .trk_desp_i(trk_desp_i[ch*5+:5]),
+          .trk_desp_q(trk_desp_q[ch*5+:5]),
+          .trk_dump_valid(trk_dump_valid[ch]),
+          .trk_early_i(trk_early_i[ch*24+:24]),
+          .trk_early_q(trk_early_q[ch*24+:24]),
+          .trk_prompt_i(trk_prompt_i[ch*24+:24]),
+          .trk_prompt_q(trk_prompt_q[ch*24+:24]),
+          .trk_late_i(trk_late_i[ch*24+:24]),
+          .trk_late_q(trk_late_q[ch*24+:24]),
+          .trk_code_chip(trk_code_chip[ch*10+:10]),
+          .trk_code_frac(trk_code_frac[ch*32+:32]),
+          .trk_code_epoch(trk_code_epoch[ch*32+:32])
+      );
+
+      gb_symsync u_symsync (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_srst(seq_chan_clear[ch]),
+          .reg_commit_apply(reg_commit_apply[ch]),
+          .reg_sf(sf_word[SF_LSB+:GB_SF_W]),
+          .seq_state(seq_state[ch*3+:3]),
+          .trk_desp_valid(trk_desp_valid[ch]),
+          .trk_desp_i(trk_desp_i[ch*5+:5]),
+          .trk_desp_q(trk_desp_q[ch*5+:5]),
+          .sym_boundary(sym_boundary[ch]),
+          .sym_valid(sym_valid[ch]),
+          .sym_soft(sym_soft[ch*3+:3]),
+          .sym_lock(sym_lock[ch])
+      );
+
+      gb_chan_seq #(
+          .WEAK_EN(WEAK_EN)
+      ) u_seq (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_enable(ctrl[CH_CTRL_ENABLE]),
+          .reg_srst(ctrl[CH_CTRL_SRST]),
+          .reg_acq_sel(ctrl[CH_CTRL_ACQ_SEL_LSB+:CH_CTRL_ACQ_SEL_W]),
+          .reg_weak_fallback(ctrl[CH_CTRL_WEAK_FALLBACK]),
+          .reg_fll_lock_count(fll_word[FLL_LOCK_COUNT_LSB+:FLL_LOCK_COUNT_W]),
+          .reg_fll_update_limit(fll_word[FLL_UPDATE_LIMIT_LSB+:FLL_UPDATE_LIMIT_W]),
+          .reg_limits(reg_ch_limits[ch*32+:32]),
+          .core_abort_ack(core_abort_ack[ch]),
+          .fqa_upd_valid(fqa_upd_valid[ch]),
+          .fqa_upd_in_bound(fqa_upd_in_bound),
+          .srch_grant(srch_grant[ch]),
+          .srch_slew_valid(srch_slew_valid[ch]),
+          .srch_slew_frac(srch_slew_frac),
+          .srch_done(srch_done[ch]),
+          .srch_found(srch_found),
+          .srch_target_chip(srch_target_chip),
+          .srch_target_frac(srch_target_frac),
+          .weak_grant(1'b0),
+          .weak_done(1'b0),
+          .weak_found(1'b0),
+          .weak_target_chip(10'd0),
+          .weak_target_frac(8'd0),
+          .weak_dop_word(32'd0),
+          .trk_code_chip(trk_code_chip[ch*10+:10]),
+          .trk_code_frac(trk_code_frac[ch*32+:32]),
+          .loop_code_lock(loop_code_lock[ch]),
+          .loop_carr_lock(loop_carr_lock[ch]),
+          .seq_state(seq_state[ch*3+:3]),
+          .seq_dop_owner(seq_dop_owner[ch*2+:2]),
+          .seq_fll_req(seq_fll_req[ch]),
+          .seq_srch_req(seq_srch_req[ch]),
+          .seq_weak_req(seq_weak_req[ch]),
+          .seq_abort(seq_abort[ch]),
+          .seq_chan_clear(seq_chan_clear[ch]),
+          .seq_slew_valid(seq_slew_valid[ch]),
+          .seq_slew_chips(seq_slew_chips[ch*11+:11]),
+          .seq_slew_frac(seq_slew_frac[ch*8+:8]),
+          .seq_dop_set_valid(seq_dop_set_valid[ch]),
+          .seq_dop_set_word(seq_dop_set_word[ch*32+:32]),
+          .seq_freq_lock(seq_freq_lock[ch]),
+          .seq_search_fail(seq_search_fail[ch]),
+          .seq_srst_ack(seq_srst_ack[ch]),
+          .seq_evt_track(seq_evt_track[ch]),
+          .seq_evt_lock_loss(seq_evt_lock_loss[ch]),
+          .seq_evt_search_fail(seq_evt_search_fail[ch]),
+          .seq_evt_holdoff(seq_evt_holdoff[ch])
+      );
+
+      assign seq_track[ch] = (seq_state[ch*3+:3] == GB_SEQ_TRACK);
+
+      // The weak-signal search acknowledges at once until it lands.
+      assign core_abort_ack[ch] = fft_abort_ack[ch] & fqa_abort_ack[ch] & srch_abort_ack[ch]
+          & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
+
+      // search result snapshot
+      always @(posedge clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          srch_result <= 32'd0;
+          srst_ack_s1 <= 1'b0;
+        end else begin
+          srst_ack_s1 <= seq_srst_ack[ch];
+          if (srch_done[ch]) begin
+            srch_result <= {srch_found, 7'd0, srch_target_frac, 6'd0, srch_target_chip};
+          end
+        end
+      end
+
+      // read-only words: STATUS, DOPPLER, CODE_RATE, CODE_PHASE, SRCH_RESULT, AGC_GAIN
+      wire [31:0] status_word;
+      assign status_word[CH_STATUS_STATE_LSB+:GB_SEQ_W] = seq_state[ch*3+:3];
+      assign status_word[3] = 1'b0;
+      assign status_word[CH_STATUS_SRST_ACK] = seq_srst_ack[ch];
+      assign status_word[CH_STATUS_FREQ_LOCK] = seq_freq_lock[ch];
+      assign status_word[CH_STATUS_CODE_LOCK] = loop_code_lock[ch];
+      assign status_word[CH_STATUS_CARR_LOCK] = loop_carr_lock[ch];
+      assign status_word[CH_STATUS_COMMIT_PENDING] = 1'b0;
+      assign status_word[CH_STATUS_SEARCH_FAIL] = seq_search_fail[ch];
+      assign status_word[CH_STATUS_SYM_LOCK] = sym_lock[ch];
+      assign status_word[CH_STATUS_FRAME_LOCK] = fsy_lock[ch];
+      assign status_word[CH_STATUS_POLARITY] = fsy_polarity[ch];
+      assign status_word[CH_STATUS_NODE_LOCK] = vit_node_lock[ch];
+      assign status_word[31:14] = 18'd0;
+
+      assign core_ch_ro[ch*CH_RO_W+:CH_RO_W] = {
+        20'd0,
+        agc_gain[ch*12+:12],
+        srch_result,
+        8'd0,
+        trk_code_frac[ch*32+24+:8],
+        6'd0,
+        trk_code_chip[ch*10+:10],
+        loop_code_offset[ch*32+:32],
+        ddc_doppler_fcw[ch*32+:32],
+        status_word
+      };
+
+      assign core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W] = {
+        fsy_evt_drop_fail[ch],
+        fsy_evt_drop_lock[ch],
+        fsy_evt_drop_slot[ch],
+        fsy_evt_hdr_fail[ch],
+        fsy_evt_crc_fail[ch],
+        fsy_evt_frame_ok[ch]
+      };
+
+      // channel interrupt events
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_FRAME] = dma_evt_record[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_TRACK] = seq_evt_track[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_LOCK_LOSS] = seq_evt_lock_loss[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_SEARCH_FAIL] = seq_evt_search_fail[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_HOLDOFF] = seq_evt_holdoff[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_DROP] = fsy_evt_drop_slot[ch]
+          | fsy_evt_drop_lock[ch] | fsy_evt_drop_fail[ch] | dma_evt_drop[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_RING_ERROR] = dma_evt_error[ch];
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_SRST_DONE] = seq_srst_ack[ch] & ~srst_ack_s1;
+    end
+
+    // interrupt bits of an absent channel
+    if (NCH < 2) begin : g_no_ch1
+      assign core_irq_evt[2*IRQ_CH_STRIDE-1:IRQ_CH_STRIDE] = {IRQ_CH_STRIDE{1'b0}};
+    end
+  endgenerate
+
+  // per-channel register fields for the shared units
+  wire [NCH*3-1:0] core_srch_nlog2;
+  wire [NCH*2-1:0] core_srch_klog2;
+  wire [NCH*4-1:0] core_srch_dwells;
+  wire [NCH*4-1:0] core_srch_accept;
+  wire [NCH*8-1:0] core_srch_passes;
+  wire [NCH*16-1:0] core_srch_theta;
+  wire [NCH*10-1:0] core_srch_code_start;
+  wire [NCH*9-1:0] core_fll_weight;
+  wire [NCH*8-1:0] core_fll_lock_bound;
+  wire [NCH*11-1:0] core_frame_len;
+  wire [NCH*3-1:0] core_search_tol;
+  wire [NCH*3-1:0] core_check_tol;
+  wire [NCH*4-1:0] core_flywheel;
+  wire [NCH*2-1:0] core_aos_tfvn;
+  wire [NCH*8-1:0] core_aos_scid;
+  wire [NCH-1:0] core_aos_check_en;
+  wire [NCH-1:0] core_deliver_failed;
+
+  generate
+    for (ch = 0; ch < NCH; ch = ch + 1) begin : g_fields
+      wire [31:0] srch_word = reg_ch_srch[ch*32+:32];
+      wire [31:0] fll_word = reg_ch_fll[ch*32+:32];
+      wire [31:0] frame_word = reg_ch_frame[ch*32+:32];
+      wire [31:0] aos_word = reg_ch_aos[ch*32+:32];
+
+      assign core_srch_nlog2[ch*3+:3] = srch_word[SRCH_NLOG2_LSB+:GB_NLOG2_W];
+      assign core_srch_klog2[ch*2+:2] = srch_word[SRCH_KLOG2_LSB+:GB_KLOG2_W];
+      assign core_srch_dwells[ch*4+:4] = srch_word[SRCH_DWELLS_LSB+:SRCH_DWELLS_W];
+      assign core_srch_accept[ch*4+:4] = srch_word[SRCH_ACCEPT_LSB+:SRCH_ACCEPT_W];
+      assign core_srch_passes[ch*8+:8] = srch_word[SRCH_PASSES_LSB+:SRCH_PASSES_W];
+      assign core_srch_theta[ch*16+:16] = reg_ch_theta[ch*32+:GB_THETA_W];
+      assign core_srch_code_start[ch*10+:10] = reg_ch_srch_code[ch*32+:GB_CHIP_W];
+      assign core_fll_weight[ch*9+:9] = fll_word[FLL_WEIGHT_LSB+:FLL_WEIGHT_W];
+      assign core_fll_lock_bound[ch*8+:8] = fll_word[FLL_LOCK_BOUND_LSB+:FLL_LOCK_BOUND_W];
+      assign core_frame_len[ch*11+:11] = frame_word[FRAME_LEN_LSB+:GB_FRAME_LEN_W];
+      assign core_search_tol[ch*3+:3] = frame_word[FRAME_SEARCH_TOL_LSB+:FRAME_TOL_W];
+      assign core_check_tol[ch*3+:3] = frame_word[FRAME_CHECK_TOL_LSB+:FRAME_TOL_W];
+      assign core_flywheel[ch*4+:4] = frame_word[FRAME_FLYWHEEL_LSB+:FRAME_FLYWHEEL_W];
+      assign core_aos_tfvn[ch*2+:2] = aos_word[AOS_TFVN_LSB+:2];
+      assign core_aos_scid[ch*8+:8] = aos_word[AOS_SCID_LSB+:AOS_SCID_W];
+      assign core_aos_check_en[ch] = aos_word[AOS_CHECK_EN];
+      assign core_deliver_failed[ch] = reg_ch_ctrl[ch*8+CH_CTRL_DELIVER_FAILED];
+    end
+  endgenerate
+
+  // loop processor
+  gb_loop #(
+      .NCH(NCH)
+  ) u_loop (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_loop0(reg_ch_loop0),
+      .reg_loop1(reg_ch_loop1),
+      .reg_loop2(reg_ch_loop2),
+      .seq_state(seq_state),
+      .seq_abort(seq_abort),
+      .ddc_doppler_fcw(ddc_doppler_fcw),
+      .trk_dump_valid(trk_dump_valid),
+      .trk_early_i(trk_early_i),
+      .trk_early_q(trk_early_q),
+      .trk_prompt_i(trk_prompt_i),
+      .trk_prompt_q(trk_prompt_q),
+      .trk_late_i(trk_late_i),
+      .trk_late_q(trk_late_q),
+      .loop_dop_wr_valid(loop_dop_wr_valid),
+      .loop_dop_word(loop_dop_word),
+      .loop_code_valid(loop_code_valid),
+      .loop_code_offset(loop_code_offset),
+      .loop_code_lock(loop_code_lock),
+      .loop_carr_lock(loop_carr_lock),
+      .loop_abort_ack(loop_abort_ack)
+  );
+
+  // FFT engine and frequency acquisition
+  gb_fft #(
+      .NCH(NCH),
+      .WEAK_EN(WEAK_EN)
+  ) u_fft (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .seq_fll_req(seq_fll_req),
+      .weak_req(weak_req),
+      .seq_abort(seq_abort),
+      .fft_fll_grant(fft_fll_grant),
+      .fft_grant_chan(fft_grant_chan),
+      .fft_weak_grant(fft_weak_grant),
+      .fft_busy(fft_busy),
+      .fqa_release(fqa_release),
+      .fqa_wr_valid(fqa_wr_valid),
+      .fqa_wr_addr(fqa_wr_addr),
+      .fqa_wr_data(fqa_wr_data),
+      .fqa_start(fqa_start),
+      .fqa_log2n(fqa_log2n),
+      .fqa_scale_fixed(fqa_scale_fixed),
+      .fqa_sched(fqa_sched),
+      .fqa_rd_valid(fqa_rd_valid),
+      .fqa_rd_addr(fqa_rd_addr),
+      .weak_release(weak_release),
+      .weak_wr_valid(weak_wr_valid),
+      .weak_wr_addr(weak_wr_addr),
+      .weak_wr_data(weak_wr_data),
+      .weak_start(weak_start),
+      .weak_log2n(weak_log2n),
+      .weak_base(weak_base),
+      .weak_scale_fixed(weak_scale_fixed),
+      .weak_sched(weak_sched),
+      .weak_rd_valid(weak_rd_valid),
+      .weak_rd_addr(weak_rd_addr),
+      .fft_wr_ready(fft_wr_ready),
+      .fft_done(fft_done),
+      .fft_exponent(fft_exponent),
+      .fft_rd_ready(fft_rd_ready),
+      .fft_rd_data_valid(fft_rd_data_valid),
+      .fft_rd_data(fft_rd_data),
+      .fft_abort_ack(fft_abort_ack)
+  );
+
+  gb_freq_acq #(
+      .NCH(NCH)
+  ) u_freq_acq (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_fll_weight(core_fll_weight),
+      .reg_fll_lock_bound(core_fll_lock_bound),
+      .seq_abort(seq_abort),
+      .ddc_fq_valid(ddc_fq_valid),
+      .ddc_fq_i(ddc_fq_i),
+      .ddc_fq_q(ddc_fq_q),
+      .fft_fll_grant(fft_fll_grant),
+      .fft_grant_chan(fft_grant_chan),
+      .fft_wr_ready(fft_wr_ready),
+      .fft_done(fft_done),
+      .fft_exponent(fft_exponent),
+      .fft_rd_ready(fft_rd_ready),
+      .fft_rd_data_valid(fft_rd_data_valid),
+      .fft_rd_data(fft_rd_data),
+      .fqa_release(fqa_release),
+      .fqa_wr_valid(fqa_wr_valid),
+      .fqa_wr_addr(fqa_wr_addr),
+      .fqa_wr_data(fqa_wr_data),
+      .fqa_start(fqa_start),
+      .fqa_log2n(fqa_log2n),
+      .fqa_scale_fixed(fqa_scale_fixed),
+      .fqa_sched(fqa_sched),
+      .fqa_rd_valid(fqa_rd_valid),
+      .fqa_rd_addr(fqa_rd_addr),
+      .fqa_dop_add_valid(fqa_dop_add_valid),
+      .fqa_dop_delta(fqa_dop_delta),
+      .fqa_upd_valid(fqa_upd_valid),
+      .fqa_upd_in_bound(fqa_upd_in_bound),
+      .fqa_upd_estimate(fqa_upd_estimate),
+      .fqa_abort_ack(fqa_abort_ack)
+  );
+
+  // N-segment code search
+  gb_code_search #(
+      .NCH(NCH)
+  ) u_code_search (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_srch_nlog2(core_srch_nlog2),
+      .reg_srch_klog2(core_srch_klog2),
+      .reg_srch_dwells(core_srch_dwells),
+      .reg_srch_accept(core_srch_accept),
+      .reg_srch_passes(core_srch_passes),
+      .reg_srch_theta(core_srch_theta),
+      .reg_srch_code_start(core_srch_code_start),
+      .seq_srch_req(seq_srch_req),
+      .seq_abort(seq_abort),
+      .trk_chip_valid(trk_chip_valid),
+      .trk_chip_i(trk_chip_i),
+      .trk_chip_q(trk_chip_q),
+      .trk_chip_index(trk_chip_index),
+      .trk_code_valid(trk_code_valid),
+      .trk_code_bit(trk_code_bit),
+      .srch_grant(srch_grant),
+      .srch_code_req(srch_code_req),
+      .srch_code_start(srch_code_start),
+      .srch_slew_valid(srch_slew_valid),
+      .srch_slew_frac(srch_slew_frac),
+      .srch_done(srch_done),
+      .srch_found(srch_found),
+      .srch_target_chip(srch_target_chip),
+      .srch_target_frac(srch_target_frac),
+      .srch_peak_metric(srch_peak_metric),
+      .srch_obs_valid(srch_obs_valid),
+      .srch_obs_index(srch_obs_index),
+      .srch_obs_rn(srch_obs_rn),
+      .srch_obs_amag(srch_obs_amag),
+      .srch_obs_hit(srch_obs_hit),
+      .srch_abort_ack(srch_abort_ack)
+  );
+
+  // decoder, frame sync and DMA
+  gb_viterbi #(
+      .NCH(NCH)
+  ) u_viterbi (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_commit_apply(reg_commit_apply),
+      .seq_abort(seq_abort),
+      .sym_valid(sym_valid),
+      .sym_soft(sym_soft),
+      .fsy_bit_ready(fsy_bit_ready),
+      .vit_bit_valid(vit_bit_valid),
+      .vit_bit_chan(vit_bit_chan),
+      .vit_bit(vit_bit),
+      .vit_node_lock(vit_node_lock),
+      .vit_abort_ack(vit_abort_ack)
+  );
+
+  gb_frame_sync #(
+      .NCH(NCH)
+  ) u_frame_sync (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_commit_apply(reg_commit_apply),
+      .reg_frame_len(core_frame_len),
+      .reg_search_tol(core_search_tol),
+      .reg_check_tol(core_check_tol),
+      .reg_flywheel(core_flywheel),
+      .reg_aos_tfvn(core_aos_tfvn),
+      .reg_aos_scid(core_aos_scid),
+      .reg_aos_check_en(core_aos_check_en),
+      .reg_deliver_failed(core_deliver_failed),
+      .seq_abort(seq_abort),
+      .seq_track(seq_track),
+      .vit_bit_valid(vit_bit_valid),
+      .vit_bit_chan(vit_bit_chan),
+      .vit_bit(vit_bit),
+      .fsy_bit_ready(fsy_bit_ready),
+      .fsy_frame_valid(fsy_frame_valid),
+      .fsy_frame_chan(fsy_frame_chan),
+      .fsy_frame_slot(fsy_frame_slot),
+      .fsy_frame_bytes(fsy_frame_bytes),
+      .fsy_frame_status(fsy_frame_status),
+      .dma_frame_ready(dma_frame_ready),
+      .dma_frame_done(dma_frame_done),
+      .dma_frame_done_chan(dma_frame_done_chan),
+      .dma_frame_done_slot(dma_frame_done_slot),
+      .dma_fb_req(dma_fb_req),
+      .dma_fb_addr(dma_fb_addr),
+      .fsy_fb_ack(fsy_fb_ack),
+      .fsy_fb_rvalid(fsy_fb_rvalid),
+      .fsy_fb_rdata(fsy_fb_rdata),
+      .fsy_lock(fsy_lock),
+      .fsy_polarity(fsy_polarity),
+      .fsy_evt_frame_ok(fsy_evt_frame_ok),
+      .fsy_evt_crc_fail(fsy_evt_crc_fail),
+      .fsy_evt_hdr_fail(fsy_evt_hdr_fail),
+      .fsy_evt_drop_slot(fsy_evt_drop_slot),
+      .fsy_evt_drop_lock(fsy_evt_drop_lock),
+      .fsy_evt_drop_fail(fsy_evt_drop_fail),
+      .fsy_abort_ack(fsy_abort_ack)
+  );
+
+  gb_dma #(
+      .NCH(NCH)
+  ) u_dma (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_dma_enable(reg_dma_enable),
+      .reg_dma_stop(reg_dma_stop),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_rptr(reg_ring_rptr),
+      .reg_ring_init(reg_ring_init),
+      .dma_ring_wptr(dma_ring_wptr),
+      .dma_ring_halted(dma_ring_halted),
+      .dma_idle(dma_idle),
+      .dma_evt_record(dma_evt_record),
+      .dma_evt_drop(dma_evt_drop),
+      .dma_evt_error(dma_evt_error),
+      .fsy_frame_valid(fsy_frame_valid),
+      .fsy_frame_chan(fsy_frame_chan),
+      .fsy_frame_slot(fsy_frame_slot),
+      .fsy_frame_bytes(fsy_frame_bytes),
+      .fsy_frame_status(fsy_frame_status),
+      .dma_frame_ready(dma_frame_ready),
+      .dma_frame_done(dma_frame_done),
+      .dma_frame_done_chan(dma_frame_done_chan),
+      .dma_frame_done_slot(dma_frame_done_slot),
+      .dma_fb_req(dma_fb_req),
+      .dma_fb_addr(dma_fb_addr),
+      .fsy_fb_ack(fsy_fb_ack),
+      .fsy_fb_rvalid(fsy_fb_rvalid),
+      .fsy_fb_rdata(fsy_fb_rdata),
+      .meas_rec_valid(meas_rec_valid),
+      .meas_rec_data(meas_rec_data),
+      .dma_meas_ready(dma_meas_ready),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awlock(awlock),
+      .awcache(awcache),
+      .awprot(awprot),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready)
+  );
+
 endmodule
