@@ -1,0 +1,479 @@
+Decoder, frame sync and DMA
+===========================
+
+The back end turns each channel's soft symbols into AOS transfer frames in
+system memory. Three shared units do it, each holding a small context per
+channel. The Viterbi decoder (``gb_viterbi``) decodes the CCSDS rate 1/2,
+K = 7 convolutional code. Frame sync (``gb_frame_sync``) finds the attached
+sync marker (ASM), resolves the BPSK polarity, checks the AOS header and the
+FECF and stores whole frames in the frame buffer. The DMA (``gb_dma``) writes
+frames and measurement records into rings in memory over AXI4.
+
+Rates
+-----
+
+A channel symbol is the coded symbol that symbol sync delivers, one per
+spreading period of SF chips. At SF 12 the symbol rate is 255.75 ksym/s and
+the decoded rate is half of it, 127.9 kbit/s. The decoder is sized for twice
+that, 256 kbit/s decoded in both channels at once, so the figures below carry
+a factor of two of margin.
+
+Viterbi decoder
+---------------
+
+Code and trellis
+~~~~~~~~~~~~~~~~
+
+The encoder input bit at time k is ``b[k]``. The 7-bit word
+``u = b[k]*64 + b[k-1]*32 + ... + b[k-6]`` holds the current bit in its MSB.
+The two channel symbols of step k are sent in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - value
+   * - first (G1)
+     - parity(u AND 0x79), the 171 octal generator
+   * - second (G2)
+     - NOT parity(u AND 0x5B), the 133 octal generator, inverted
+
+The encoder starts from all zeros in the testbench, but the decoder assumes
+no starting state. The decoder state after step k is the 6-bit number
+``S = b[k]*32 + b[k-1]*16 + ... + b[k-5]``, so the newest bit is the MSB.
+Because both generators have odd weight, a stream of inverted symbols is
+the valid code word of the inverted bits. The decoder therefore outputs the
+inverted bits in that case, and frame sync corrects the polarity.
+
+Soft input and branch metric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft symbol ``s`` is 3 bits unsigned. 0 is the most confident channel bit 0
+and 7 the most confident channel bit 1. Its hard decision is
+``h = 1`` when ``s >= 4``, else 0, and its reliability is ``r = |2s - 7|``
+(1, 3, 5 or 7). The cost of expecting code bit ``c`` is 0 when ``c = h`` and
+``r`` otherwise. The branch metric of a transition is the sum of the costs of
+its two symbols, 0 to 14. Smaller path metrics are better. This metric makes
+the same decisions as the plain distance ``s`` or ``7 - s``, but a correct
+path costs nothing at high SNR, which node sync relies on.
+
+Add-compare-select
+~~~~~~~~~~~~~~~~~~
+
+For each step, the 32 butterflies are taken in order ``x = 0 .. 31``. The
+butterfly reads the path metrics of the predecessors ``P0 = 2x`` and
+``P1 = 2x + 1`` and writes the successors ``N0 = x`` (new bit 0) and
+``N1 = x + 32`` (new bit 1). For successor bit ``b`` and predecessor bit
+``d`` the transition word is ``u = b*64 + x*2 + d``. Each successor takes
+
+``A0 = M[P0] + BM(u with d = 0)`` and ``A1 = M[P1] + BM(u with d = 1)``
+
+and keeps the smaller. Its decision bit is 1 only when ``A1 < A0`` strictly,
+so a tie always keeps ``P0`` and records 0.
+
+Path metrics are 8-bit and wrap modulo 256. ``A1 < A0`` is evaluated as
+bit 7 of ``(A1 - A0) mod 256``. The spread of the metrics never exceeds
+6 x 14 = 84 and a sum adds at most 14, so this comparison is exact and a
+model with unbounded integers makes the same decisions. All 64 metrics are
+0 after a restart.
+
+Traceback
+~~~~~~~~~
+
+Each step writes its 64 decision bits as one 64-bit word, bit ``s`` for
+successor state ``s``. Each channel owns 256 words of the traceback SRAM,
+organised as a ring of four blocks of 64 steps. Steps are numbered from 0
+after a restart, and step ``t`` is in block ``t / 64``.
+
+When step ``64n + 63`` has been written (block ``n`` complete, ``n >= 1``),
+block ``n - 1`` is decoded. The traceback starts in state 0 after step
+``64n + 63`` and walks back through the 128 steps ``64n + 63`` down to
+``64(n - 1)``. At step ``t``, with ``S`` the state after that step, the
+decoded bit is ``b[t] = S[5]`` and the state before the step is
+``S' = (S[4:0] << 1) | decision_t[S]``. The bits found in block ``n`` are
+only used to converge and are not output. The 64 bits of block ``n - 1`` are
+then output in increasing ``t``. Block 0 of a restart is thus the first block
+output, after step 127. Bits of an incomplete block stay in the decoder until
+enough later symbols arrive.
+
+Node sync
+~~~~~~~~~
+
+Symbols of a channel are paired in arrival order. After a restart the first
+symbol is taken as G1. Node sync watches the growth of the best path metric
+to check this pairing.
+
+After each step the decoder finds ``best[t]``, the smallest of the 64 new
+metrics, and adds ``best[t] - best[t-1]`` (0 to 14, taken modulo 256, with
+``best[-1] = 0``) to a growth sum ``G``. Every 256 steps (steps 255, 511,
+and so on after a restart) it compares ``G`` with 224 and then clears
+``G``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - action
+   * - ``G < 224``
+     - ``vit_node_lock[c]`` is set
+   * - ``G >= 224``
+     - ``vit_node_lock[c]`` is cleared and one symbol is slipped
+
+A slip discards the first symbol after the pair of the step that ended the
+window, so the pairing moves by one symbol. Metrics, traceback and block
+numbering carry on unchanged, and bits decoded across a slip are not
+meaningful. With the test quantizer below, a correctly paired stream grows by
+at most about 210 per window at Eb/N0 = 2 dB and a mispaired stream by at
+least about 226 at any Eb/N0 from -1 dB up, so pairing is resolved within
+one or two windows at 2 dB and above.
+
+Restart
+~~~~~~~
+
+A rate commit (``reg_commit_apply[c]``) or an abort (``seq_abort[c]``)
+restarts channel ``c``. Its queued symbols, half-formed pair, metrics,
+growth sum, window and step counters, pending traceback and undelivered
+decoded bits are all discarded, ``vit_node_lock[c]`` is cleared and the
+pairing returns to the first symbol that arrives afterwards. A step or
+traceback of that channel that is in progress is finished without writing
+anything back. During an abort the channel's symbols are ignored. The
+decoder acknowledges with ``vit_abort_ack[c]`` once nothing of the channel
+is in flight, and holds it until ``seq_abort[c]`` falls.
+
+Output
+~~~~~~
+
+Decoded bits leave on a valid and ready handshake. ``vit_bit_valid`` stays
+asserted with a stable ``vit_bit_chan`` and ``vit_bit`` until
+``fsy_bit_ready`` takes the bit. Bits of one channel are in order. When both
+channels have bits waiting, the channels alternate bit by bit.
+
+Schedule and sizing
+~~~~~~~~~~~~~~~~~~~
+
+One step of one channel takes 32 butterfly cycles plus 4 cycles of pipeline
+fill and write-back. At the decoder's design rate of 256 kbit/s per channel a
+step arrives every 320 cycles per channel, so two channels load the
+add-compare-select 2 x 36 / 320 = 22.5 % of the time. At the signal's own top
+rate of 255.75 ksym/s (a step every 640 cycles) the load is 11.3 %. A
+traceback reads 128 words per 64 steps, two words per step, and has the
+SRAM port whenever a step is not writing. Each channel's symbol FIFO holds
+4 symbols against a worst-case wait of about 80 cycles, and an assertion
+checks that it never overflows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - build
+     - size
+   * - traceback SRAM
+     - large
+     - 512 x 64 single port
+   * - traceback SRAM
+     - small
+     - 256 x 64 single port
+   * - path metrics
+     - both
+     - flops, 64 x 8 bits per channel plus one 64 x 8 working set
+
+Frame sync
+----------
+
+Frame sync takes one decoded bit per cycle, from either channel, and keeps a
+context for each. ``fsy_bit_ready`` is always 1 outside reset.
+
+Sync states
+~~~~~~~~~~~
+
+The ASM is 0x1ACFFC1D, sent MSB first. Each channel shifts every bit into a
+32-bit register ``R`` (first bit ends in the MSB after 32 bits). The errors
+against the marker are ``E0 = popcount(R XOR 0x1ACFFC1D)`` and against its
+complement ``E1 = popcount(R XOR 0xE53003E2)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``fsy_lock``
+     - behaviour
+   * - SEARCH
+     - 0
+     - after every bit, once 32 bits have arrived since the restart or the
+       loss of lock, test ``E0 <= reg_search_tol`` (polarity 0), then
+       ``E1 <= reg_search_tol`` (polarity 1). A hit starts a frame and enters
+       VERIFY
+   * - VERIFY
+     - 0
+     - one frame is received, then 32 bits are compared with the marker of
+       the held polarity. ``E <= reg_check_tol`` enters LOCK, otherwise
+       SEARCH
+   * - LOCK
+     - 1
+     - one frame, then the marker check. A hit clears the miss count. A miss
+       increments it, and when the count exceeds ``reg_flywheel`` the channel
+       returns to SEARCH, otherwise it stays in LOCK and the next frame is
+       taken anyway
+
+A frame starts right after the 32nd bit of its marker, whether that marker
+was hit or missed in LOCK. The bit that ends a failed check is not tested as
+a search candidate, and the search counts its 32 bits afresh from the next
+bit. ``fsy_polarity[c]`` is set at each search hit and kept otherwise.
+
+Frame reception
+~~~~~~~~~~~~~~~
+
+The frame length ``L`` in bytes is ``reg_frame_len`` clamped to 8 .. 1,024
+and latched when the frame starts. It counts the 6-byte AOS header and the
+2-byte FECF, and not the marker. The ``8L`` frame bits are XORed with the
+polarity and packed MSB first into bytes. Byte ``k`` of the frame is stored
+in lane ``k mod 4`` (bits ``8(k mod 4) + 7 .. 8(k mod 4)``) of word
+``k / 4`` of the frame's slot. Lanes past the end of the frame in the last
+word are written as 0.
+
+The FECF is CRC-16-CCITT with polynomial 0x1021, initial value 0xFFFF, no
+reflection and no final inversion, over bytes 0 to ``L - 3``, sent high byte
+first in bytes ``L - 2`` and ``L - 1``. The decoder runs the same register
+over all ``L`` bytes, and the CRC passes when it ends at zero.
+
+The header passes when ``reg_aos_check_en`` is 0, or when the transfer frame
+version (bits 7..6 of byte 0) equals ``reg_aos_tfvn`` and the spacecraft ID
+(bits 5..0 of byte 0 and 7..6 of byte 1) equals ``reg_aos_scid``. The VCID is
+bits 5..0 of byte 1 and the VC frame count is bytes 2 to 4.
+
+Frame status
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - CRC passed
+   * - 1
+     - header passed
+   * - 2
+     - polarity (1 = inverted symbols)
+   * - 3
+     - the marker before the frame was missed (flywheel)
+   * - 7..4
+     - bit errors of the marker before the frame, saturated at 15
+   * - 8
+     - channel
+   * - 9
+     - 0
+   * - 15..10
+     - VCID
+   * - 31..16
+     - VC frame count, low 16 bits (bytes 3 and 4)
+
+For the frame after a search hit the marker errors are those of the hit.
+
+Frame outcomes
+~~~~~~~~~~~~~~
+
+Each channel has two slots of 1,024 bytes. A frame takes the channel's next
+slot when it starts. Slots are used alternately and freed in order. If the
+next slot is still held, the whole frame runs without storing. A slot freed
+by ``dma_frame_done`` in the same cycle as a frame start is available to it.
+
+At the last bit of a frame the checks are complete and exactly one of the
+pulses ``fsy_evt_frame_ok``, ``fsy_evt_crc_fail`` or ``fsy_evt_hdr_fail`` is
+raised. The CRC failure takes precedence, so ``hdr_fail`` means a good CRC
+with a bad header. In the same cycle the frame's outcome is decided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - no slot
+     - ``fsy_evt_drop_slot``, nothing offered
+   * - check failed, ``reg_deliver_failed`` = 0
+     - ``fsy_evt_drop_fail``, slot freed
+   * - otherwise
+     - offered to the DMA
+
+A frame in progress that is cut short raises ``fsy_evt_drop_lock`` and frees
+its slot, if it had one. That happens when ``seq_track[c]`` is low, when
+``seq_abort[c]`` is high, and at a rate commit. In each case the channel's
+sync context returns to SEARCH with nothing shifted in. While
+``seq_track[c]`` is low or ``seq_abort[c]`` is high the channel's bits are
+taken and ignored. An abort is acknowledged on ``fsy_abort_ack[c]`` the cycle
+after it is seen, and held until ``seq_abort[c]`` falls. Frames that are
+already complete are kept and delivered.
+
+DMA handshake
+~~~~~~~~~~~~~
+
+A complete frame is offered with ``fsy_frame_valid``, ``fsy_frame_chan``,
+``fsy_frame_slot``, ``fsy_frame_bytes`` (``L``) and ``fsy_frame_status``,
+held until ``dma_frame_ready``. Frames of a channel are offered in order.
+When both channels have frames waiting, the channel that was not taken last
+goes first. The DMA reads the slot and then returns it with a
+``dma_frame_done`` pulse naming the channel and slot.
+
+Frame buffer port
+~~~~~~~~~~~~~~~~~
+
+The frame buffer is one single-port SRAM of 32-bit words, 1,024 deep in the
+large build and 512 in the small one. The word address is
+``{chan, slot, word}`` with an 8-bit word index. Frame sync writes a word the
+cycle after its last byte arrives, and a write always wins the port. A DMA
+request (``dma_fb_req`` with ``dma_fb_addr``) is accepted with
+``fsy_fb_ack`` in any cycle without a write, and the word comes back on
+``fsy_fb_rdata`` with ``fsy_fb_rvalid`` one cycle later. Writes take at most
+two cycles in 32, so reads are never held off for long.
+
+DMA
+---
+
+Rings
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ring
+     - contents
+   * - 0
+     - frames of channel 0
+   * - 1
+     - frames of channel 1 (large build only)
+   * - 2
+     - measurement records
+
+Each ring has a base address ``reg_ring_base``, a size ``reg_ring_size`` in
+bytes, the hardware write pointer ``dma_ring_wptr`` and the software read
+pointer ``reg_ring_rptr``. Pointers are byte offsets from the base, and the
+two low bits of base, size and pointers are taken as 0. Software must keep the
+read pointer below the size. The ring is empty when the pointers are equal,
+and one word is always kept free, so the room for a new record is
+
+``free = (rptr - iptr - 4) mod size``
+
+where ``iptr`` is the end of the last record started on the ring. ``iptr``
+equals the write pointer when no record of the ring is in flight. A record of
+``R`` bytes is written only if ``R <= free``. A ring smaller than 8 bytes
+never takes a record.
+
+Records
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - bits 15..0 payload length in bytes, bits 17..16 ring, bits 23..18
+       zero, bits 31..24 sequence number
+   * - 1
+     - frame status word, or 0 for a measurement record
+   * - 2 ..
+     - payload
+
+A frame's payload is ``L`` bytes, with frame byte ``k`` at byte ``8 + k`` of
+the record (AXI byte lanes, so byte ``k`` is in ``wdata`` bits
+``8(k mod 4) + 7 .. 8(k mod 4)``). It is padded with zero bytes to whole
+words, so ``R = 8 + 4 * ceil(L / 4)``, 1,032 bytes at most. A measurement
+payload is 32 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of
+``meas_rec_data``, so ``R = 40``. The sequence number counts the records
+started on the ring since its last init, modulo 256, and is 0 for the first.
+
+Record bytes go to ring offsets ``iptr``, ``iptr + 1`` and so on, modulo the
+size, so a record can wrap past the end of the ring.
+
+Bursts
+~~~~~~
+
+A record is written in INCR bursts of 32-bit beats, cut at 16 beats, at a
+4 KB address boundary and at the end of the ring. From ring offset ``o``
+with ``n`` words left, the burst address is ``base + o`` and its length is
+the smallest of ``n``, 16, ``(4096 - (base + o) mod 4096) / 4`` and
+``(size - o) / 4``. The next burst starts at ``(o + 4 * length) mod size``.
+For example a 40-byte record at offset 0x3FF8 of a 16 KB ring at base
+0x8000_0000 is written as two beats at 0x8000_3FF8 and eight at
+0x8000_0000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``awid``
+     - 0
+   * - ``awsize``
+     - 2 (4 bytes)
+   * - ``awburst``
+     - 1 (INCR)
+   * - ``awlock``
+     - 0
+   * - ``awcache``
+     - 0011 (bufferable, modifiable)
+   * - ``awprot``
+     - 000
+   * - ``wstrb``
+     - 1111
+   * - ``bready``
+     - 1 outside reset
+
+Up to 4 bursts are outstanding, counted from the AW handshake to the B
+response. A burst's W beats are sent only after its AW handshake, in burst
+order. The next record may start as soon as every W beat of the current one
+has been sent, so its bursts can overlap the current record's B responses.
+
+Record sources
+~~~~~~~~~~~~~~
+
+A record starts only while ``reg_dma_enable`` is 1 and ``reg_dma_stop`` is 0.
+Frames come from frame sync and measurement records on
+``meas_rec_valid``/``meas_rec_data`` (taken with ``dma_meas_ready``). When
+both are waiting, they alternate. The order between rings is free, and each
+ring's records are in order.
+
+When a record is taken, its ring is checked. If the ring is halted or the
+record does not fit, the record is dropped with a ``dma_evt_drop[r]`` pulse.
+A dropped frame's slot is returned at once with ``dma_frame_done``. Otherwise
+``iptr`` moves on by ``R`` and the bursts are written. A frame's slot is
+returned when the last payload word has been read from the frame buffer.
+
+Completion and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+Every record taken ends in exactly one of two pulses. ``dma_evt_record[r]``
+is raised in the cycle the write pointer moves to the record's end, after the
+B response of its last burst when every burst of the record returned OKAY.
+``dma_evt_drop[r]`` is raised for the drops above and, after its last B
+response, for a record that saw an error response or whose ring halted or was
+initialised while it was in flight.
+
+A B response of SLVERR or DECERR halts its ring. ``dma_ring_halted[r]`` is
+set and ``dma_evt_error[r]`` pulses once, for the first error of the halt.
+The write pointer stays where it was. A halted ring drops its new records but
+the other rings carry on.
+
+A ``reg_ring_init[r]`` pulse (software rewrote the ring's base or size) sets
+the write pointer and ``iptr`` to 0, clears the halt and restarts the
+sequence number. A record of that ring still in flight finishes its writes at
+the old addresses and is then counted as a drop.
+
+Stop and idle
+~~~~~~~~~~~~~
+
+AXI cannot cancel a burst, so a hard reset in the middle of one leaves the
+interconnect expecting W beats. The interconnect must be reset together with
+``rst_n``, and software should quiesce the DMA first. Setting
+``reg_dma_stop`` lets the current record finish all of its bursts and starts
+no new one. ``dma_idle`` is 1 whenever no record is being written and no
+burst is outstanding, so after a stop it rises once the last B response is
+back and stays up. The AXI outputs drive no VALID during reset.
+
+Test quantizer
+--------------
+
+The unit tests form soft symbols from a channel bit ``c`` and unit-variance
+Gaussian noise ``n`` as ``s = clamp(floor(3.5 (y + 1) + 0.5), 0, 7)`` with
+``y = (2c - 1) + sigma * n`` and ``sigma = sqrt(1 / (2 * 10^((Eb/N0 - 3.01) / 10)))``
+for rate 1/2.
