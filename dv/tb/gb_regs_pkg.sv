@@ -1,0 +1,186 @@
+// Register offsets and fields, kept by hand in step with the software register header
+package gb_regs_pkg;
+
+  // global block
+  localparam REG_ID = 12'h000;
+  localparam REG_BUILD = 12'h004;
+  localparam REG_IF_FCW = 12'h008;
+  localparam REG_CODE_FCW = 12'h00C;
+  localparam REG_IRQ_STATUS = 12'h010;
+  localparam REG_IRQ_ENABLE = 12'h014;
+  localparam REG_DMA_CTRL = 12'h020;
+  localparam REG_DMA_STATUS = 12'h024;
+  localparam REG_ID_VALUE = 32'h4742_5454;
+  localparam REG_IF_FCW_RST = 32'h4A80_0000;
+  localparam REG_CODE_FCW_RST = 32'h0997_3333;
+
+  // DMA rings: frames of channel 0 and 1, then measurement records
+  localparam REG_RING_BASE0 = 12'h040;
+  localparam REG_RING_STRIDE = 12'h010;
+  localparam REG_RING_BASE = 4'h0;
+  localparam REG_RING_SIZE = 4'h4;
+  localparam REG_RING_WPTR = 4'h8;
+  localparam REG_RING_RPTR = 4'hC;
+  localparam RING_CH0 = 2'd0;
+  localparam RING_CH1 = 2'd1;
+  localparam RING_MEAS = 2'd2;
+  localparam REG_RING_DROP0 = 12'h070;
+
+  // DMA_CTRL and DMA_STATUS fields
+  localparam DMA_CTRL_ENABLE = 0;
+  localparam DMA_CTRL_STOP = 1;
+  localparam DMA_STATUS_IDLE = 0;
+  localparam DMA_STATUS_HALT_LSB = 4;
+
+  // interrupt sources, eight per channel then global ones
+  localparam IRQ_W = 24;
+  localparam IRQ_CH_STRIDE = 8;
+  localparam IRQ_FRAME = 0;
+  localparam IRQ_TRACK = 1;
+  localparam IRQ_LOCK_LOSS = 2;
+  localparam IRQ_SEARCH_FAIL = 3;
+  localparam IRQ_HOLDOFF = 4;
+  localparam IRQ_DROP = 5;
+  localparam IRQ_RING_ERROR = 6;
+  localparam IRQ_SRST_DONE = 7;
+  localparam IRQ_MEAS = 16;
+  localparam IRQ_MEAS_RING_ERROR = 17;
+  localparam IRQ_MEAS_DROP = 18;
+  localparam IRQ_DMA_IDLE = 19;
+
+  // channel blocks at 0x100 and 0x200
+  localparam REG_CH_BASE0 = 12'h100;
+  localparam REG_CH_STRIDE = 12'h100;
+  localparam REG_CH_CTRL = 8'h00;
+  localparam REG_CH_STATUS = 8'h04;
+  localparam REG_CH_SF = 8'h08;
+  localparam REG_CH_SRCH = 8'h0C;
+  localparam REG_CH_THETA = 8'h10;
+  localparam REG_CH_SRCH_CODE = 8'h14;
+  localparam REG_CH_CODE_TAPS = 8'h18;
+  localparam REG_CH_CODE_INIT = 8'h1C;
+  localparam REG_CH_FLL = 8'h20;
+  localparam REG_CH_LOOP0 = 8'h24;
+  localparam REG_CH_LOOP1 = 8'h28;
+  localparam REG_CH_LOOP2 = 8'h2C;
+  localparam REG_CH_AGC = 8'h30;
+  localparam REG_CH_TRK = 8'h34;
+  localparam REG_CH_LIMITS = 8'h38;
+  localparam REG_CH_FRAME = 8'h3C;
+  localparam REG_CH_AOS = 8'h40;
+  localparam REG_CH_DOPPLER = 8'h44;
+  localparam REG_CH_CODE_RATE = 8'h48;
+  localparam REG_CH_CODE_PHASE = 8'h4C;
+  localparam REG_CH_SRCH_RESULT = 8'h50;
+  localparam REG_CH_AGC_GAIN = 8'h58;
+  localparam REG_CH_CNT_FRAMES = 8'h60;
+  localparam REG_CH_CNT_CRC_FAIL = 8'h64;
+  localparam REG_CH_CNT_HDR_FAIL = 8'h68;
+  localparam REG_CH_CNT_DROP_SLOT = 8'h6C;
+  localparam REG_CH_CNT_DROP_LOCK = 8'h70;
+  localparam REG_CH_CNT_DROP_FAIL = 8'h74;
+
+  // CH_CTRL fields
+  localparam CH_CTRL_ENABLE = 0;
+  localparam CH_CTRL_SRST = 1;
+  localparam CH_CTRL_COMMIT = 2;
+  localparam CH_CTRL_ACQ_SEL_LSB = 4;
+  localparam CH_CTRL_ACQ_SEL_W = 2;
+  localparam CH_CTRL_WEAK_FALLBACK = 6;
+  localparam CH_CTRL_DELIVER_FAILED = 7;
+  localparam ACQ_SEL_LAST = 2'd0;
+  localparam ACQ_SEL_NSEG = 2'd1;
+  localparam ACQ_SEL_WEAK = 2'd2;
+
+  // CH_STATUS fields
+  localparam CH_STATUS_STATE_LSB = 0;
+  localparam CH_STATUS_SRST_ACK = 4;
+  localparam CH_STATUS_FREQ_LOCK = 5;
+  localparam CH_STATUS_CODE_LOCK = 6;
+  localparam CH_STATUS_CARR_LOCK = 7;
+  localparam CH_STATUS_COMMIT_PENDING = 8;
+  localparam CH_STATUS_SEARCH_FAIL = 9;
+  localparam CH_STATUS_SYM_LOCK = 10;
+  localparam CH_STATUS_FRAME_LOCK = 11;
+  localparam CH_STATUS_POLARITY = 12;
+  localparam CH_STATUS_NODE_LOCK = 13;
+
+  // shadowed per-channel configuration, masks and reset values
+  localparam REG_CH_SF_MASK = 32'h0000_7FFF;
+  localparam REG_CH_SF_RST = 32'd12;
+  localparam SF_LSB = 0;
+  localparam REG_CH_SRCH_MASK = 32'h00FF_FF37;
+  localparam REG_CH_SRCH_RST = 32'h0008_2325;
+  localparam SRCH_NLOG2_LSB = 0;
+  localparam SRCH_KLOG2_LSB = 4;
+  localparam SRCH_DWELLS_LSB = 8;
+  localparam SRCH_DWELLS_W = 4;
+  localparam SRCH_ACCEPT_LSB = 12;
+  localparam SRCH_ACCEPT_W = 4;
+  localparam SRCH_PASSES_LSB = 16;
+  localparam SRCH_PASSES_W = 8;
+  localparam REG_CH_THETA_MASK = 32'h0000_FFFF;
+  localparam REG_CH_THETA_RST = 32'd19661;
+  localparam REG_CH_SRCH_CODE_MASK = 32'h0000_03FF;
+  localparam REG_CH_SRCH_CODE_RST = 32'd0;
+  localparam REG_CH_CODE_TAPS_MASK = 32'h03FF_03FF;
+  localparam REG_CH_CODE_TAPS_RST = 32'h03A6_0204;
+  localparam REG_CH_CODE_INIT_MASK = 32'h03FF_03FF;
+  localparam REG_CH_CODE_INIT_RST = 32'h03FF_03FF;
+  localparam CODE_G1_LSB = 0;
+  localparam CODE_G2_LSB = 16;
+  localparam REG_CH_FLL_MASK = 32'hFFFF_F1FF;
+  localparam REG_CH_FLL_RST = 32'h2808_30C0;
+  localparam FLL_WEIGHT_LSB = 0;
+  localparam FLL_WEIGHT_W = 9;
+  localparam FLL_LOCK_COUNT_LSB = 12;
+  localparam FLL_LOCK_COUNT_W = 4;
+  localparam FLL_LOCK_BOUND_LSB = 16;
+  localparam FLL_LOCK_BOUND_W = 8;
+  localparam FLL_UPDATE_LIMIT_LSB = 24;
+  localparam FLL_UPDATE_LIMIT_W = 8;
+
+  // loop gains and lock detectors, fields given in the loop section
+  localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
+  localparam REG_CH_LOOP0_RST = 32'h0000_0000;
+  localparam REG_CH_LOOP1_MASK = 32'hFFFF_FFFF;
+  localparam REG_CH_LOOP1_RST = 32'h0000_0000;
+  localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
+  localparam REG_CH_LOOP2_RST = 32'h0000_0000;
+  localparam REG_CH_AGC_MASK = 32'h0FFF_0F3F;
+  localparam REG_CH_AGC_RST = 32'h0100_0008;
+  localparam AGC_WINDOW_LSB = 0;
+  localparam AGC_WINDOW_W = 4;
+  localparam AGC_FREEZE = 4;
+  localparam AGC_MANUAL = 5;
+  localparam AGC_TARGET_LSB = 8;
+  localparam AGC_TARGET_W = 4;
+  localparam AGC_GAIN_LSB = 16;
+  localparam AGC_GAIN_W = 12;
+  localparam REG_CH_TRK_MASK = 32'h03FF_001F;
+  localparam REG_CH_TRK_RST = 32'h0000_000D;
+  localparam TRK_SPACING_LSB = 0;
+  localparam TRK_DUMP_LEN_LSB = 16;
+  localparam TRK_DUMP_LEN_W = 10;
+  localparam REG_CH_LIMITS_MASK = 32'hFFFF_FFFF;
+  localparam REG_CH_LIMITS_RST = 32'h1010_4010;
+  localparam LIMIT_PULL_IN_LSB = 0;
+  localparam LIMIT_HOLDOFF_LSB = 8;
+  localparam LIMIT_SEARCHES_LSB = 16;
+  localparam LIMIT_WEAK_LSB = 24;
+  localparam LIMIT_W = 8;
+  localparam REG_CH_FRAME_MASK = 32'h00F7_77FF;
+  localparam REG_CH_FRAME_RST = 32'h0032_0400;
+  localparam FRAME_LEN_LSB = 0;
+  localparam FRAME_SEARCH_TOL_LSB = 12;
+  localparam FRAME_CHECK_TOL_LSB = 16;
+  localparam FRAME_TOL_W = 3;
+  localparam FRAME_FLYWHEEL_LSB = 20;
+  localparam FRAME_FLYWHEEL_W = 4;
+  localparam REG_CH_AOS_MASK = 32'h0001_FF03;
+  localparam REG_CH_AOS_RST = 32'h0000_0001;
+  localparam AOS_TFVN_LSB = 0;
+  localparam AOS_SCID_LSB = 8;
+  localparam AOS_SCID_W = 8;
+  localparam AOS_CHECK_EN = 16;
+endpackage
