@@ -1,0 +1,638 @@
+Tracking
+========
+
+Tracking is built from three units. ``gb_symsync`` sits at the end of each
+channel's tracking unit, finds the symbol edges in the despread chips and
+turns each symbol into a 3-bit soft symbol for the Viterbi decoder.
+``gb_loop`` is shared by the channels and closes the code and carrier loops
+from the correlator dumps. ``gb_chan_seq`` is the per-channel state machine
+that walks a channel from frequency acquisition through code search and
+pull-in to tracking, and back again when lock is lost.
+
+All arithmetic below is on integers. ``>>>`` is an arithmetic shift right
+(rounding towards minus infinity), ``sat_n(x)`` clamps ``x`` to the range of
+an ``n``-bit two's complement number, and ``sgn(x)`` is ``-1`` for
+``x < 0`` and ``+1`` otherwise.
+
+Symbol synchronization
+----------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``reg_srst``
+     - in
+     - 1
+     - channel clear, restarts symbol sync while high
+   * - ``reg_commit_apply``
+     - in
+     - 1
+     - one-cycle pulse when a rate commit takes effect, restarts symbol sync
+   * - ``reg_sf``
+     - in
+     - 15
+     - spreading factor SF in chips per symbol, 12 to 30,690
+   * - ``seq_state``
+     - in
+     - 3
+     - sequencer state, symbol sync runs in PULL_IN and TRACK only
+   * - ``trk_desp_valid``
+     - in
+     - 1
+     - one despread chip, at most one every 4 cycles (26 or 27 in use)
+   * - ``trk_desp_i``, ``trk_desp_q``
+     - in
+     - 5
+     - despread prompt chip, odd levels -15 to +15
+   * - ``sym_boundary``
+     - out
+     - 1
+     - one-cycle pulse in the cycle after the last chip of a symbol
+   * - ``sym_valid``, ``sym_soft``
+     - out
+     - 1, 3
+     - soft symbol, 2 cycles after its ``sym_boundary``
+   * - ``sym_lock``
+     - out
+     - 1
+     - symbol timing found to one chip
+
+Only ``trk_desp_i`` is used. The Costas loop puts the data on the I arm, so
+the Q chips carry noise only.
+
+Restart and chip position
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol sync is restarted by ``reg_srst``, by ``reg_commit_apply`` and in
+every cycle in which ``seq_state`` is neither PULL_IN nor TRACK. A restart
+clears every item of state listed below (the chip position, the edge, the
+refinement level and its histogram, the symbol sum, the mean magnitude and
+``sym_lock``). Chips that arrive while a restart is active are ignored.
+
+Each accepted chip gets a position ``p`` from 0 to SF-1. The first chip after
+a restart has position 0, and positions then count up and wrap from SF-1 to
+0. The symbol edge ``e`` (0 after a restart) is the position of the first
+chip of a symbol. A symbol boundary follows the chip with position
+``(e - 1) mod SF``, so with ``e = 0`` the first boundary follows the chip at
+position SF-1.
+
+Every accepted chip is processed in three steps, in this order:
+
+#. The chip is added to the symbol sum ``D``.
+#. If the chip is at position ``(e - 1) mod SF``, with ``e`` as it stood
+   before this chip, a boundary occurs (see below).
+#. The chip is given to the edge search, which may end a level and move
+   ``e`` and set ``sym_lock``. The change takes effect from the next chip.
+
+Edge search
+~~~~~~~~~~~
+
+The edge is found by a transition histogram that is repeated at finer
+resolution until a slot is one chip (about 1/16 symbol per level otherwise
+leaves the dump up to 6% of a symbol off at high SF).
+
+A level works on a window of ``span`` chips starting at position ``b``. The
+window is cut into ``S`` slots. With ``q = span >> 4`` and
+``r = span & 15``, ``S = 16`` and slot ``k`` has ``q + 1`` chips for
+``k < r`` and ``q`` chips otherwise. When ``span < 16``, ``S = span`` and
+every slot has one chip. Slot ``k`` therefore starts at offset
+``o(k) = k*q + min(k, r)`` in the window.
+
+Level 0 covers the whole symbol, ``b = 0`` and ``span = SF``, and its window
+is cyclic. A later level is centred on the previous level's edge estimate
+``e'`` with ``w = q' + (r' != 0)`` (the widest slot of the previous level),
+``span = 2w`` and ``b = (e' - w) mod SF``.
+
+For each slot we sum ``trk_desp_i`` over the slot's chips to give ``s_k``.
+When a slot ends, its sign ``s_k < 0`` is compared with the sign of the
+slot before it. A difference adds one to histogram bin ``k``:
+
+* Bins 1 to S-1 compare slot ``k`` with slot ``k-1`` of the same pass
+  through the window.
+* At level 0 only, bin 0 compares slot 0 with the last slot of the previous
+  pass. The first pass of a level has no previous slot, so bin 0 is not
+  counted in it.
+
+A level at a later stage waits for the first chip at position ``b`` after
+the level begins and then counts every pass through the window. Chips
+outside the window are ignored by the search. A level ends with the chip
+that ends its ``H``-th pass. The winner ``k*`` is the bin with the largest
+count, the lowest ``k`` on a tie. If its count is below ``H/8`` the
+histogram is cleared and the level is repeated with the same window,
+because without transitions there is nothing to learn. Otherwise the edge
+moves to ``e = (b + o(k*)) mod SF`` and, if ``span <= 16``, the search stops
+and ``sym_lock`` is set. Otherwise the next level begins with the next
+chip.
+
+``H`` is 64 passes (the module parameter ``HIST_LOG2 = 6``). Unit tests run
+with ``HIST_LOG2 = 4``. The levels for a few spreading factors are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - spans of the levels
+   * - 12
+     - 12
+   * - 100
+     - 100, 14
+   * - 2,046
+     - 2,046, 256, 32, 4
+   * - 30,690
+     - 30,690, 3,838, 480, 60, 8
+
+Soft symbols
+~~~~~~~~~~~~
+
+At a boundary the symbol sum ``D`` (22 bits signed) is taken and cleared.
+``D`` normally covers SF chips, but the symbol in which the edge moves can
+be shorter or up to 2*SF-1 chips long.
+
+The mean magnitude ``A`` (24 bits unsigned) is updated at every boundary as
+``A <- A + |D| - (A >> 4)``, after the soft symbol has been formed from the
+old value ``M = A >> 4``. With ``u = -D``, the soft symbol is the number of
+``k`` in -3..3 for which ``4u >= k*M``. This is ``clamp(4 + floor(4u/M), 0,
+7)`` for ``M > 0``: 0 is a confident positive prompt (channel bit 0) and 7 a
+confident negative one (channel bit 1). For example, with ``M = 100`` a sum
+of ``D = -30`` gives ``4u = 120`` and soft symbol 5. With ``M = 0`` the
+result is 7 for ``D <= 0`` and 0 otherwise.
+
+A soft symbol is sent on ``sym_valid`` only for a symbol that began after
+``sym_lock`` was set. The flag is taken at each boundary from ``sym_lock``
+before step 3, so a symbol that began before the final level ended is never
+sent. ``A`` runs from the restart on, so it has settled by the time of lock.
+
+Loop processor
+--------------
+
+Ports
+~~~~~
+
+Channel ``c`` of every vector is at ``[c*W +: W]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``reg_loop0``, ``reg_loop1``, ``reg_loop2``
+     - in
+     - 32
+     - loop registers, fields below
+   * - ``seq_state``
+     - in
+     - 3
+     - loop active in PULL_IN and TRACK
+   * - ``seq_abort``
+     - in
+     - 1
+     - abort, clears the channel's context
+   * - ``ddc_doppler_fcw``
+     - in
+     - 32
+     - current Doppler word
+   * - ``trk_dump_valid``
+     - in
+     - 1
+     - correlator dump
+   * - ``trk_early_i`` ... ``trk_late_q``
+     - in
+     - 24
+     - signed E, P and L sums of the dump
+   * - ``loop_dop_wr_valid``, ``loop_dop_word``
+     - out
+     - 1, 32
+     - new Doppler word
+   * - ``loop_code_valid``, ``loop_code_offset``
+     - out
+     - 1, 32
+     - new signed code-rate offset, added to the nominal code FCW
+   * - ``loop_code_lock``, ``loop_carr_lock``
+     - out
+     - 1
+     - lock detectors
+   * - ``loop_abort_ack``
+     - out
+     - 1
+     - abort acknowledge
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 22 10 44
+
+   * - register
+     - bits
+     - field
+     - reset
+     - use
+   * - LOOP0
+     - 11:0
+     - ``DLL_GAIN``
+     - 0x240
+     - DLL gain
+   * - LOOP0
+     - 23:12
+     - ``FLL_GAIN``
+     - 0x440
+     - FLL gain
+   * - LOOP0
+     - 27:24
+     - ``DUMP_SHIFT``
+     - 0
+     - right shift of the dump sums
+   * - LOOP0
+     - 30:28
+     - ``DUMPS_LOG2``
+     - 3
+     - 2^n dumps per loop interval
+   * - LOOP0
+     - 31
+     - ``FLL_TRACK``
+     - 0
+     - keep the FLL term in TRACK
+   * - LOOP1
+     - 11:0
+     - ``PLL_GAIN_P``
+     - 0x880
+     - PLL proportional gain
+   * - LOOP1
+     - 23:12
+     - ``PLL_GAIN_I``
+     - 0x440
+     - PLL integral gain
+   * - LOOP1
+     - 28:24
+     - ``ERR_SHIFT``
+     - 8
+     - right shift of the interval sums
+   * - LOOP2
+     - 15:0
+     - ``AID_RATIO``
+     - 23,404
+     - chip rate over RF carrier, times 2^24
+   * - LOOP2
+     - 19:16
+     - ``CODE_LOCK_TH``
+     - 8
+     - code lock threshold
+   * - LOOP2
+     - 23:20
+     - ``CARR_LOCK_TH``
+     - 12
+     - carrier lock threshold
+   * - LOOP2
+     - 27:24
+     - ``LOCK_IN``
+     - 3
+     - good intervals to declare lock, minus one
+   * - LOOP2
+     - 31:28
+     - ``LOCK_OUT``
+     - 7
+     - bad intervals to drop lock, minus one
+
+LOOP1 bits 31:29 read as zero. A gain field holds an 8-bit mantissa ``m`` in
+bits 7:0 and an exponent ``x`` in bits 11:8, and the gain applied to an error
+``e`` is ``g(e) = (e*m) << x``. The loop registers are rate registers, so a
+change takes effect at a commit.
+
+``AID_RATIO`` is set by software for each channel's band, because the RF
+carrier is not known to the block. For example, 3.069 Mcps on a 2.2 GHz
+carrier gives ``round(3.069/2200 * 2^24) = 23,404``, and on 8.4 GHz it gives
+6,129.
+
+Per dump
+~~~~~~~~
+
+A dump is used only while the channel is active (see below). Each of its six
+sums is scaled first, ``x' = sat_16(x >>> DUMP_SHIFT)``, giving ``EI``,
+``EQ``, ``PI``, ``PQ``, ``LI`` and ``LQ``. ``PI0`` and ``PQ0`` are the scaled
+prompt of the previous dump. The dump adds to six interval sums, each 42
+bits signed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - added per dump
+   * - ``SE``
+     - ``EI*EI + EQ*EQ``
+   * - ``SL``
+     - ``LI*LI + LQ*LQ``
+   * - ``SP``
+     - ``PI*PI + PQ*PQ``
+   * - ``SN``
+     - ``PI*PI - PQ*PQ``
+   * - ``SC``
+     - ``PI*PQ``
+   * - ``SX``
+     - ``sgn(PI0*PI + PQ0*PQ) * (PI0*PQ - PQ0*PI)``
+
+The first dump after the channel becomes active has no previous prompt and
+adds nothing to ``SX``. The previous prompt is then the one of the dump just
+processed, across interval ends.
+
+Per interval
+~~~~~~~~~~~~
+
+The dump that is the ``2^DUMPS_LOG2``-th since the channel became active or
+since the last interval end ends an interval. After its sums have been
+added, the errors are
+
+* ``e_code = sat_16((SE - SL) >>> ERR_SHIFT)``
+* ``e_pll = sat_16(SC >>> ERR_SHIFT)``
+* ``e_fll = sat_16(SX >>> ERR_SHIFT)`` in PULL_IN, and in TRACK when
+  ``FLL_TRACK`` is set, otherwise 0.
+
+The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
+fraction bits of a Doppler word LSB) and the code filter keeps none:
+
+* ``F <- sat_48(F + g_PLL_I(e_pll) + g_FLL(e_fll))``
+* ``W = sat_32((F + g_PLL_P(e_pll)) >>> 16)``, the new Doppler word
+* ``O = sat_32((g_DLL(e_code) >>> 16) - ((W*AID_RATIO) >>> 24))``, the new
+  code-rate offset
+
+``W`` is written on ``loop_dop_word`` with ``loop_dop_wr_valid`` and ``O`` on
+``loop_code_offset`` with ``loop_code_valid``, both pulses in the same cycle.
+Then every interval sum is cleared.
+
+Signs follow the DDC's mixing. The prompt rotates as the difference of the
+received alias frequency and the NCO frequency, so a positive ``e_pll`` or
+``e_fll`` raises the Doppler word. A positive ``e_code`` (more early power
+than late) means the received code is ahead, so it raises the code rate. The
+IF alias is spectrally inverted, so a positive Doppler word is a negative RF
+Doppler, and that is why the aiding term is subtracted.
+
+Lock detectors
+~~~~~~~~~~~~~~
+
+At each interval end, before the sums are cleared, the code test is
+``8*SP >= CODE_LOCK_TH*(SE + SL)`` and the carrier test is ``16*SN >=
+CARR_LOCK_TH*SP`` (the narrowband ``cos 2φ`` against ``CARR_LOCK_TH/16``).
+Neither needs a divider. With the default thresholds code lock wants the
+prompt power at least as large as the early and late powers together, and
+carrier lock wants the phase error below about 20 degrees.
+
+Each detector has a lock bit and a 4-bit counter, both cleared when the
+channel becomes active. While the bit is clear, a passing interval counts up
+and a failing one clears the counter, and the bit is set when the count
+reaches ``LOCK_IN + 1``. While it is set, a failing interval counts up and a
+passing one clears the counter, and the bit is cleared when the count
+reaches ``LOCK_OUT + 1``. The counter is cleared whenever the bit changes.
+
+Activation and aiding outside tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel is active while ``seq_state`` is PULL_IN or TRACK and its abort is
+low. When it becomes active the loop loads ``F = ddc_doppler_fcw << 16`` from
+that cycle, clears the interval sums, the dump count and the lock detectors,
+and forgets the previous prompt. Dumps outside the active states are
+ignored.
+
+Carrier aiding runs in every state except IDLE, so the code rate follows
+every Doppler word change, including the frequency acquisition updates in
+FREQ_ACQ. In FREQ_ACQ, CODE_SEARCH, WEAK_SEARCH and HOLDOFF the loop writes
+``O = -((W*AID_RATIO) >>> 24)`` with ``W = ddc_doppler_fcw`` whenever the
+Doppler word differs from the one used for the last offset written, or no
+offset has been written since the last abort. In PULL_IN and TRACK the offset
+is written only at interval ends, as above. In IDLE nothing is written.
+
+Abort
+~~~~~
+
+When ``seq_abort[c]`` rises, a job of channel ``c`` in progress is cut off
+with no write, a waiting dump is dropped, and the channel's context (``F``,
+sums, counters, lock bits, previous prompt, last aiding word) is cleared.
+``loop_abort_ack[c]`` follows ``seq_abort[c]`` one cycle later in both
+directions. The other channel is not disturbed.
+
+Schedule and cycle load
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop has one 18 by 18 signed multiplier with a two-cycle latency. A dump
+is captured, after its scaling, into a one-entry holding register of its
+channel, and waits there for the engine. The engine runs one job at a time
+and picks the next channel round-robin. A job is one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - multiplier uses
+     - cycles
+   * - dump
+     - 11
+     - 14
+   * - dump that ends an interval
+     - 17
+     - 28
+   * - aiding outside tracking
+     - 2
+     - 6
+
+A holding register is freed when its job starts, so a dump waits at most one
+job of the other channel (28 cycles) to start. The loop keeps up if each
+channel's dumps are at least three chips (80 cycles) apart. A faster dump
+would overwrite the waiting one, and the checker flags it. The worst load in
+use is both channels at SF 12 with an interval of one dump. Dumps then come
+every 12 chips, about 320 cycles, and need 2*28 = 56 cycles, 18% of the
+engine.
+
+Channel sequencer
+-----------------
+
+States and transitions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The channel sequencer owns the channel's state (codes in the shared
+parameters). A state that holds a shared job is left through an abort
+handshake. While the handshake is running, ``seq_state`` already shows the
+new state, but no request is raised, ``seq_dop_owner`` is NONE and the
+state's limit counter does not run. The handshake raises ``seq_abort``,
+holds it until ``core_abort_ack`` is high, drops it, and waits for
+``core_abort_ack`` to fall. The job-holding states are FREQ_ACQ (the FFT
+job), CODE_SEARCH (the search), WEAK_SEARCH (the weak search) and PULL_IN or
+TRACK together (the loop context and the back end), so PULL_IN to TRACK needs
+no abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 16 28
+
+   * - from
+     - condition
+     - to
+     - also
+   * - any
+     - ``reg_enable`` low
+     - IDLE
+     -
+   * - IDLE
+     - ``reg_enable`` high
+     - FREQ_ACQ
+     -
+   * - FREQ_ACQ
+     - lock count reached
+     - CODE_SEARCH, or WEAK_SEARCH for select WEAK
+     - ``seq_freq_lock`` set
+   * - FREQ_ACQ
+     - update limit reached
+     - WEAK_SEARCH if fallback enabled, else HOLDOFF
+     - ``seq_evt_holdoff`` for HOLDOFF
+   * - CODE_SEARCH
+     - ``srch_done`` and ``srch_found``
+     - PULL_IN
+     - slew to the target
+   * - CODE_SEARCH
+     - ``srch_done`` without ``srch_found``
+     - FREQ_ACQ, or HOLDOFF at the search limit
+     - ``seq_evt_search_fail``, ``seq_search_fail``
+   * - WEAK_SEARCH
+     - ``weak_done`` and ``weak_found``
+     - PULL_IN
+     - Doppler word set, slew to the target
+   * - WEAK_SEARCH
+     - ``weak_done`` without ``weak_found``
+     - HOLDOFF
+     - ``seq_evt_search_fail``, ``seq_search_fail``, ``seq_evt_holdoff``
+   * - WEAK_SEARCH
+     - LIMIT_WEAK expired
+     - HOLDOFF
+     - ``seq_evt_holdoff``
+   * - PULL_IN
+     - code lock and carrier lock
+     - TRACK
+     - ``seq_evt_track``
+   * - PULL_IN
+     - LIMIT_PULL_IN expired
+     - reacquisition
+     - ``seq_evt_lock_loss``
+   * - TRACK
+     - code lock or carrier lock low
+     - reacquisition
+     - ``seq_evt_lock_loss``
+   * - HOLDOFF
+     - LIMIT_HOLDOFF expired
+     - FREQ_ACQ, or WEAK_SEARCH for select WEAK
+     -
+
+Rows are checked in table order, so in FREQ_ACQ an update that reaches the
+lock count and the update limit at once gives lock. With ``WEAK_EN = 0`` the
+sequencer never enters WEAK_SEARCH: the WEAK select behaves as NSEG and the
+fallback goes to HOLDOFF.
+
+Reacquisition goes to the path set by ``reg_acq_sel``. LAST returns to the
+path that last reached PULL_IN (FREQ_ACQ when that was the N-segment search,
+WEAK_SEARCH when it was the weak search, FREQ_ACQ after reset). NSEG goes to
+FREQ_ACQ, WEAK goes to WEAK_SEARCH, and the value 3 behaves as NSEG.
+
+Frequency acquisition
+~~~~~~~~~~~~~~~~~~~~~
+
+``seq_fll_req`` is high in FREQ_ACQ once the handshake is over. Each
+``fqa_upd_valid`` counts one update and, with ``fqa_upd_in_bound``, one
+consecutive in-bound update; an update out of bound clears the consecutive
+count. Both counts are cleared on entry. Lock is reached when the
+consecutive count equals ``reg_fll_lock_count`` (0 counts as 16), and the
+limit when the update count equals ``reg_fll_update_limit`` (0 counts as
+256). ``seq_freq_lock`` is set at frequency lock and cleared on entry to
+FREQ_ACQ, in IDLE and by the channel clear.
+
+Code search and handoff
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``seq_srch_req`` is high in CODE_SEARCH once the handshake is over. Every
+``srch_slew_valid`` in CODE_SEARCH is passed on one cycle later as a slew of
+0 chips and ``srch_slew_frac``/256 chip.
+
+At ``srch_done`` with ``srch_found``, the target phase and the current phase
+(``trk_code_chip``, ``trk_code_frac[31:24]``) of the same cycle are taken in
+1/256 chip, ``d = (target_chip*256 + target_frac) - (chip*256 + frac)``. If
+``d > 130,944`` then 261,888 is subtracted, and if ``d < -130,944`` it is
+added, so the slew is the nearest equivalent within ±511.5 chips. The slew is
+sent one cycle after ``srch_done`` as ``seq_slew_chips = d >>> 8`` (signed)
+and ``seq_slew_frac = d & 255``. If ``srch_done`` and ``srch_slew_valid``
+meet, only the handoff slew is sent.
+
+A failed search raises ``seq_evt_search_fail``, sets ``seq_search_fail`` and
+counts. When the count of failed searches reaches LIMIT_SEARCHES (0 counts as
+256) the channel goes to HOLDOFF and the count is cleared, otherwise it goes
+back to FREQ_ACQ. The count is also cleared when a search succeeds. The
+sticky ``seq_search_fail`` is cleared on entry to PULL_IN and by the channel
+clear.
+
+The weak search works the same way through ``weak_grant``, ``weak_done``,
+``weak_found`` and ``weak_target_*``. On success ``seq_dop_set_valid`` and
+``seq_dop_set_word = weak_dop_word`` are sent with the slew, one cycle after
+``weak_done``.
+
+Limits
+~~~~~~
+
+``reg_limits`` holds four 8-bit limits. A limit of 0 counts as 256. The time
+limits count from the end of the handshake, and a state times out exactly
+``L * 2^T`` cycles after it began.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - reset
+     - unit
+     - longest
+   * - ``LIMIT_PULL_IN``
+     - 7:0
+     - 16
+     - 2^20 cycles (12.8 ms)
+     - 3.3 s
+   * - ``LIMIT_HOLDOFF``
+     - 15:8
+     - 64
+     - 2^20 cycles (12.8 ms)
+     - 3.3 s
+   * - ``LIMIT_SEARCHES``
+     - 23:16
+     - 16
+     - failed searches
+     - 256
+   * - ``LIMIT_WEAK``
+     - 31:24
+     - 16
+     - 2^24 cycles (205 ms)
+     - 52 s
+
+The module parameters ``TICK_LOG2 = 20`` and ``WEAK_TICK_LOG2 = 24`` set
+``T``. Unit tests shorten them.
+
+Soft reset
+~~~~~~~~~~
+
+While ``reg_srst`` is high the state is IDLE and ``seq_chan_clear`` is high.
+When ``reg_srst`` rises the sequencer runs the abort handshake (or finishes
+the one in progress), and ``seq_srst_ack`` rises once the handshake is over.
+The channel leaves the clear only when ``reg_srst`` is low and the handshake
+is over. ``seq_chan_clear`` and ``seq_srst_ack`` then fall together, and the
+next cycle the state follows the table from IDLE.
+
+Status and events
+~~~~~~~~~~~~~~~~~
+
+``seq_dop_owner`` is FQA in FREQ_ACQ, LOOP in PULL_IN and TRACK, and NONE in
+every other state and during a handshake. The events ``seq_evt_track``,
+``seq_evt_lock_loss``, ``seq_evt_search_fail`` and ``seq_evt_holdoff`` are
+one-cycle pulses in the cycle the new state is entered.
