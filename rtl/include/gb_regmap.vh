@@ -145,13 +145,34 @@ localparam FLL_LOCK_BOUND_W = 8;
 localparam FLL_UPDATE_LIMIT_LSB = 24;
 localparam FLL_UPDATE_LIMIT_W = 8;
 
-// loop gains and lock detectors, fields given in the loop section
+// loop gains and lock detectors
 localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
-localparam REG_CH_LOOP0_RST = 32'h0000_0000;
-localparam REG_CH_LOOP1_MASK = 32'hFFFF_FFFF;
-localparam REG_CH_LOOP1_RST = 32'h0000_0000;
+localparam REG_CH_LOOP0_RST = 32'h3044_0240;
+localparam REG_CH_LOOP1_MASK = 32'h1FFF_FFFF;
+localparam REG_CH_LOOP1_RST = 32'h0844_0880;
 localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
-localparam REG_CH_LOOP2_RST = 32'h0000_0000;
+localparam REG_CH_LOOP2_RST = 32'h73C8_5B6C;
+localparam LOOP_GAIN_W = 12;
+localparam LOOP_GAIN_MANT_W = 8;
+localparam LOOP_GAIN_EXP_W = 4;
+localparam LOOP0_DLL_GAIN_LSB = 0;
+localparam LOOP0_FLL_GAIN_LSB = 12;
+localparam LOOP0_DUMP_SHIFT_LSB = 24;
+localparam LOOP0_DUMP_SHIFT_W = 4;
+localparam LOOP0_DUMPS_LOG2_LSB = 28;
+localparam LOOP0_DUMPS_LOG2_W = 3;
+localparam LOOP0_FLL_TRACK = 31;
+localparam LOOP1_PLL_GAIN_P_LSB = 0;
+localparam LOOP1_PLL_GAIN_I_LSB = 12;
+localparam LOOP1_ERR_SHIFT_LSB = 24;
+localparam LOOP1_ERR_SHIFT_W = 5;
+localparam LOOP2_AID_RATIO_LSB = 0;
+localparam LOOP2_AID_RATIO_W = 16;
+localparam LOOP2_CODE_LOCK_TH_LSB = 16;
+localparam LOOP2_CARR_LOCK_TH_LSB = 20;
+localparam LOOP2_LOCK_IN_LSB = 24;
+localparam LOOP2_LOCK_OUT_LSB = 28;
+localparam LOOP2_LOCK_FIELD_W = 4;
 
 localparam REG_CH_AGC_MASK = 32'h0FFF_0F3F;
 localparam REG_CH_AGC_RST = 32'h0100_0008;
