@@ -1,0 +1,430 @@
+FFT engine and frequency acquisition
+====================================
+
+The FFT engine (``gb_fft``) is one radix-2 decimation-in-time butterfly working
+in place on a 16,384-point complex memory. It serves whole jobs, one client at
+a time: frequency acquisition (``gb_freq_acq``) for the FLL of either channel,
+and the weak-signal search of the large build. A job owns the whole memory from
+its grant to its release. Within a job the client writes points, starts one or
+more transforms and reads the bins back.
+
+Frequency acquisition captures 16,384 samples of the squared 5.12 Msps stream of
+one channel, transforms them, finds the strongest bin, interpolates between
+bins and hands the DDC a Doppler step. One bin of the squared spectrum is
+312.5 Hz, which is 156.25 Hz of carrier and exactly 8,192 LSBs of the 32-bit
+carrier FCW.
+
+Memory
+------
+
+The data memory is four single-port banks of 2,048 words by 64 bits
+(``gb_ram_sp``, one IHP SG13G2 1P 2048x64 macro each). A word holds two points.
+A point is 32 bits, the real part in bits [31:16] and the imaginary part in
+bits [15:0], both two's complement.
+
+Point address ``p`` (14 bits) is placed as follows, with ``m = p[13:1]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - half of the word
+     - ``p[0]`` (1 selects bits [63:32])
+   * - bank
+     - ``{m[12], m[12] ^ m[11] ^ ... ^ m[0]}``
+   * - word
+     - ``m[10:0]``
+
+The parity bit puts the two points of every butterfly with a span of 2 or more
+in different banks, and the two points of a span-1 butterfly share a word, so
+a butterfly never waits for a bank.
+
+Client port
+-----------
+
+Both clients have the same port. The engine listens to the port of the current
+owner only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``wr_valid``, ``wr_addr``, ``wr_data``
+     - in
+     - 1, 14, 32
+     - write one point
+   * - ``start``
+     - in
+     - 1
+     - start a transform (one-cycle pulse)
+   * - ``log2n``
+     - in
+     - 4
+     - transform size, 7 to 14
+   * - ``scale_fixed``, ``sched``
+     - in
+     - 1, 14
+     - scaling mode and fixed schedule
+   * - ``weak_base``
+     - in
+     - 14
+     - first point of the transform (weak-signal search only)
+   * - ``rd_valid``, ``rd_addr``
+     - in
+     - 1, 14
+     - read one point
+   * - ``release``
+     - in
+     - 1
+     - end of the job (one-cycle pulse)
+   * - ``fft_wr_ready``
+     - out
+     - 1
+     - a write is accepted in this cycle
+   * - ``fft_rd_ready``
+     - out
+     - 1
+     - a read is accepted in this cycle
+   * - ``fft_done``, ``fft_exponent``
+     - out
+     - 1, 5
+     - transform finished (one-cycle pulse), scaling steps taken
+   * - ``fft_rd_data_valid``, ``fft_rd_data``
+     - out
+     - 1, 32
+     - read data
+
+``fft_wr_ready`` and ``fft_rd_ready`` are high while a job is granted and no
+transform runs. A write is accepted in a cycle with ``wr_valid`` and
+``fft_wr_ready``, a read in a cycle with ``rd_valid`` and ``fft_rd_ready``, one
+of each kind per cycle at most. If the owner asserts ``wr_valid`` and
+``rd_valid`` in the same cycle, the write is accepted and ``fft_rd_ready`` is
+low, so the read waits. The data of an accepted read appears on ``fft_rd_data``
+with ``fft_rd_data_valid`` exactly two cycles later, in order, one per cycle at
+full rate. The engine never clears the memory, so a zero-padded transform needs
+its zeros written.
+
+Writes are in natural sample order and reads in natural bin order. With
+``L = log2n``, a write to ``wr_addr = n`` stores the point at
+``p = {n[13:L], bitrev_L(n[L-1:0])}``, where ``bitrev_L`` reverses the order of
+L bits. ``log2n`` is sampled with every write, so the client must hold it
+steady through its writes. A read of ``rd_addr = p`` returns point ``p`` as it
+is stored. The transform of size ``N = 2^L`` works on points
+``{base[13:L], i}`` for ``i = 0 .. N-1``, where ``base`` is ``weak_base`` for the
+weak-signal search and 0 for frequency acquisition. The low L bits of
+``weak_base`` are ignored. After the transform, bin k sits at point
+``{base[13:L], k}``.
+
+``start`` is accepted only while ``fft_wr_ready`` is high. ``log2n``,
+``scale_fixed``, ``sched`` and ``weak_base`` are sampled with it. A write
+accepted in the same cycle as ``start`` is part of the transform. While the
+transform runs both ready signals are low. ``fft_done`` pulses in the cycle
+after the last butterfly result is written, and ``fft_exponent`` is valid from
+that cycle until the next ``start``. Values of ``log2n`` below 7 are treated as
+7, and values above 14 as 14.
+
+A ``release`` from the owner ends the job in the following cycle. A release
+during a transform stops the transform without ``fft_done``.
+
+Transform arithmetic
+--------------------
+
+Every value below is an integer and every shift is arithmetic. ``round_k(x)``
+is ``(x + 2^(k-1)) >> k``, which rounds halves upwards.
+
+Twiddle factors
+~~~~~~~~~~~~~~~
+
+Twiddles are indexed on a circle of 16,384 steps. Index ``t`` in 0 to 8,191
+stands for ``exp(-j*2*pi*t/16384)`` and is formed from two small tables with 18-bit
+values scaled by 2^16. The tables hold, with ``round(x) = floor(x + 0.5)`` in
+double precision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries
+     - value
+   * - ``CC[a]``
+     - a = 0 .. 32
+     - ``round(65536 * cos(pi*a/128))``
+   * - ``CS[a]``
+     - a = 0 .. 32
+     - ``round(65536 * sin(pi*a/128))``
+   * - ``FS[b]``
+     - b = 0 .. 63
+     - ``round(65536 * sin(pi*b/8192))``
+   * - ``FD[b]``
+     - b = 0 .. 63
+     - ``round(65536 * (1 - cos(pi*b/8192)))``
+
+The largest ``FS`` is 1,583 and the largest ``FD`` is 19, so the tables hold
+2,146 bits in all. A twiddle is built by folding the angle into the first
+octant and rotating the coarse table entry by the fine one:
+
+1. ``q = t[12]``, ``u = t[11:0]``.
+2. If ``u < 2048`` then ``v = u`` and ``swap = 0``, else ``v = 4096 - u`` and
+   ``swap = 1``. Now ``v`` is 0 to 2,048.
+3. ``a = v >> 6`` and ``b = v & 63``.
+4. ``c = round_16(CC[a]*(65536 - FD[b]) - CS[a]*FS[b])`` and
+   ``s = round_16(CS[a]*(65536 - FD[b]) + CC[a]*FS[b])``.
+5. If ``swap`` then ``(cu, su) = (s, c)``, else ``(cu, su) = (c, s)``.
+6. If ``q = 0`` then ``(wr, wi) = (cu, -su)``, else ``(wr, wi) = (-su, -cu)``.
+
+For example ``t = 0`` gives ``(65536, 0)`` and ``t = 4096`` gives
+``(0, -65536)``. Over all indices the twiddle differs from
+``65536*exp(-j*2*pi*t/16384)`` by at most 1.56 in either part.
+
+Butterflies
+~~~~~~~~~~~
+
+The transform runs ``L`` stages, s = 0 to L-1. Stage s pairs the points at
+offsets ``i`` and ``i + h`` with ``h = 2^s``, for every ``i`` whose bit s is 0,
+and uses the twiddle index ``t = (i mod h) << (13 - s)``. With the first point
+``(ar, ai)``, the second ``(br, bi)`` and the twiddle ``(wr, wi)``:
+
+::
+
+   pr = br*wr - bi*wi
+   pi = br*wi + bi*wr
+   first'  = ( sat(round_{16+sc}(ar*65536 + pr)), sat(round_{16+sc}(ai*65536 + pi)) )
+   second' = ( sat(round_{16+sc}(ar*65536 - pr)), sat(round_{16+sc}(ai*65536 - pi)) )
+
+``sc`` is the stage's scaling bit and ``sat`` clamps to -32,768 .. 32,767. Each
+output has exactly one rounding. The order of the butterflies within a stage
+does not change the result.
+
+Scaling
+~~~~~~~
+
+With ``scale_fixed = 1``, stage s takes ``sc = sched[s]`` (bits at and above L
+are ignored), and ``fft_exponent`` is the number of ones in ``sched[L-1:0]``.
+The weak-signal search uses this mode so that every transform of every bit
+shares one scale.
+
+With ``scale_fixed = 0`` the transform uses block floating point. Stage s takes
+``sc = 1`` exactly when one of the points it reads has a real or imaginary part
+outside -8,192 .. 8,191, and ``sc = 0`` otherwise. For stage 0 the points read
+are the points written since the grant or since the last ``start``, whichever
+came later, so the client must write every point of the transform. For stage
+s > 0 they are the outputs of stage s-1. ``fft_exponent`` is the number of
+stages that scaled.
+
+In both modes the outputs approximate ``X[k] / 2^e``, where
+``X[k] = sum_n x[n]*exp(-j*2*pi*k*n/N)`` is the DFT of the points as written and
+``e = fft_exponent``.
+
+Error bound
+~~~~~~~~~~~
+
+Let ``U_s`` be the number of stages after stage s that did not scale. When no
+output saturated, every output bin lies within
+
+::
+
+   E = 1.5 * sum_{s=0}^{L-1} 2^(U_s)
+
+LSBs, measured as the modulus of the complex difference, of ``X[k] / 2^e``
+computed in double precision. When every stage scales the bound is ``1.5*L``,
+21 LSBs at 16,384 points. In block floating point no output saturates as long
+as every input part lies within -16,384 .. 16,383, because an unscaled stage
+reads only parts below 8,192 and a scaled stage does not raise the largest
+modulus. The fixed schedule gives no such guarantee, and its user must choose
+the schedule for its input range.
+
+Timing
+~~~~~~
+
+The engine reads both points of a butterfly in one cycle and writes both
+results in another, with reads in even and writes in odd cycles counted from
+the start, so reads and writes never meet on a bank. Stage 0 needs no
+multiplier and does two butterflies per read cycle. Between stages the
+pipeline drains, which adds four cycles per stage. From the cycle of an
+accepted ``start`` to the cycle of ``fft_done`` takes
+
+::
+
+   cycles(L) = 2 + N/2 + (L - 1)*N + 4*L
+
+.. list-table::
+   :header-rows: 1
+
+   * - log2n
+     - points
+     - cycles
+     - cycles per butterfly
+   * - 7
+     - 128
+     - 862
+     - 1.92
+   * - 10
+     - 1,024
+     - 9,770
+     - 1.91
+   * - 14
+     - 16,384
+     - 221,242
+     - 1.93
+
+Job arbiter
+-----------
+
+The requesters are ``seq_fll_req[c]``, a level from each channel's sequencer,
+and ``weak_req``, a one-cycle pulse that the weak-signal search raises at the
+start of a bit. An FLL job is one capture, one transform and one peak search,
+all done by frequency acquisition for the granted channel. A weak job is one
+bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
+
+1. The memory is free when no job is held. A release or an abort frees it in
+   the following cycle.
+2. A ``weak_req`` is granted in its own cycle (``fft_weak_grant`` high) when
+   the memory is free. It is also granted while the weak search already holds
+   the memory and no channel has ``seq_fll_req`` high, and the weak job then
+   continues for another bit without a release. Otherwise it is refused and
+   that bit is lost to the weak search. In the small build ``weak_req`` is
+   ignored.
+3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
+   search as waiting. While it waits and the memory is free, no FLL job is
+   granted, so the weak search gets the next bit. The mark is cleared by the
+   next weak grant, or after 2^20 free cycles in case the weak search has
+   stopped.
+4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
+   channel c requests with ``seq_abort[c]`` low, one channel is granted. The
+   choice is round-robin: the search starts at the channel after the last one
+   granted, and at channel 0 after reset. ``fft_fll_grant`` pulses in the
+   cycle after the decision, with the channel on ``fft_grant_chan``, and the
+   job is held from that cycle.
+
+``fft_busy`` is high from the grant cycle up to and including the cycle of the
+release. Because ``weak_req`` wins against FLL requests that arrive in the same
+cycle, and an FLL grant blocks a weak request in the cycle after, the two kinds
+of job never overlap. The release of one job and a grant never fall in one
+cycle.
+
+Abort
+-----
+
+``seq_abort[c]`` is a level. If channel c holds the FLL job, the engine stops
+the transform at once, writes nothing further, frees the memory in the next
+cycle and never pulses ``fft_done`` for it. Frequency acquisition drops the
+capture or search without any Doppler step or report. Both units raise their
+acknowledge (``fft_abort_ack[c]``, ``fqa_abort_ack[c]``) one cycle after
+``seq_abort[c]`` rises and drop it one cycle after it falls. A channel that
+holds no job is acknowledged the same way, and no channel is granted while its
+abort is high.
+
+Frequency acquisition
+---------------------
+
+Capture
+~~~~~~~
+
+On ``fft_fll_grant`` for channel c (with ``seq_abort[c]`` low), frequency
+acquisition latches that channel's ``reg_fll_weight`` (w, 9 bits, 256 = 1.0)
+and ``reg_fll_lock_bound`` (B, 8 bits, in 1/16 of a bin). It then takes the next
+16,384 samples with ``ddc_fq_valid[c]`` high, starting in the cycle after the
+grant. Sample n, with parts ``I`` and ``Q`` from ``ddc_fq_i`` and ``ddc_fq_q``,
+is squared and written to ``wr_addr = n``:
+
+::
+
+   re = clamp(round_16(I*I - Q*Q))
+   im = clamp(round_16(2*I*Q))
+
+``clamp`` limits to -16,384 .. 16,383, the range for which block floating point
+is safe. For example ``I = 4096, Q = 0`` gives ``(256, 0)``. The transform is
+started with ``log2n = 14``, ``scale_fixed = 0``, as soon as the last sample is
+written.
+
+Peak search
+~~~~~~~~~~~
+
+After ``fft_done`` every bin k = 0 .. 16,383 is read once in order and its
+power ``P[k] = re^2 + im^2`` (32 bits, unsigned) is formed. The peak ``k0`` is
+the first bin holding the largest power, so a tie goes to the lower bin. The
+neighbours wrap around: ``P[-1]`` is ``P[16383]`` and ``P[16384]`` is ``P[0]``.
+
+Interpolation
+~~~~~~~~~~~~~
+
+For a tone between bins with an unwindowed transform, the magnitudes obey
+``|X[k0+1]| / |X[k0]| = d / (1 - d)`` for a tone at ``k0 + d``. The fraction is
+found from the powers with multipliers only. Let ``P0 = P[k0]``,
+``PL = P[k0-1]`` and ``PR = P[k0+1]``.
+
+* If ``PR > PL``, the side is +1 and ``Pn = PR``.
+* If ``PL > PR``, the side is -1 and ``Pn = PL``.
+* If they are equal, ``j = 0``.
+
+Otherwise ``j`` is the number of m in 1 .. 32 for which
+
+::
+
+   (2m - 1)^2 * P0 <= (129 - 2m)^2 * Pn
+
+which is the test ``d <= (2m - 1)/128`` at the midpoint between steps of 1/64
+bin. The passing m always form the run 1 .. j, and the engine tests one m per
+cycle. The fraction is ``delta = side * j / 64``.
+
+Update and report
+~~~~~~~~~~~~~~~~~
+
+The signed peak bin is ``k = k0`` for ``k0 < 8192`` and ``k = k0 - 16384``
+otherwise. In 1/64-bin units the offset is ``F = 64*k + side*j``, and one bin is
+8,192 FCW LSBs, so the outputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+   * - ``fqa_dop_delta``
+     - ``(w*F + 1) >> 1``, which is ``w/256 * (k + delta) * 8192`` rounded
+       half up
+   * - ``fqa_upd_estimate``
+     - ``F * 128``, the unweighted offset in FCW LSBs
+   * - ``fqa_upd_in_bound``
+     - 1 when ``|F| < 4*B``, which is ``|k + delta| < B/16``
+
+A positive offset means the carrier sits above the NCO, so the Doppler word
+must grow. Because the DDC mixes with ``exp(-j*phase)``, a residual carrier at
+``+f`` Hz appears at ``+2f`` after squaring, in bin ``k = f / 156.25``.
+For example a residual of +468.75 Hz peaks at bin 3 with ``delta = 0`` and
+gives ``F = 192``, an estimate of 24,576 and, with ``w = 192``, a step of
+18,432.
+
+``fqa_dop_add_valid[c]`` pulses for one cycle with ``fqa_dop_delta``. In the
+next cycle ``fqa_upd_valid[c]`` pulses with ``fqa_upd_in_bound`` and
+``fqa_upd_estimate``, together with ``fqa_release``. The three values hold
+until the next update. None of the pulses appears in a cycle in which
+``seq_abort[c]`` is high.
+
+Timing
+~~~~~~
+
+An FLL job takes the capture (16,384 samples, one every 16 cycles, so
+262,144 cycles), the transform (221,242 cycles), the read and search
+(16,384 cycles plus a pipeline of 6), and 34 cycles for the interpolation and
+the update, about 500,000 cycles or 6.1 ms in all.
+
+Resources
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - SRAM
+     - multipliers
+   * - ``gb_fft``
+     - four 2048x64 single-port banks
+     - 4 of 16x18 for the butterfly, 4 of 17x11 or 17x5 for the twiddle
+   * - ``gb_freq_acq``
+     - none
+     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 32x14 for
+       the interpolation, 1 of 9x20 for the update
