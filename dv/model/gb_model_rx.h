@@ -53,6 +53,43 @@ double gb_stim_amplitude(const gb_stim_t *st);
 double gb_stim_noise_sigma(const gb_stim_t *st);
 int gb_stim_clips(const gb_stim_t *st);
 
+/* FFT engine */
+void gb_fft_twiddle(int t, int32_t *wr, int32_t *wi);
+int gb_fft_model(const int32_t *in_re, const int32_t *in_im, int32_t *out_re, int32_t *out_im,
+                 int log2n, int scale_fixed, int sched, int *scaled_mask, int *sat_count);
+double gb_fft_bound(int log2n, int scaled_mask);
+
+/* frequency acquisition */
+typedef struct {
+    int peak;
+    int side;
+    int j;
+    int32_t offset;   /* 1/64 bin */
+    int32_t delta;    /* Doppler step, FCW LSBs */
+    int32_t estimate; /* unweighted, FCW LSBs */
+    int in_bound;
+    uint32_t p0;
+} gb_fqa_result_t;
+
+void gb_fqa_square(int32_t i, int32_t q, int32_t *re, int32_t *im);
+void gb_fqa_update(const int32_t *bin_re, const int32_t *bin_im, int weight, int bound,
+                   gb_fqa_result_t *res);
+
+/* N-segment search */
+typedef struct {
+    int32_t t_i[64];
+    int32_t t_q[64];
+    int64_t z[64];
+    int64_t rn;
+    int64_t amag;
+    int hit;
+} gb_srch_result_t;
+
+int gb_srch_level(int code4);
+int gb_srch_mag(int level_i, int level_q);
+void gb_srch_direct(const int *win_i, const int *win_q, const uint8_t *code, int nlog2,
+                    int theta, gb_srch_result_t *res);
+
 #define GB_FS_HZ 81.92e6
 #define GB_IF_HZ 140.0e6
 #define GB_CHIP_HZ 3.069e6
