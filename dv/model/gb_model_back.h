@@ -69,6 +69,93 @@ typedef struct {
 void gbm_sb_reset(gbm_sb_t *sb);
 int gbm_sb_check(gbm_sb_t *sb, const gbm_link_t *link, const uint8_t *payload, int len);
 
+/* Viterbi decoder as the decoder specification defines it */
+#define GBM_VIT_BLOCK 64
+#define GBM_VIT_RING 256
+#define GBM_VIT_WINDOW 256
+#define GBM_VIT_GROWTH_LIMIT 224
+
+typedef struct {
+    long long metric[64];
+    uint64_t decision[GBM_VIT_RING];
+    long long step;
+    long long best_prev;
+    long long growth;
+    int have_first;
+    int first;
+    int slip;
+    int node_lock;
+    int slips;
+    uint8_t *bits;
+    int bit_count;
+    int bit_cap;
+} gbm_vit_t;
+
+void gbm_vit_restart(gbm_vit_t *vit);
+void gbm_vit_symbol(gbm_vit_t *vit, int soft);
+void gbm_vit_free(gbm_vit_t *vit);
+int gbm_vit_branch(unsigned u, int soft_g1, int soft_g2);
+
+/* frame sync and frame status word */
+enum { GBM_FSY_SEARCH, GBM_FSY_VERIFY, GBM_FSY_LOCK };
+enum { GBM_FRAME_OK, GBM_FRAME_CRC_FAIL, GBM_FRAME_HDR_FAIL };
+
+typedef struct {
+    int len;
+    int search_tol;
+    int check_tol;
+    int flywheel;
+    int tfvn;
+    int scid;
+    int check_en;
+    int chan;
+} gbm_fsy_cfg_t;
+
+typedef struct {
+    uint8_t data[GBM_MAX_FRAME];
+    int len;
+    uint32_t status;
+    int outcome;
+} gbm_fsy_frame_t;
+
+typedef struct {
+    gbm_fsy_cfg_t cfg;
+    int state;
+    uint32_t shift;
+    int search_bits;
+    int polarity;
+    int in_frame;
+    int frame_bits;
+    int check_bits;
+    int misses;
+    int marker_errors;
+    int marker_missed;
+    int frame_len;
+    uint8_t cur[GBM_MAX_FRAME];
+    gbm_fsy_frame_t *frames;
+    int frame_count;
+    int frame_cap;
+} gbm_fsy_t;
+
+void gbm_fsy_restart(gbm_fsy_t *fsy, const gbm_fsy_cfg_t *cfg);
+void gbm_fsy_bit(gbm_fsy_t *fsy, int bit);
+void gbm_fsy_free(gbm_fsy_t *fsy);
+uint32_t gbm_frame_status(const gbm_fsy_cfg_t *cfg, const uint8_t *frame, int len, int polarity, int missed,
+                          int marker_errors, int *outcome);
+
+/* DMA records and bursts */
+#define GBM_REC_HDR_BYTES 8
+
+typedef struct {
+    uint32_t addr;
+    int beats;
+} gbm_burst_t;
+
+int gbm_rec_bytes(int payload_len);
+uint32_t gbm_rec_word0(int payload_len, int ring, int seq);
+int gbm_dma_free(uint32_t size, uint32_t rptr, uint32_t iptr);
+int gbm_dma_bursts(uint32_t base, uint32_t size, uint32_t offset, int record_bytes, gbm_burst_t *bursts, int max);
+
 #ifdef __cplusplus
 }
 #endif
