@@ -1,0 +1,380 @@
+Receive front end
+=================
+
+Each receive channel has its own front end, built from three units that run
+at the sample rate: ``gb_ddc`` mixes the ADC samples to baseband and
+integrates them over chips, ``gb_agc`` turns the chip sums into 4-bit codes,
+and ``gb_trk_chan`` runs the code NCO and the code generators, tells the DDC
+where chips begin and correlates the chip codes with the local code. The
+units talk over the per-chip handshakes below, all in the one clock domain.
+This section gives the arithmetic exactly, so that the reference model can
+predict every value these units put on their ports.
+
+We count samples from reset. Sample 0 is the ``adc_data`` value present at
+the first rising clock edge at which ``rst_n`` is high and ``reg_srst`` is
+low, and sample *s* is the one *s* cycles later. Cycle *s* is the clock
+cycle that ends with that edge. A hard reset or a soft reset (``reg_srst``,
+a synchronous clear held for at least one cycle) returns every register of
+these units to its reset value, so counting starts again from 0.
+
+Notation: ``floor`` rounds toward minus infinity, ``>>>`` is an arithmetic
+shift, ``sat_n(x)`` clamps *x* to the n-bit two's complement range, and
+``mod`` gives a result in ``[0, m)``.
+
+
+Digital down-converter
+----------------------
+
+Carrier NCO
+~~~~~~~~~~~
+
+The carrier phase θ is a 32-bit register, 0 after reset. In every cycle
+
+``θ[s+1] = (θ[s] + reg_if_fcw + D[s]) mod 2^32``
+
+where ``D[s]`` is the Doppler word (``ddc_doppler_fcw``) in cycle *s*. Sample
+*s* is mixed with ``θ[s]``.
+
+The 140 MHz IF is sampled at 81.92 MHz and appears at 23.84 MHz with its
+spectrum inverted. The reset value of ``reg_if_fcw`` (0x4A80_0000) is exactly
+23.84 MHz. Because of the inversion, an RF Doppler shift of +f shows up as
+-f at the ADC, so the Doppler word that cancels it is
+``D = -f * 2^32 / 81.92 MHz``. The Doppler word always has the sign of the
+alias, not of the RF.
+
+Sine table
+~~~~~~~~~~
+
+The top ten phase bits ``p = θ[31:22]`` select the table entry. The quadrant
+is ``q = p[9:8]`` and the address is ``a = p[7:0]``. The quarter-wave table
+holds 256 unsigned 9-bit entries
+
+``T[a] = round(511 * sin(2π (a + 0.5) / 1024))``, for a = 0 .. 255,
+
+rounded to the nearest integer (no entry lies on a tie). The half-step offset
+makes the quarter exactly symmetric, so ``T[255 - a]`` is the cosine of the
+same angle. T[0] is 2 and T[255] is 511. Sine S and cosine C are then
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - S
+     - C
+   * - 0
+     - ``T[a]``
+     - ``T[255-a]``
+   * - 1
+     - ``T[255-a]``
+     - ``-T[a]``
+   * - 2
+     - ``-T[a]``
+     - ``-T[255-a]``
+   * - 3
+     - ``-T[255-a]``
+     - ``T[a]``
+
+Mixer
+~~~~~
+
+Baseband is ``x * exp(-jθ)``, with *x* the 10-bit signed ADC sample. The two
+products are 19-bit signed and are rounded to 13 bits by adding half an LSB
+and shifting:
+
+* ``mi[s] = (x[s] * C + 32) >>> 6``
+* ``mq[s] = (-(x[s] * S) + 32) >>> 6``
+
+Both lie in -4088 .. 4088, so nothing saturates here, even at ADC full scale.
+
+Chip integrate-and-dump
+~~~~~~~~~~~~~~~~~~~~~~~
+
+There are three integrators, one per grid (early, prompt and late), each with
+an I and a Q accumulator of 18 bits. The strobe of a grid
+(``trk_early_stb``, ``trk_prompt_stb``, ``trk_late_stb``) high in cycle *k*
+means that sample *k* is the first sample of a new chip on that grid. In that
+case the accumulator's contents, which are the sum of the samples from the
+previous strobe of the grid up to sample *k-1*, are dumped, and the
+accumulator restarts with sample *k*. Otherwise sample *k* is added. Every
+addition saturates, ``acc = sat_18(acc + m)``.
+
+The dump of a strobe in cycle *k* appears on ``ddc_<grid>_i/q`` with
+``ddc_<grid>_valid`` high in cycle *k + 4*, for one cycle. The outputs hold
+their value until the next dump of the grid. The accumulators are 0 after
+reset, so the first dump of each grid after a reset holds a partial chip.
+
+Frequency path
+~~~~~~~~~~~~~~
+
+The frequency path decimates ``mi`` and ``mq`` by 16 in two steps. The first
+is a third-order CIC decimator by 8 with a differential delay of 1. Its
+output *m* is
+
+``c[m] = Σ_{j=0..21} h[j] * mi[8m + 7 - j]`` (and the same for Q),
+
+where h is the convolution of three boxcars of length 8, the coefficients of
+``((1 - z^-8) / (1 - z^-1))^3``: 1, 3, 6, 10, 15, 21, 28, 36, 42, 46, 48, 48,
+46, 42, 36, 28, 21, 15, 10, 6, 3, 1. The sum is 512, so the CIC grows the
+signal by 9 bits, and c fits in 22 bits for every input. The registers use
+modulo 2^22 arithmetic, which gives the exact sum. Samples before sample 0
+count as 0.
+
+The second step is a half-band decimator by 2, with integer taps
+b = 3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3 (a gain of 512). Its output *n*
+is
+
+``y[n] = Σ_{i=0..10} b[i] * c[2n + 1 - i]``
+
+``ddc_fq_i[n] = sat_16((y[n] + 2^14) >>> 15)`` (and the same for Q).
+
+The DC gain from ``mi`` to ``ddc_fq_i`` is therefore 1/64, so a full-scale
+carrier at the NCO frequency gives about ±32,704. The negative taps can
+overshoot, which is why the last step saturates.
+
+``ddc_fq_valid`` is high for one cycle every 16 cycles (5.12 Msps), with
+``ddc_fq_i`` and ``ddc_fq_q`` of the same output. Output *n* is valid in
+cycle ``16n + 27``. The two halves of a pair are always taken from the same
+output.
+
+Doppler word
+~~~~~~~~~~~~
+
+The Doppler word D is a 32-bit register in the DDC, 0 after reset, shown on
+``ddc_doppler_fcw``. It has one writer at a time, chosen by
+``seq_dop_owner``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - owner
+     - write
+     - effect
+   * - FQA (1)
+     - ``fqa_dop_add_valid``
+     - ``D = (D + fqa_dop_delta) mod 2^32``
+   * - LOOP (2)
+     - ``loop_dop_wr_valid``
+     - ``D = loop_dop_word``
+
+A write in cycle *k* is seen on ``ddc_doppler_fcw`` from cycle *k + 1*, so
+the step from ``θ[k+1]`` to ``θ[k+2]`` is the first to use it. A write from
+a unit that is not the owner is ignored, and the unit's checker flags it.
+Owner NONE (0) or 3 accepts no writes. The word wraps modulo 2^32 and never
+saturates.
+
+Doppler phase
+~~~~~~~~~~~~~
+
+``ddc_dop_phase`` is a 64-bit accumulator of the Doppler word alone, with 32
+bits of whole cycles above 32 bits of fraction. It is 0 after reset, and in
+every cycle
+
+``P[s+1] = (P[s] + sign_extend_64(D[s])) mod 2^64``.
+
+The output in cycle *s* is ``P[s]``. Only a hard or soft reset clears it. A
+change of owner, rate or sequencer state never reloads it, nor the carrier
+NCO.
+
+
+Automatic gain control
+----------------------
+
+The AGC quantizes each chip dump d (18-bit signed) to a 4-bit two's complement
+code v in -8 .. 7, which stands for the odd level ``L = 2v + 1`` (so -15 ..
++15). The quantizer is mid-rise and symmetric about -1/2, and its step is
+``4G`` dump LSBs, where G is the 12-bit gain word ``agc_gain``:
+
+* ``a = d`` if d >= 0, else ``a = -d - 1`` (the one's complement, 0 .. 131,071)
+* ``u = min(7, floor(a / (4G)))``, that is the count of j in 1 .. 7 with
+  ``a >= 4jG``
+* ``v = u`` if d >= 0, else ``v = -u - 1``
+
+A larger G is a coarser step and gives smaller codes. With G = 0 every code
+is at full scale (u = 7). For example, with G = 256 (step 1,024) the dump
+2,500 gives u = 2, v = 2, L = +5, and the dump -2,500 gives a = 2,499, v = -3,
+L = -5.
+
+The dump of every grid is quantized with the gain of the cycle in which it
+arrives, and the codes appear on ``agc_<grid>_i/q`` with
+``agc_<grid>_valid`` one cycle after ``ddc_<grid>_valid``. The outputs hold
+until the next chip of the grid.
+
+Gain control
+~~~~~~~~~~~~
+
+The gain follows the mean magnitude of the prompt chips. Over a window of
+``N = 2^reg_agc_window`` prompt chips the AGC sums ``M = Σ (|L_I| + |L_Q|)``
+and compares it with the target ``T = (reg_agc_target + 10) * N``. The target
+therefore asks for a mean level magnitude of ``(reg_agc_target + 10) / 2``
+per component, 5 at the reset value, which suits Gaussian noise well (a step
+of about σ/3). At the end of a window, and only then, G changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition (first that holds)
+     - new G
+   * - ``M >= 2T``
+     - ``2G``
+   * - ``2M < T``
+     - ``G >> 1``
+   * - ``8M > 9T``
+     - ``G + max(G >> 4, 1)``
+   * - ``8M < 7T``
+     - ``G - max(G >> 4, 1)``
+   * - otherwise
+     - G
+
+The result is clamped to 1 .. 4,095. A window ends with the prompt chip that
+brings the chip count to N or beyond (the count is compared with the value of
+``reg_agc_window`` at that chip), and the count and sum then restart from 0.
+The new gain applies to dumps that arrive at the AGC two or more cycles after
+the window's last prompt dump, so a dump of another grid arriving in the
+cycle after it is still quantized with the old gain.
+
+With ``reg_agc_freeze`` set, windows still run but G stays. With
+``reg_agc_manual`` set, G follows ``reg_agc_gain`` one cycle later and is not
+clamped, and manual has priority over freeze. Leaving manual keeps the last
+G, and the window in progress ends as usual. ``agc_gain`` is 256 (0x100)
+after reset, the reset value of the register field.
+
+
+Tracking channel
+----------------
+
+Code NCO
+~~~~~~~~
+
+The code phase is a 10-bit chip index n (0 .. 1,022), a 32-bit fraction f
+and a 32-bit epoch count E, all 0 after reset. The rate is
+``R = (reg_code_fcw + O) mod 2^32`` chips per sample in units of 2^-32, where
+O is the last ``loop_code_offset`` taken with ``loop_code_valid`` (0 after
+reset). An offset taken in cycle *k* is used from the step out of cycle
+*k + 1*. The nominal ``reg_code_fcw`` is 0x0997_3333, which is
+3.069/81.92 * 2^32.
+
+In every cycle the fraction takes the rate and, in a slew cycle, the slew:
+
+``f' = f + R + (slew_frac << 24)``, carry ``k = floor(f' / 2^32)`` (0 .. 2)
+
+``t = n + k + slew_chips``
+
+``(n, E) = (t mod 1023, E + floor(t / 1023))``, ``f = f' mod 2^32``
+
+where a slew is ``seq_slew_valid`` high, with ``seq_slew_chips`` signed
+(-1,024 .. 1,023) and ``seq_slew_frac`` in 1/256 chip. Outside a slew cycle
+both are 0. A positive slew moves the local code ahead, so it reaches a given
+chip earlier. The epoch count wraps modulo 2^32 and counts down on a borrow.
+For example, with n = 1,020, f = 0xF000_0000 and a slew of +3 chips and
+128/256 at the nominal rate, f' = 0x1_7997_3333, so k = 1 and t = 1,024, and
+the new phase is n = 1, E + 1, f = 0x7997_3333.
+
+``trk_code_chip``, ``trk_code_frac`` and ``trk_code_epoch`` show n, f and E
+of the current cycle. The phase of sample *s* is the code phase in cycle
+*s*, and this is the phase of the prompt grid.
+
+Gold code
+~~~~~~~~~
+
+The code is the XOR of two 10-stage LFSRs. Bit i-1 of a state or taps word
+is stage i. At each step every stage i moves to stage i+1, and stage 1 takes
+the feedback, which is the XOR of the stages whose tap bits are set. The
+output of each LFSR is stage 10, and the code bit is the XOR of the two
+outputs. Chip 0 is the output with both LFSRs holding their initial states
+(``reg_g1_init``, ``reg_g2_init``), and chip m the output after m steps. The
+reset taps 0x204 and 0x3A6 are x^10 + x^3 + 1 and
+x^10 + x^9 + x^8 + x^6 + x^3 + x^2 + 1, both with all-ones initial states.
+The generators are reloaded with the initial states after chip 1,022, so the
+code has period 1,023 whatever the taps. A code bit 0 stands for +1 and 1
+for -1.
+
+Chip grids
+~~~~~~~~~~
+
+The early grid leads the prompt grid by δ and the late grid lags it by δ, in
+code phase:
+
+``δ = reg_spacing * reg_code_fcw`` (2^-32 chip units),
+
+which is ``reg_spacing`` samples at the nominal chip rate. δ must be less than
+one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
+reset value 13 gives 0.487 chip.
+
+Take the code phase as one extended number ``Φ = (1023E + n) + f/2^32``
+(without the modulo of E). The grids' chip numbers are ``floor(Φ + δ)``
+(early), ``floor(Φ)`` (prompt) and ``floor(Φ - δ)`` (late). A grid's strobe
+is high in cycle *s* exactly when its chip number in cycle *s* differs from
+that in cycle *s-1*, and sample *s* is then the first of the grid's new
+chip. That chip has code index ``chip number mod 1023``, and it is despread
+with the code bit of that index. A slew that moves a chip number gives one
+strobe, however far it moves it.
+
+After a slew the tracking generator has to catch up with the new index. It
+steps forward by up to 4 chips per cycle (never past chip 1,022, where it
+reloads), starting in the cycle after the slew, until it holds the new prompt
+index plus two. A chip that starts in a slew cycle or while the generator
+catches up is despread with code bit 0. A slew of d chips forward takes
+about d/4 cycles, and a slew backward by b chips about (1023 - b)/4 cycles.
+The search never needs this generator, and in tracking there are no slews.
+
+Chip codes and despreading
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every prompt chip, one cycle after its ``agc_prompt_valid``:
+
+* ``trk_chip_valid`` is high, with ``trk_chip_i/q`` equal to the prompt codes
+  v and ``trk_chip_index`` equal to the chip's code index.
+* ``trk_desp_valid`` is high, with ``trk_desp_i/q = L * c``, the prompt
+  levels times the code sign, 5-bit two's complement odd values in
+  -15 .. +15.
+
+Correlators
+~~~~~~~~~~~
+
+The early, prompt and late correlators add ``L * c`` of their own chips, I
+and Q apart, into 24-bit sums. Each addition saturates.
+
+A dump is requested by a ``sym_boundary`` pulse, and also, when
+``reg_dump_len`` is not 0, in the cycle after the prompt chip that makes the
+count of prompt chips since the last dump equal ``reg_dump_len``. Two
+requests in one cycle make one dump, and a request with no prompt chip since
+the last dump is ignored. Let j be the code index of the last prompt chip
+before the request. ``sym_boundary`` must come after the ``trk_desp_valid``
+of the symbol's last chip and before the next one, and a prompt chip that
+arrives in the cycle of a request belongs to the next dump.
+
+The dump holds, for each grid, the chips up to and including the one with
+index j:
+
+* Prompt: every prompt chip since the last dump.
+* Early: every early chip since the last dump, except that an early chip
+  with index j+1 (mod 1023) that has already arrived goes to the next dump.
+  The early grid leads, so chip j has always arrived and chip j+2 never has.
+* Late: late chip j arrives up to δ after the prompt chip. If it has already
+  arrived, the late sum closes at the request. Otherwise the late sum closes
+  at the next arrival of a late or prompt chip. A late chip arriving then
+  with index j is included, and any other chip goes to the next dump.
+
+``trk_dump_valid`` is high for one cycle in the cycle after the late sum
+closes, with the six sums on ``trk_early_i`` .. ``trk_late_q``. They hold
+until the next dump. All sums then restart from the chips that were passed
+on. Normally the dump comes at most δ plus 7 cycles after the request.
+
+Local code for the search
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pulse of ``srch_code_req`` with ``srch_code_start`` = S starts a code load
+from a second generator, so tracking is never touched. The second generator
+is loaded with the initial states and stepped forward S chips, 4 per cycle,
+and then ``trk_code_valid`` is high for exactly 256 consecutive cycles with
+``trk_code_bit`` carrying code bits S, S+1, .. S+255, wrapping after 1,022.
+The first bit appears no later than 260 cycles after the request. A request
+during a load restarts the load. Between loads ``trk_code_valid`` is low.
+
+Limits and checks
+~~~~~~~~~~~~~~~~~
+
+The rate must stay below one chip per sample, which any 32-bit word does.
+δ must stay below one chip, and the checker flags a larger value. Every
+pipeline in these units has a fixed latency, so no unit ever stalls or
+drops a chip.
