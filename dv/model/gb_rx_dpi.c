@@ -1,4 +1,5 @@
 /* DPI entry points of the receive-side model */
+#include <math.h>
 #include <stdlib.h>
 #include "gb_model_rx.h"
 
@@ -17,6 +18,10 @@ double gb_stim_true_doppler(void *handle);
 int gb_stim_clip_count(void *handle);
 void gb_stim_delete(void *handle);
 int gb_code_chip(int taps, int init, int index);
+void gb_fft_vec_gen(int kind, int log2n, int seed);
+int gb_fft_vec_in(int index);
+int gb_fft_vec_run(int log2n, int scale_fixed, int sched);
+int gb_fft_vec_out(int index);
 
 #ifdef __cplusplus
 }
@@ -122,4 +127,77 @@ int gb_code_chip(int taps, int init, int index)
     uint8_t chips[1023];
     gb_code_gen(taps & 0x3FF, (taps >> 16) & 0x3FF, init & 0x3FF, (init >> 16) & 0x3FF, chips);
     return chips[((index % 1023) + 1023) % 1023];
+}
+
+/* FFT vectors: 0 tone, 1 noise, 2 full scale, 3 impulse, 4 small noise, 5 small impulse */
+static int32_t fft_in_re[16384], fft_in_im[16384];
+static int32_t fft_out_re[16384], fft_out_im[16384];
+
+static int32_t clip_part(double x, int lo, int hi)
+{
+    x = floor(x + 0.5);
+    if (x < lo)
+        return lo;
+    if (x > hi)
+        return hi;
+    return (int32_t)x;
+}
+
+void gb_fft_vec_gen(int kind, int log2n, int seed)
+{
+    const double pi = 3.14159265358979323846;
+    int n = 1 << log2n;
+    int k;
+    double f = n / 8 + 0.37;
+    gb_rng_t rng;
+    gb_rng_seed(&rng, (uint64_t)(unsigned)seed * 7919 + (uint64_t)kind * 131 + (uint64_t)log2n);
+    for (k = 0; k < n; k++) {
+        fft_in_re[k] = 0;
+        fft_in_im[k] = 0;
+        switch (kind) {
+        case 0:
+            fft_in_re[k] = clip_part(12000.0 * cos(2.0 * pi * f * k / n), -16384, 16383);
+            fft_in_im[k] = clip_part(12000.0 * sin(2.0 * pi * f * k / n), -16384, 16383);
+            break;
+        case 1:
+            fft_in_re[k] = clip_part(3000.0 * gb_rng_gauss(&rng), -16384, 16383);
+            fft_in_im[k] = clip_part(3000.0 * gb_rng_gauss(&rng), -16384, 16383);
+            break;
+        case 2:
+            fft_in_re[k] = (gb_rng_next(&rng) >> 63) ? -16384 : 16383;
+            fft_in_im[k] = (gb_rng_next(&rng) >> 63) ? -16384 : 16383;
+            break;
+        case 3:
+            if (k == 5) {
+                fft_in_re[k] = 16383;
+                fft_in_im[k] = -16384;
+            }
+            break;
+        case 4:
+            fft_in_re[k] = clip_part(200.0 * gb_rng_gauss(&rng), -16384, 16383);
+            fft_in_im[k] = clip_part(200.0 * gb_rng_gauss(&rng), -16384, 16383);
+            break;
+        default:
+            if (k == 5) {
+                fft_in_re[k] = 1024;
+                fft_in_im[k] = -1024;
+            }
+            break;
+        }
+    }
+}
+
+int gb_fft_vec_in(int index)
+{
+    return (int)(((uint32_t)(fft_in_re[index] & 0xFFFF) << 16) | (uint32_t)(fft_in_im[index] & 0xFFFF));
+}
+
+int gb_fft_vec_run(int log2n, int scale_fixed, int sched)
+{
+    return gb_fft_model(fft_in_re, fft_in_im, fft_out_re, fft_out_im, log2n, scale_fixed, sched, 0, 0);
+}
+
+int gb_fft_vec_out(int index)
+{
+    return (int)(((uint32_t)(fft_out_re[index] & 0xFFFF) << 16) | (uint32_t)(fft_out_im[index] & 0xFFFF));
 }
