@@ -53,6 +53,44 @@ double gb_stim_amplitude(const gb_stim_t *st);
 double gb_stim_noise_sigma(const gb_stim_t *st);
 int gb_stim_clips(const gb_stim_t *st);
 
+/* receive front end */
+typedef struct {
+    uint32_t if_fcw;
+    uint32_t theta;
+    uint32_t dop;
+    uint64_t dop_phase;
+    int64_t sample;
+    int32_t acc_i[3], acc_q[3];
+    int32_t hist_i[22], hist_q[22];
+    int64_t cic_i[11], cic_q[11];
+} gb_ddc_t;
+
+typedef struct {
+    int32_t mi, mq;
+    int dump_valid[3];
+    int32_t dump_i[3], dump_q[3];
+    int fq_valid;
+    int32_t fq_i, fq_q;
+} gb_ddc_out_t;
+
+typedef struct {
+    uint32_t fcw;
+    uint32_t offset;
+    uint64_t delta;
+    int chip;
+    uint32_t frac;
+    uint32_t epoch;
+    int64_t last_grid[3];
+} gb_code_nco_t;
+
+void gb_ddc_sincos(uint32_t theta, int *s, int *c);
+void gb_ddc_init(gb_ddc_t *d, uint32_t if_fcw);
+void gb_ddc_step(gb_ddc_t *d, int x, const int strobe[3], gb_ddc_out_t *out);
+int gb_agc_code(int32_t dump, int gain);
+int gb_agc_next_gain(int gain, int64_t m, int window, int target);
+void gb_code_nco_init(gb_code_nco_t *nco, uint32_t fcw, int spacing);
+void gb_code_nco_step(gb_code_nco_t *nco, int slew_valid, int slew_chips, int slew_frac, int strobe[3]);
+
 /* FFT engine */
 void gb_fft_twiddle(int t, int32_t *wr, int32_t *wi);
 int gb_fft_model(const int32_t *in_re, const int32_t *in_im, int32_t *out_re, int32_t *out_im,
