@@ -10,6 +10,9 @@ gb_trk_chan.v
 gb_symsync.v
 gb_loop.v
 gb_chan_seq.v
+gb_fft_twiddle.v
+gb_fft_bfly.v
+gb_fft_arb.v
 gb_fft.v
 gb_freq_acq.v
 gb_code_search.v

@@ -1,0 +1,123 @@
+// Job arbiter of the FFT engine. A job owns the whole FFT memory from grant to
+// release. The weak search can only take the memory at a bit start, so its
+// request is granted in its own cycle or refused, and a refusal during an FLL
+// job makes the next free slot its own. FLL requests are served round-robin,
+// channel 0 first after reset.
+module gb_fft_arb #(
+    parameter NCH = 2,
+    parameter WEAK_EN = 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [NCH-1:0] seq_fll_req,
+    input wire weak_req,
+    input wire [NCH-1:0] seq_abort,
+    input wire fqa_release,
+    input wire weak_release,
+    output reg arb_fll_grant,
+    output reg [0:0] arb_grant_chan,
+    output wire arb_weak_grant,
+    output wire arb_busy,
+    output reg [NCH-1:0] arb_abort_ack,
+    output reg arb_own_fll,
+    output reg arb_own_weak,
+    output wire arb_job_end
+);
+
+  localparam WAIT_W = 20;
+  localparam CHAN_W = 1;
+  localparam integer LAST_INT = NCH - 1;
+  localparam [CHAN_W-1:0] LAST_CHAN = LAST_INT[CHAN_W-1:0];
+
+  // requests
+  wire [NCH-1:0] arb_fll_live = seq_fll_req & ~seq_abort;
+  wire arb_fll_pending = |arb_fll_live;
+  wire arb_weak_live = (WEAK_EN != 0) && weak_req;
+  wire arb_free = !arb_own_fll && !arb_own_weak;
+  wire arb_owner_abort = arb_own_fll && seq_abort[arb_grant_chan];
+
+  reg arb_weak_wait;
+  reg [WAIT_W-1:0] arb_wait_count;
+  reg [CHAN_W-1:0] arb_next_chan;
+
+  // A weak request in the weak job's own release cycle continues the job and
+  // the release is void, because the bit it starts would otherwise be lost.
+  assign arb_weak_grant = arb_weak_live && (arb_free || (arb_own_weak && !arb_fll_pending));
+  assign arb_busy = arb_own_fll || arb_own_weak || arb_weak_grant;
+  assign arb_job_end = (arb_own_fll && (fqa_release || arb_owner_abort)) ||
+                       (arb_own_weak && weak_release && !arb_weak_grant);
+
+  wire arb_fll_go = arb_free && !arb_weak_live && !arb_weak_wait && arb_fll_pending;
+
+  // round-robin pick
+  reg [CHAN_W-1:0] arb_pick;
+  integer offset;
+  // Only the low bits of the channel index are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer chan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    arb_pick = arb_next_chan;
+    for (offset = NCH - 1; offset >= 0; offset = offset - 1) begin
+      chan = (arb_next_chan + offset) % NCH;
+      if (arb_fll_live[chan]) arb_pick = chan[CHAN_W-1:0];
+    end
+  end
+
+  // ownership
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_own_fll <= 1'b0;
+      arb_own_weak <= 1'b0;
+      arb_fll_grant <= 1'b0;
+      arb_grant_chan <= 1'b0;
+      arb_next_chan <= {CHAN_W{1'b0}};
+    end else begin
+      arb_fll_grant <= arb_fll_go;
+      if (arb_fll_go) begin
+        arb_own_fll <= 1'b1;
+        arb_grant_chan <= arb_pick;
+        arb_next_chan <= (arb_pick == LAST_CHAN) ? {CHAN_W{1'b0}} : arb_pick + 1'b1;
+      end else if (arb_own_fll && (fqa_release || arb_owner_abort)) begin
+        arb_own_fll <= 1'b0;
+      end
+      if (arb_weak_grant) begin
+        arb_own_weak <= 1'b1;
+      end else if (arb_own_weak && weak_release) begin
+        arb_own_weak <= 1'b0;
+      end
+    end
+  end
+
+  // weak search waiting after a refusal
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_weak_wait  <= 1'b0;
+      arb_wait_count <= {WAIT_W{1'b0}};
+    end else begin
+      if (arb_weak_grant) begin
+        arb_weak_wait <= 1'b0;
+      end else if (arb_weak_live && arb_own_fll) begin
+        arb_weak_wait <= 1'b1;
+      end else if (arb_weak_wait && arb_free && (&arb_wait_count)) begin
+        arb_weak_wait <= 1'b0;
+      end
+      if (!arb_weak_wait || arb_weak_live) begin
+        arb_wait_count <= {WAIT_W{1'b0}};
+      end else if (arb_free) begin
+        arb_wait_count <= arb_wait_count + 1'b1;
+      end
+    end
+  end
+
+  // abort handshake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_abort_ack <= {NCH{1'b0}};
+    end else begin
+      arb_abort_ack <= seq_abort;
+    end
+  end
+
+endmodule
