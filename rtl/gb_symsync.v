@@ -1,4 +1,12 @@
-module gb_symsync (
+// Symbol synchronizer for one channel. Symbol edges are found by a histogram
+// of sign changes between slot sums of the despread prompt, first over
+// min(SF,16) slots of the whole symbol and then again inside a window around
+// the winning slot boundary until the slots are one chip wide. The despread
+// chips are integrated and dumped on the edge, and each symbol is quantized
+// to 3 bits against a running mean of the symbol magnitude.
+module gb_symsync #(
+    parameter HIST_LOG2 = 6
+) (
     input wire clk,
     input wire rst_n,
     input wire reg_srst,
@@ -13,4 +21,289 @@ module gb_symsync (
     output wire [2:0] sym_soft,
     output wire sym_lock
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam SF_W = GB_SF_W;
+  localparam DESP_W = GB_DESP_W;
+  localparam SOFT_W = GB_SOFT_W;
+  localparam SUM_W = 22;
+  localparam MEAN_W = 24;
+  localparam MEAN_SHIFT = 4;
+  localparam MAG_W = MEAN_W - MEAN_SHIFT;
+  localparam SLOT_SUM_W = 17;
+  localparam SLOTS = 16;
+  localparam SLOT_IDX_W = 4;
+  localparam SLOT_LEN_W = SF_W - SLOT_IDX_W + 1;
+  localparam HIST_W = HIST_LOG2 + 1;
+  localparam [HIST_W-1:0] PASSES = 1 << HIST_LOG2;
+  localparam [HIST_W-1:0] MIN_WIN = 1 << (HIST_LOG2 - 3);
+  localparam SCALED_W = SUM_W + 3;
+
+  // Hold a restart until the first one has loaded the window from reg_sf.
+  reg fresh_q;
+  wire restart = fresh_q | reg_srst | reg_commit_apply | ~((seq_state == GB_SEQ_PULL_IN) | (seq_state == GB_SEQ_TRACK));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= 1'b1;
+    else fresh_q <= 1'b0;
+  end
+  wire chip = trk_desp_valid & ~restart;
+  wire signed [DESP_W-1:0] desp = trk_desp_i;
+
+  // chip position and edge
+  reg [SF_W-1:0] pos_q;
+  reg [SF_W-1:0] edge_last_q;
+  reg lock_q;
+  wire pos_wrap = (pos_q == reg_sf - 1'b1);
+  wire at_boundary = (pos_q == edge_last_q);
+
+  // symbol integrate and dump
+  reg signed [SUM_W-1:0] sym_sum_q;
+  reg clean_q;
+  reg bnd_s1;
+  reg clean_s1;
+  reg signed [SUM_W-1:0] dump_s1;
+  wire signed [SUM_W-1:0] sym_sum_next = sym_sum_q + {{(SUM_W - DESP_W) {desp[DESP_W-1]}}, desp};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q <= {SF_W{1'b0}};
+      sym_sum_q <= {SUM_W{1'b0}};
+      clean_q <= 1'b0;
+      bnd_s1 <= 1'b0;
+      clean_s1 <= 1'b0;
+      dump_s1 <= {SUM_W{1'b0}};
+    end else if (restart) begin
+      pos_q <= {SF_W{1'b0}};
+      sym_sum_q <= {SUM_W{1'b0}};
+      clean_q <= 1'b0;
+      bnd_s1 <= 1'b0;
+      clean_s1 <= 1'b0;
+    end else begin
+      bnd_s1 <= 1'b0;
+      if (chip) begin
+        pos_q <= pos_wrap ? {SF_W{1'b0}} : pos_q + 1'b1;
+        if (at_boundary) begin
+          bnd_s1 <= 1'b1;
+          clean_s1 <= clean_q;
+          dump_s1 <= sym_sum_next;
+          clean_q <= lock_q;
+          sym_sum_q <= {SUM_W{1'b0}};
+        end else begin
+          sym_sum_q <= sym_sum_next;
+        end
+      end
+    end
+  end
+
+  // soft symbol against the mean magnitude
+  reg [MEAN_W-1:0] mean_q;
+  reg valid_s2;
+  reg [SOFT_W-1:0] soft_s2;
+  wire [MAG_W-1:0] mag = mean_q[MEAN_W-1:MEAN_SHIFT];
+  wire signed [SCALED_W-1:0] mag1 = {{(SCALED_W - MAG_W) {1'b0}}, mag};
+  wire signed [SCALED_W-1:0] mag2 = mag1 <<< 1;
+  wire signed [SCALED_W-1:0] mag3 = mag1 + mag2;
+  wire signed [SCALED_W-1:0] four_u = -({{(SCALED_W - SUM_W) {dump_s1[SUM_W-1]}}, dump_s1} <<< 2);
+  wire [SUM_W-1:0] dump_abs = dump_s1[SUM_W-1] ? -dump_s1 : dump_s1;
+  wire [MEAN_W:0] mean_sum = {1'b0, mean_q} + {{(MEAN_W + 1 - SUM_W) {1'b0}}, dump_abs};
+  wire [MEAN_W:0] mean_next = mean_sum - {{(MEAN_SHIFT + 1) {1'b0}}, mag};
+  wire [SOFT_W-1:0] soft_level = {2'b00, four_u >= -mag3} + {2'b00, four_u >= -mag2} + {2'b00, four_u >= -mag1} + {2'b00, four_u >= 0} + {2'b00, four_u >= mag1} + {2'b00, four_u >= mag2} + {2'b00, four_u >= mag3};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_q   <= {MEAN_W{1'b0}};
+      valid_s2 <= 1'b0;
+      soft_s2  <= {SOFT_W{1'b0}};
+    end else if (restart) begin
+      mean_q   <= {MEAN_W{1'b0}};
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= bnd_s1 & clean_s1;
+      if (bnd_s1) begin
+        soft_s2 <= soft_level;
+        mean_q  <= mean_next[MEAN_W-1:0];
+      end
+    end
+  end
+
+  // edge search window
+  reg [SF_W-1:0] base_q;
+  reg [SF_W-1:0] span_q;
+  reg level0_q;
+  wire [SLOT_LEN_W-1:0] span_quot = {1'b0, span_q[SF_W-1:SLOT_IDX_W]};
+  wire [SLOT_IDX_W-1:0] span_rem = span_q[SLOT_IDX_W-1:0];
+  wire span_short = (span_q[SF_W-1:SLOT_IDX_W] == 0);
+  wire span_final = span_short | (span_q == SLOTS);
+  wire [SLOT_IDX_W-1:0] last_slot = span_short ? span_rem - 1'b1 : {SLOT_IDX_W{1'b1}};
+
+  // pass through the window
+  reg in_pass_q;
+  reg [SLOT_IDX_W-1:0] slot_q;
+  reg [SLOT_LEN_W-1:0] slot_left_q;
+  reg signed [SLOT_SUM_W-1:0] slot_sum_q;
+  reg prev_sign_q;
+  reg prev_ok_q;
+  reg searching_q;
+  reg slot_end_s1;
+  reg slot_diff_s1;
+  reg [SLOT_IDX_W-1:0] slot_s1;
+  reg pass_end_s1;
+  reg decide_s2;
+  reg [HIST_W-1:0] pass_count_q;
+  reg [HIST_W*SLOTS-1:0] hist_q;
+
+  wire pass_start = ~in_pass_q & (pos_q == base_q);
+  wire in_window = in_pass_q | pass_start;
+  wire [SLOT_IDX_W-1:0] slot_cur = pass_start ? {SLOT_IDX_W{1'b0}} : slot_q;
+  wire [SLOT_LEN_W-1:0] first_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (span_rem != 0)};
+  wire [SLOT_LEN_W-1:0] left_cur = pass_start ? first_len : slot_left_q;
+  wire signed [SLOT_SUM_W-1:0] slot_acc = (pass_start ? {SLOT_SUM_W{1'b0}} : slot_sum_q) + {{(SLOT_SUM_W - DESP_W) {desp[DESP_W-1]}}, desp};
+  wire slot_ends = (left_cur == 1);
+  wire slot_sign = slot_acc[SLOT_SUM_W-1];
+  wire compare_ok = (slot_cur != 0) | (level0_q & prev_ok_q);
+  wire [SLOT_IDX_W-1:0] slot_after = slot_cur + 1'b1;
+  wire [SLOT_LEN_W-1:0] next_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (slot_after < span_rem)};
+  wire pass_ends = slot_ends & (slot_cur == last_slot);
+
+  // winner of the histogram, lowest slot on a tie
+  reg [SLOT_IDX_W-1:0] win_slot;
+  reg [HIST_W-1:0] win_count;
+  integer k;
+  always @(*) begin
+    win_slot  = {SLOT_IDX_W{1'b0}};
+    win_count = hist_q[0+:HIST_W];
+    for (k = 1; k < SLOTS; k = k + 1) begin
+      if (hist_q[k*HIST_W+:HIST_W] > win_count) begin
+        win_slot  = k[SLOT_IDX_W-1:0];
+        win_count = hist_q[k*HIST_W+:HIST_W];
+      end
+    end
+  end
+
+  // edge and next window from the winner
+  wire [SF_W-1:0] win_offset = slot_offset(win_slot, span_quot, span_rem);
+  wire [  SF_W:0] edge_raw = {1'b0, base_q} + {1'b0, win_offset};
+  wire [  SF_W:0] edge_wrap = edge_raw - {1'b0, reg_sf};
+  wire [SF_W-1:0] edge_new = edge_wrap[SF_W] ? edge_raw[SF_W-1:0] : edge_wrap[SF_W-1:0];
+  wire [SF_W-1:0] win_width = {{(SF_W - SLOT_LEN_W) {1'b0}}, first_len};
+  wire [  SF_W:0] base_raw = {1'b0, edge_new} - {1'b0, win_width};
+  wire [SF_W-1:0] base_new = base_raw[SF_W] ? base_raw[SF_W-1:0] + reg_sf : base_raw[SF_W-1:0];
+  wire [SF_W-1:0] edge_new_last = (edge_new == 0) ? reg_sf - 1'b1 : edge_new - 1'b1;
+
+  function [SF_W-1:0] slot_offset;
+    input [SLOT_IDX_W-1:0] slot;
+    input [SLOT_LEN_W-1:0] quot;
+    input [SLOT_IDX_W-1:0] rem;
+    reg [SF_W-1:0] acc;
+    integer b;
+    begin
+      acc = {SF_W{1'b0}};
+      for (b = 0; b < SLOT_IDX_W; b = b + 1) begin
+        if (slot[b]) acc = acc + ({{(SF_W - SLOT_LEN_W) {1'b0}}, quot} << b);
+      end
+      slot_offset = acc + ((slot < rem) ? {{(SF_W - SLOT_IDX_W) {1'b0}}, slot} : {{(SF_W - SLOT_IDX_W) {1'b0}}, rem});
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_last_q <= {SF_W{1'b0}};
+      lock_q <= 1'b0;
+      base_q <= {SF_W{1'b0}};
+      span_q <= {SF_W{1'b0}};
+      level0_q <= 1'b1;
+      searching_q <= 1'b0;
+      in_pass_q <= 1'b0;
+      slot_q <= {SLOT_IDX_W{1'b0}};
+      slot_left_q <= {SLOT_LEN_W{1'b0}};
+      slot_sum_q <= {SLOT_SUM_W{1'b0}};
+      prev_sign_q <= 1'b0;
+      prev_ok_q <= 1'b0;
+      slot_end_s1 <= 1'b0;
+      slot_diff_s1 <= 1'b0;
+      slot_s1 <= {SLOT_IDX_W{1'b0}};
+      pass_end_s1 <= 1'b0;
+      decide_s2 <= 1'b0;
+      pass_count_q <= {HIST_W{1'b0}};
+      hist_q <= {HIST_W * SLOTS{1'b0}};
+    end else if (restart) begin
+      edge_last_q <= reg_sf - 1'b1;
+      lock_q <= 1'b0;
+      base_q <= {SF_W{1'b0}};
+      span_q <= reg_sf;
+      level0_q <= 1'b1;
+      searching_q <= 1'b1;
+      in_pass_q <= 1'b0;
+      prev_ok_q <= 1'b0;
+      slot_end_s1 <= 1'b0;
+      pass_end_s1 <= 1'b0;
+      decide_s2 <= 1'b0;
+      pass_count_q <= {HIST_W{1'b0}};
+      hist_q <= {HIST_W * SLOTS{1'b0}};
+    end else begin
+      // stage 0, slot sums
+      slot_end_s1 <= 1'b0;
+      pass_end_s1 <= 1'b0;
+      if (chip && searching_q && in_window) begin
+        slot_end_s1 <= slot_ends;
+        slot_diff_s1 <= compare_ok & (slot_sign != prev_sign_q);
+        slot_s1 <= slot_cur;
+        pass_end_s1 <= pass_ends;
+        if (slot_ends) begin
+          prev_sign_q <= slot_sign;
+          prev_ok_q <= ~pass_ends | level0_q;
+          slot_sum_q <= {SLOT_SUM_W{1'b0}};
+          slot_q <= slot_after;
+          slot_left_q <= next_len;
+          in_pass_q <= ~pass_ends;
+        end else begin
+          slot_sum_q <= slot_acc;
+          slot_q <= slot_cur;
+          slot_left_q <= left_cur - 1'b1;
+          in_pass_q <= 1'b1;
+        end
+      end
+
+      // stage 1, histogram
+      decide_s2 <= 1'b0;
+      if (slot_end_s1 && slot_diff_s1)
+        hist_q[slot_s1*HIST_W+:HIST_W] <= hist_q[slot_s1*HIST_W+:HIST_W] + 1'b1;
+      if (pass_end_s1) begin
+        if (pass_count_q == PASSES - 1'b1) decide_s2 <= 1'b1;
+        pass_count_q <= pass_count_q + 1'b1;
+      end
+
+      // stage 2, level decision
+      if (decide_s2) begin
+        pass_count_q <= {HIST_W{1'b0}};
+        hist_q <= {HIST_W * SLOTS{1'b0}};
+        in_pass_q <= 1'b0;
+        prev_ok_q <= 1'b0;
+        if (win_count >= MIN_WIN) begin
+          edge_last_q <= edge_new_last;
+          level0_q <= 1'b0;
+          if (span_final) begin
+            lock_q <= 1'b1;
+            searching_q <= 1'b0;
+          end else begin
+            span_q <= {win_width[SF_W-2:0], 1'b0};
+            base_q <= base_new;
+          end
+        end
+      end
+    end
+  end
+
+  // the Q arm carries no data
+  wire unused_q = ^trk_desp_q | mean_next[MEAN_W];
+
+  assign sym_boundary = bnd_s1;
+  assign sym_valid = valid_s2;
+  assign sym_soft = soft_s2;
+  assign sym_lock = lock_q;
+
 endmodule

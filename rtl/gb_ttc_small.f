@@ -16,6 +16,7 @@ gb_fft_arb.v
 gb_fft.v
 gb_freq_acq.v
 gb_code_search.v
+gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
 gb_dma.v
