@@ -1,3 +1,9 @@
+// Loop processor shared by the channels. Each dump is scaled into a holding
+// register of its channel, and one engine with one multiplier works through
+// the channels round-robin, adding the dump to the channel's discriminator
+// sums and, at the end of a loop interval, running the DLL, the FLL-assisted
+// Costas PLL, carrier aiding and the lock detectors. Outside tracking the
+// engine only refreshes the aided code-rate offset when the Doppler word moves.
 module gb_loop #(
     parameter NCH = 2
 ) (
@@ -24,4 +30,628 @@ module gb_loop #(
     output wire [NCH-1:0] loop_carr_lock,
     output wire [NCH-1:0] loop_abort_ack
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  `include "gb_regmap.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam CH_W = (NCH > 1) ? $clog2(NCH) : 1;
+  localparam REG_W = 32;
+  localparam STATE_W = GB_SEQ_W;
+  localparam CORR_W = GB_CORR_W;
+  localparam DOP_W = GB_DOP_W;
+  localparam OP_W = 16;
+  localparam MUL_W = 18;
+  localparam PROD_W = 2 * MUL_W;
+  localparam SUM_W = 42;
+  localparam WIDE_W = 64;
+  localparam GAIN_W = 40;
+  localparam FREQ_W = 48;
+  localparam FREQ_FRAC = 16;
+  localparam AID_SHIFT = 24;
+  localparam TEST_W = SUM_W + 6;
+  localparam LOCK_W = LOOP2_LOCK_FIELD_W;
+  localparam COUNT_W = 8;
+  localparam STEP_W = 5;
+
+  // engine steps
+  localparam [STEP_W-1:0] STEP_DUMP_END = 5'd12;
+  localparam [STEP_W-1:0] STEP_ERR = 5'd13;
+  localparam [STEP_W-1:0] STEP_TEST = 5'd14;
+  localparam [STEP_W-1:0] STEP_FREQ = 5'd20;
+  localparam [STEP_W-1:0] STEP_AID = 5'd21;
+  localparam [STEP_W-1:0] STEP_AID_LO = 5'd22;
+  localparam [STEP_W-1:0] STEP_AID_HI_P = 5'd23;
+  localparam [STEP_W-1:0] STEP_LAST = 5'd24;
+
+  function signed [OP_W-1:0] sat16;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > 64'sd32767) sat16 = 16'sh7FFF;
+      else if (value < -64'sd32768) sat16 = 16'sh8000;
+      else sat16 = value[OP_W-1:0];
+    end
+  endfunction
+
+  function signed [DOP_W-1:0] sat32;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > 64'sh0000_0000_7FFF_FFFF) sat32 = 32'sh7FFF_FFFF;
+      else if (value < -64'sh0000_0000_8000_0000) sat32 = 32'sh8000_0000;
+      else sat32 = value[DOP_W-1:0];
+    end
+  endfunction
+
+  function signed [FREQ_W-1:0] sat48;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > 64'sh0000_7FFF_FFFF_FFFF) sat48 = 48'sh7FFF_FFFF_FFFF;
+      else if (value < -64'sh0000_8000_0000_0000) sat48 = 48'sh8000_0000_0000;
+      else sat48 = value[FREQ_W-1:0];
+    end
+  endfunction
+
+  function signed [MUL_W-1:0] widen;
+    input signed [OP_W-1:0] value;
+    begin
+      widen = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
+    end
+  endfunction
+
+  // threshold times a sum, by shift and add
+  function signed [TEST_W-1:0] scale4;
+    input [LOCK_W-1:0] factor;
+    input signed [TEST_W-1:0] value;
+    begin
+      scale4 = (factor[0] ? value : {TEST_W{1'b0}}) + (factor[1] ? value <<< 1 : {TEST_W{1'b0}}) + (factor[2] ? value <<< 2 : {TEST_W{1'b0}}) + (factor[3] ? value <<< 3 : {TEST_W{1'b0}});
+    end
+  endfunction
+
+  // per-channel state
+  reg [NCH-1:0] hold_valid_q;
+  reg signed [OP_W-1:0] hold_ei_q[0:NCH-1];
+  reg signed [OP_W-1:0] hold_eq_q[0:NCH-1];
+  reg signed [OP_W-1:0] hold_pi_q[0:NCH-1];
+  reg signed [OP_W-1:0] hold_pq_q[0:NCH-1];
+  reg signed [OP_W-1:0] hold_li_q[0:NCH-1];
+  reg signed [OP_W-1:0] hold_lq_q[0:NCH-1];
+  reg signed [OP_W-1:0] prev_pi_q[0:NCH-1];
+  reg signed [OP_W-1:0] prev_pq_q[0:NCH-1];
+  reg [NCH-1:0] prev_ok_q;
+  reg signed [SUM_W-1:0] sum_se_q[0:NCH-1];
+  reg signed [SUM_W-1:0] sum_sl_q[0:NCH-1];
+  reg signed [SUM_W-1:0] sum_sp_q[0:NCH-1];
+  reg signed [SUM_W-1:0] sum_sn_q[0:NCH-1];
+  reg signed [SUM_W-1:0] sum_sc_q[0:NCH-1];
+  reg signed [SUM_W-1:0] sum_sx_q[0:NCH-1];
+  reg signed [FREQ_W-1:0] freq_q[0:NCH-1];
+  reg [COUNT_W-1:0] dump_count_q[0:NCH-1];
+  reg [NCH-1:0] code_lock_q;
+  reg [NCH-1:0] carr_lock_q;
+  reg [LOCK_W-1:0] code_count_q[0:NCH-1];
+  reg [LOCK_W-1:0] carr_count_q[0:NCH-1];
+  reg [NCH-1:0] active_q;
+  reg [NCH-1:0] aid_seen_q;
+  reg [DOP_W-1:0] aid_word_q[0:NCH-1];
+  reg [NCH-1:0] ack_q;
+  reg [NCH-1:0] dop_valid_q;
+  reg [NCH-1:0] code_valid_q;
+  reg [DOP_W-1:0] dop_word_q[0:NCH-1];
+  reg [DOP_W-1:0] code_offset_q[0:NCH-1];
+
+  // engine
+  reg busy_q;
+  reg [CH_W-1:0] job_ch_q;
+  reg job_aid_q;
+  reg job_end_q;
+  reg [STEP_W-1:0] step_q;
+  reg [CH_W-1:0] rr_q;
+  reg signed [OP_W-1:0] w_ei_q;
+  reg signed [OP_W-1:0] w_eq_q;
+  reg signed [OP_W-1:0] w_pi_q;
+  reg signed [OP_W-1:0] w_pq_q;
+  reg signed [OP_W-1:0] w_li_q;
+  reg signed [OP_W-1:0] w_lq_q;
+  reg signed [OP_W-1:0] w_pi0_q;
+  reg signed [OP_W-1:0] w_pq0_q;
+  reg w_prev_ok_q;
+  reg signed [MUL_W-1:0] mul_a_q;
+  reg signed [MUL_W-1:0] mul_b_q;
+  reg signed [PROD_W-1:0] prod_q;
+  reg signed [PROD_W-1:0] cross_a_q;
+  reg signed [PROD_W-1:0] cross_q;
+  reg signed [PROD_W-1:0] dot_a_q;
+  reg signed [OP_W-1:0] e_code_q;
+  reg signed [OP_W-1:0] e_pll_q;
+  reg signed [OP_W-1:0] e_fll_q;
+  reg signed [TEST_W-1:0] code_lhs_q;
+  reg signed [TEST_W-1:0] code_rhs_q;
+  reg signed [TEST_W-1:0] carr_lhs_q;
+  reg signed [TEST_W-1:0] carr_rhs_q;
+  reg code_good_q;
+  reg carr_good_q;
+  reg signed [GAIN_W-1:0] g_dll_q;
+  reg signed [GAIN_W-1:0] g_pp_q;
+  reg signed [GAIN_W-1:0] g_pi_q;
+  reg signed [GAIN_W-1:0] g_fll_q;
+  reg signed [DOP_W-1:0] word_q;
+  reg signed [PROD_W-1:0] aid_hi_q;
+
+  // channel status
+  wire [NCH-1:0] track_state;
+  wire [NCH-1:0] idle_state;
+  wire [NCH-1:0] active_now;
+  wire [NCH-1:0] capture;
+  wire [NCH-1:0] aid_req;
+  wire [NCH-1:0] job_req;
+  genvar gc;
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_status
+      wire [STATE_W-1:0] state = seq_state[gc*STATE_W+:STATE_W];
+      assign track_state[gc] = (state == GB_SEQ_PULL_IN) | (state == GB_SEQ_TRACK);
+      assign idle_state[gc] = (state == GB_SEQ_IDLE);
+      assign active_now[gc] = track_state[gc] & ~seq_abort[gc];
+      assign capture[gc] = trk_dump_valid[gc] & active_now[gc] & active_q[gc];
+      assign aid_req[gc] = ~seq_abort[gc] & ~idle_state[gc] & ~track_state[gc] & (~aid_seen_q[gc] | (ddc_doppler_fcw[gc*DOP_W+:DOP_W] != aid_word_q[gc])) & ~(busy_q & (job_ch_q == gc));
+      assign job_req[gc] = (hold_valid_q[gc] & active_now[gc]) | aid_req[gc];
+    end
+  endgenerate
+
+  // round-robin pick, the channel after the last one served first
+  reg pick_valid;
+  reg [CH_W-1:0] pick_ch;
+  reg [CH_W:0] pick_idx;
+  integer i;
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_ch = {CH_W{1'b0}};
+    for (i = NCH; i >= 1; i = i - 1) begin
+      pick_idx = {1'b0, rr_q} + i[CH_W:0];
+      if (pick_idx >= NCH) pick_idx = pick_idx - NCH[CH_W:0];
+      if (job_req[pick_idx[CH_W-1:0]]) begin
+        pick_valid = 1'b1;
+        pick_ch = pick_idx[CH_W-1:0];
+      end
+    end
+  end
+
+  // fields of the job's channel
+  wire [REG_W-1:0] loop0 = reg_loop0[job_ch_q*REG_W+:REG_W];
+  wire [REG_W-1:0] loop1 = reg_loop1[job_ch_q*REG_W+:REG_W];
+  wire [REG_W-1:0] loop2 = reg_loop2[job_ch_q*REG_W+:REG_W];
+  wire [LOOP_GAIN_W-1:0] gain_dll = loop0[LOOP0_DLL_GAIN_LSB+:LOOP_GAIN_W];
+  wire [LOOP_GAIN_W-1:0] gain_fll = loop0[LOOP0_FLL_GAIN_LSB+:LOOP_GAIN_W];
+  wire [LOOP0_DUMPS_LOG2_W-1:0] dumps_log2 = loop0[LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
+  wire fll_track = loop0[LOOP0_FLL_TRACK];
+  wire [LOOP_GAIN_W-1:0] gain_pp = loop1[LOOP1_PLL_GAIN_P_LSB+:LOOP_GAIN_W];
+  wire [LOOP_GAIN_W-1:0] gain_pi = loop1[LOOP1_PLL_GAIN_I_LSB+:LOOP_GAIN_W];
+  wire [LOOP1_ERR_SHIFT_W-1:0] err_shift = loop1[LOOP1_ERR_SHIFT_LSB+:LOOP1_ERR_SHIFT_W];
+  wire [LOOP2_AID_RATIO_W-1:0] aid_ratio = loop2[LOOP2_AID_RATIO_LSB+:LOOP2_AID_RATIO_W];
+  wire [LOCK_W-1:0] code_th = loop2[LOOP2_CODE_LOCK_TH_LSB+:LOCK_W];
+  wire [LOCK_W-1:0] carr_th = loop2[LOOP2_CARR_LOCK_TH_LSB+:LOCK_W];
+  wire [LOCK_W-1:0] lock_in = loop2[LOOP2_LOCK_IN_LSB+:LOCK_W];
+  wire [LOCK_W-1:0] lock_out = loop2[LOOP2_LOCK_OUT_LSB+:LOCK_W];
+  wire [STATE_W-1:0] job_state = seq_state[job_ch_q*STATE_W+:STATE_W];
+  wire fll_on = (job_state == GB_SEQ_PULL_IN) | (fll_track & (job_state == GB_SEQ_TRACK));
+  wire [CH_W-1:0] pick_dump_ch = pick_ch;
+  wire [COUNT_W-1:0] pick_count = dump_count_q[pick_dump_ch];
+  wire [LOOP0_DUMPS_LOG2_W-1:0] pick_log2 = reg_loop0[pick_dump_ch*REG_W+LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
+  wire [COUNT_W-1:0] pick_interval = {{(COUNT_W - 1) {1'b0}}, 1'b1} << pick_log2;
+  wire pick_ends = (pick_count + 1'b1) == pick_interval;
+
+  wire cancel = busy_q & (seq_abort[job_ch_q] | (~job_aid_q & ~active_now[job_ch_q]));
+  wire start = ~busy_q & pick_valid;
+  wire start_dump = start & hold_valid_q[pick_ch] & active_now[pick_ch];
+
+  // multiplier operands
+  reg signed [MUL_W-1:0] op_a;
+  reg signed [MUL_W-1:0] op_b;
+  wire signed [MUL_W-1:0] ratio_op = {{(MUL_W - LOOP2_AID_RATIO_W) {1'b0}}, aid_ratio};
+  always @(*) begin
+    op_a = {MUL_W{1'b0}};
+    op_b = {MUL_W{1'b0}};
+    case (step_q)
+      5'd0: begin
+        op_a = widen(w_ei_q);
+        op_b = widen(w_ei_q);
+      end
+      5'd1: begin
+        op_a = widen(w_eq_q);
+        op_b = widen(w_eq_q);
+      end
+      5'd2: begin
+        op_a = widen(w_li_q);
+        op_b = widen(w_li_q);
+      end
+      5'd3: begin
+        op_a = widen(w_lq_q);
+        op_b = widen(w_lq_q);
+      end
+      5'd4: begin
+        op_a = widen(w_pi_q);
+        op_b = widen(w_pi_q);
+      end
+      5'd5: begin
+        op_a = widen(w_pq_q);
+        op_b = widen(w_pq_q);
+      end
+      5'd6: begin
+        op_a = widen(w_pi_q);
+        op_b = widen(w_pq_q);
+      end
+      5'd7: begin
+        op_a = widen(w_pi0_q);
+        op_b = widen(w_pq_q);
+      end
+      5'd8: begin
+        op_a = widen(w_pq0_q);
+        op_b = widen(w_pi_q);
+      end
+      5'd9: begin
+        op_a = widen(w_pi0_q);
+        op_b = widen(w_pi_q);
+      end
+      5'd10: begin
+        op_a = widen(w_pq0_q);
+        op_b = widen(w_pq_q);
+      end
+      5'd14: begin
+        op_a = widen(e_code_q);
+        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_dll[LOOP_GAIN_MANT_W-1:0]};
+      end
+      5'd15: begin
+        op_a = widen(e_pll_q);
+        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_pp[LOOP_GAIN_MANT_W-1:0]};
+      end
+      5'd16: begin
+        op_a = widen(e_pll_q);
+        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_pi[LOOP_GAIN_MANT_W-1:0]};
+      end
+      5'd17: begin
+        op_a = widen(e_fll_q);
+        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_fll[LOOP_GAIN_MANT_W-1:0]};
+      end
+      STEP_AID: begin
+        op_a = {{(MUL_W - OP_W) {word_q[DOP_W-1]}}, word_q[DOP_W-1:OP_W]};
+        op_b = ratio_op;
+      end
+      STEP_AID_LO: begin
+        op_a = {{(MUL_W - OP_W) {1'b0}}, word_q[OP_W-1:0]};
+        op_b = ratio_op;
+      end
+      default: begin
+        op_a = {MUL_W{1'b0}};
+        op_b = {MUL_W{1'b0}};
+      end
+    endcase
+  end
+
+  // products widened for the sums
+  wire signed [SUM_W-1:0] prod_wide = {{(SUM_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
+  wire signed [PROD_W-1:0] dot = dot_a_q + prod_q;
+  wire signed [PROD_W-1:0] cross_signed = dot[PROD_W-1] ? -cross_q : cross_q;
+  wire signed [SUM_W-1:0] cross_wide = {{(SUM_W - PROD_W) {cross_signed[PROD_W-1]}}, cross_signed};
+  wire [LOOP_GAIN_EXP_W-1:0] step_exp = (step_q == 5'd16) ? gain_dll[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : (step_q == 5'd17) ? gain_pp[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : (step_q == 5'd18) ? gain_pi[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : gain_fll[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W];
+  wire signed [GAIN_W-1:0] gain_out = {{(GAIN_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q} <<< step_exp;
+
+  // sums of the job's channel
+  wire signed [SUM_W-1:0] job_se = sum_se_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_sl = sum_sl_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_sp = sum_sp_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_sn = sum_sn_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_sc = sum_sc_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_sx = sum_sx_q[job_ch_q];
+  wire signed [SUM_W-1:0] code_diff = job_se - job_sl;
+  wire signed [WIDE_W-1:0] code_err_wide = {{(WIDE_W - SUM_W) {code_diff[SUM_W-1]}}, code_diff} >>> err_shift;
+  wire signed [WIDE_W-1:0] pll_err_wide = {{(WIDE_W - SUM_W) {job_sc[SUM_W-1]}}, job_sc} >>> err_shift;
+  wire signed [WIDE_W-1:0] fll_err_wide = {{(WIDE_W - SUM_W) {job_sx[SUM_W-1]}}, job_sx} >>> err_shift;
+  wire signed [TEST_W-1:0] sp_test = {{(TEST_W - SUM_W) {job_sp[SUM_W-1]}}, job_sp};
+  wire signed [TEST_W-1:0] sn_test = {{(TEST_W - SUM_W) {job_sn[SUM_W-1]}}, job_sn};
+  wire signed [TEST_W-1:0] el_test = {{(TEST_W - SUM_W) {job_se[SUM_W-1]}}, job_se} + {{(TEST_W - SUM_W) {job_sl[SUM_W-1]}}, job_sl};
+
+  // carrier filter and code offset
+  wire signed [FREQ_W-1:0] job_freq = freq_q[job_ch_q];
+  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - FREQ_W) {job_freq[FREQ_W-1]}}, job_freq} + {{(WIDE_W - GAIN_W) {g_pi_q[GAIN_W-1]}}, g_pi_q} + {{(WIDE_W - GAIN_W) {g_fll_q[GAIN_W-1]}}, g_fll_q};
+  wire signed [FREQ_W-1:0] freq_new = sat48(freq_sum);
+  wire signed [WIDE_W-1:0] word_sum = ({{(WIDE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new} + {{(WIDE_W - GAIN_W) {g_pp_q[GAIN_W-1]}}, g_pp_q}) >>> FREQ_FRAC;
+  wire signed [DOP_W-1:0] word_new = sat32(word_sum);
+  wire signed [WIDE_W-1:0] aid_full = ({{(WIDE_W - PROD_W) {aid_hi_q[PROD_W-1]}}, aid_hi_q} <<< OP_W) + {{(WIDE_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
+  wire signed [WIDE_W-1:0] aid_term = aid_full >>> AID_SHIFT;
+  wire signed [WIDE_W-1:0] dll_term = {{(WIDE_W - GAIN_W) {g_dll_q[GAIN_W-1]}}, g_dll_q} >>> FREQ_FRAC;
+  wire signed [DOP_W-1:0] offset_new = sat32(dll_term - aid_term);
+
+  // engine sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      job_ch_q <= {CH_W{1'b0}};
+      job_aid_q <= 1'b0;
+      job_end_q <= 1'b0;
+      step_q <= {STEP_W{1'b0}};
+      rr_q <= NCH[CH_W-1:0] - 1'b1;
+      w_ei_q <= {OP_W{1'b0}};
+      w_eq_q <= {OP_W{1'b0}};
+      w_pi_q <= {OP_W{1'b0}};
+      w_pq_q <= {OP_W{1'b0}};
+      w_li_q <= {OP_W{1'b0}};
+      w_lq_q <= {OP_W{1'b0}};
+      w_pi0_q <= {OP_W{1'b0}};
+      w_pq0_q <= {OP_W{1'b0}};
+      w_prev_ok_q <= 1'b0;
+      mul_a_q <= {MUL_W{1'b0}};
+      mul_b_q <= {MUL_W{1'b0}};
+      prod_q <= {PROD_W{1'b0}};
+      cross_a_q <= {PROD_W{1'b0}};
+      cross_q <= {PROD_W{1'b0}};
+      dot_a_q <= {PROD_W{1'b0}};
+      e_code_q <= {OP_W{1'b0}};
+      e_pll_q <= {OP_W{1'b0}};
+      e_fll_q <= {OP_W{1'b0}};
+      code_lhs_q <= {TEST_W{1'b0}};
+      code_rhs_q <= {TEST_W{1'b0}};
+      carr_lhs_q <= {TEST_W{1'b0}};
+      carr_rhs_q <= {TEST_W{1'b0}};
+      code_good_q <= 1'b0;
+      carr_good_q <= 1'b0;
+      g_dll_q <= {GAIN_W{1'b0}};
+      g_pp_q <= {GAIN_W{1'b0}};
+      g_pi_q <= {GAIN_W{1'b0}};
+      g_fll_q <= {GAIN_W{1'b0}};
+      word_q <= {DOP_W{1'b0}};
+      aid_hi_q <= {PROD_W{1'b0}};
+    end else begin
+      mul_a_q <= op_a;
+      mul_b_q <= op_b;
+      prod_q  <= mul_a_q * mul_b_q;
+
+      if (start) begin
+        busy_q <= 1'b1;
+        job_ch_q <= pick_ch;
+        rr_q <= pick_ch;
+        if (start_dump) begin
+          job_aid_q <= 1'b0;
+          job_end_q <= pick_ends;
+          step_q <= {STEP_W{1'b0}};
+          w_ei_q <= hold_ei_q[pick_ch];
+          w_eq_q <= hold_eq_q[pick_ch];
+          w_pi_q <= hold_pi_q[pick_ch];
+          w_pq_q <= hold_pq_q[pick_ch];
+          w_li_q <= hold_li_q[pick_ch];
+          w_lq_q <= hold_lq_q[pick_ch];
+          w_pi0_q <= prev_pi_q[pick_ch];
+          w_pq0_q <= prev_pq_q[pick_ch];
+          w_prev_ok_q <= prev_ok_q[pick_ch];
+        end else begin
+          job_aid_q <= 1'b1;
+          job_end_q <= 1'b0;
+          step_q <= STEP_AID;
+          word_q <= ddc_doppler_fcw[pick_ch*DOP_W+:DOP_W];
+          g_dll_q <= {GAIN_W{1'b0}};
+        end
+      end else if (busy_q) begin
+        if (cancel || (step_q == STEP_LAST) || ((step_q == STEP_DUMP_END) && !job_end_q))
+          busy_q <= 1'b0;
+        step_q <= step_q + 1'b1;
+        case (step_q)
+          5'd9: cross_a_q <= prod_q;
+          5'd10: cross_q <= cross_a_q - prod_q;
+          5'd11: dot_a_q <= prod_q;
+          STEP_ERR: begin
+            e_code_q <= sat16(code_err_wide);
+            e_pll_q <= sat16(pll_err_wide);
+            e_fll_q <= fll_on ? sat16(fll_err_wide) : {OP_W{1'b0}};
+            code_lhs_q <= sp_test <<< 3;
+            code_rhs_q <= scale4(code_th, el_test);
+            carr_lhs_q <= sn_test <<< 4;
+            carr_rhs_q <= scale4(carr_th, sp_test);
+          end
+          STEP_TEST: begin
+            code_good_q <= (code_lhs_q >= code_rhs_q);
+            carr_good_q <= (carr_lhs_q >= carr_rhs_q);
+          end
+          5'd16: g_dll_q <= gain_out;
+          5'd17: g_pp_q <= gain_out;
+          5'd18: g_pi_q <= gain_out;
+          5'd19: g_fll_q <= gain_out;
+          STEP_FREQ: word_q <= word_new;
+          STEP_AID_HI_P: aid_hi_q <= prod_q;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // per-channel context, sums and outputs
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= {NCH{1'b0}};
+      prev_ok_q <= {NCH{1'b0}};
+      code_lock_q <= {NCH{1'b0}};
+      carr_lock_q <= {NCH{1'b0}};
+      active_q <= {NCH{1'b0}};
+      aid_seen_q <= {NCH{1'b0}};
+      ack_q <= {NCH{1'b0}};
+      dop_valid_q <= {NCH{1'b0}};
+      code_valid_q <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        hold_ei_q[c] <= {OP_W{1'b0}};
+        hold_eq_q[c] <= {OP_W{1'b0}};
+        hold_pi_q[c] <= {OP_W{1'b0}};
+        hold_pq_q[c] <= {OP_W{1'b0}};
+        hold_li_q[c] <= {OP_W{1'b0}};
+        hold_lq_q[c] <= {OP_W{1'b0}};
+        prev_pi_q[c] <= {OP_W{1'b0}};
+        prev_pq_q[c] <= {OP_W{1'b0}};
+        sum_se_q[c] <= {SUM_W{1'b0}};
+        sum_sl_q[c] <= {SUM_W{1'b0}};
+        sum_sp_q[c] <= {SUM_W{1'b0}};
+        sum_sn_q[c] <= {SUM_W{1'b0}};
+        sum_sc_q[c] <= {SUM_W{1'b0}};
+        sum_sx_q[c] <= {SUM_W{1'b0}};
+        freq_q[c] <= {FREQ_W{1'b0}};
+        dump_count_q[c] <= {COUNT_W{1'b0}};
+        code_count_q[c] <= {LOCK_W{1'b0}};
+        carr_count_q[c] <= {LOCK_W{1'b0}};
+        aid_word_q[c] <= {DOP_W{1'b0}};
+        dop_word_q[c] <= {DOP_W{1'b0}};
+        code_offset_q[c] <= {DOP_W{1'b0}};
+      end
+    end else begin
+      dop_valid_q <= {NCH{1'b0}};
+      code_valid_q <= {NCH{1'b0}};
+      ack_q <= seq_abort;
+      active_q <= active_now;
+
+      // job start
+      if (start_dump) begin
+        hold_valid_q[pick_ch] <= 1'b0;
+        prev_pi_q[pick_ch] <= hold_pi_q[pick_ch];
+        prev_pq_q[pick_ch] <= hold_pq_q[pick_ch];
+        prev_ok_q[pick_ch] <= 1'b1;
+        dump_count_q[pick_ch] <= pick_ends ? {COUNT_W{1'b0}} : dump_count_q[pick_ch] + 1'b1;
+      end else if (start) begin
+        aid_seen_q[pick_ch] <= 1'b1;
+        aid_word_q[pick_ch] <= ddc_doppler_fcw[pick_ch*DOP_W+:DOP_W];
+      end
+
+      // accumulation
+      if (busy_q && !cancel) begin
+        case (step_q)
+          5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_wide;
+          5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_wide;
+          5'd6: begin
+            sum_sp_q[job_ch_q] <= job_sp + prod_wide;
+            sum_sn_q[job_ch_q] <= job_sn + prod_wide;
+          end
+          5'd7: begin
+            sum_sp_q[job_ch_q] <= job_sp + prod_wide;
+            sum_sn_q[job_ch_q] <= job_sn - prod_wide;
+          end
+          5'd8: sum_sc_q[job_ch_q] <= job_sc + prod_wide;
+          5'd12: if (w_prev_ok_q) sum_sx_q[job_ch_q] <= job_sx + cross_wide;
+          STEP_FREQ: if (!job_aid_q) freq_q[job_ch_q] <= freq_new;
+          STEP_LAST: begin
+            code_valid_q[job_ch_q]  <= 1'b1;
+            code_offset_q[job_ch_q] <= offset_new;
+            if (!job_aid_q) begin
+              dop_valid_q[job_ch_q] <= 1'b1;
+              dop_word_q[job_ch_q] <= word_q;
+              sum_se_q[job_ch_q] <= {SUM_W{1'b0}};
+              sum_sl_q[job_ch_q] <= {SUM_W{1'b0}};
+              sum_sp_q[job_ch_q] <= {SUM_W{1'b0}};
+              sum_sn_q[job_ch_q] <= {SUM_W{1'b0}};
+              sum_sc_q[job_ch_q] <= {SUM_W{1'b0}};
+              sum_sx_q[job_ch_q] <= {SUM_W{1'b0}};
+              if (code_lock_q[job_ch_q] != code_good_q) begin
+                if (code_count_q[job_ch_q] == (code_lock_q[job_ch_q] ? lock_out : lock_in)) begin
+                  code_lock_q[job_ch_q]  <= code_good_q;
+                  code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
+                end else begin
+                  code_count_q[job_ch_q] <= code_count_q[job_ch_q] + 1'b1;
+                end
+              end else begin
+                code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
+              end
+              if (carr_lock_q[job_ch_q] != carr_good_q) begin
+                if (carr_count_q[job_ch_q] == (carr_lock_q[job_ch_q] ? lock_out : lock_in)) begin
+                  carr_lock_q[job_ch_q]  <= carr_good_q;
+                  carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
+                end else begin
+                  carr_count_q[job_ch_q] <= carr_count_q[job_ch_q] + 1'b1;
+                end
+              end else begin
+                carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // capture, activation and clear; these win over the engine
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (capture[c]) begin
+          hold_valid_q[c] <= 1'b1;
+          hold_ei_q[c] <= scale_dump(
+              trk_early_i[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+          hold_eq_q[c] <= scale_dump(
+              trk_early_q[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+          hold_pi_q[c] <= scale_dump(
+              trk_prompt_i[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+          hold_pq_q[c] <= scale_dump(
+              trk_prompt_q[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+          hold_li_q[c] <= scale_dump(
+              trk_late_i[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+          hold_lq_q[c] <= scale_dump(
+              trk_late_q[c*CORR_W+:CORR_W],
+              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
+          );
+        end
+        if (active_now[c] && !active_q[c]) begin
+          freq_q[c] <= {ddc_doppler_fcw[c*DOP_W+:DOP_W], {FREQ_FRAC{1'b0}}};
+        end
+        if (!active_now[c] || !active_q[c]) begin
+          hold_valid_q[c] <= 1'b0;
+          prev_ok_q[c] <= 1'b0;
+          sum_se_q[c] <= {SUM_W{1'b0}};
+          sum_sl_q[c] <= {SUM_W{1'b0}};
+          sum_sp_q[c] <= {SUM_W{1'b0}};
+          sum_sn_q[c] <= {SUM_W{1'b0}};
+          sum_sc_q[c] <= {SUM_W{1'b0}};
+          sum_sx_q[c] <= {SUM_W{1'b0}};
+          dump_count_q[c] <= {COUNT_W{1'b0}};
+          code_lock_q[c] <= 1'b0;
+          carr_lock_q[c] <= 1'b0;
+          code_count_q[c] <= {LOCK_W{1'b0}};
+          carr_count_q[c] <= {LOCK_W{1'b0}};
+        end
+        if (seq_abort[c] || track_state[c]) aid_seen_q[c] <= 1'b0;
+        if (seq_abort[c] || (busy_q && (job_ch_q == c[CH_W-1:0]) && cancel)) begin
+          dop_valid_q[c]  <= 1'b0;
+          code_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function signed [OP_W-1:0] scale_dump;
+    input [CORR_W-1:0] value;
+    input [LOOP0_DUMP_SHIFT_W-1:0] shift;
+    reg signed [WIDE_W-1:0] wide;
+    begin
+      wide = {{(WIDE_W - CORR_W) {value[CORR_W-1]}}, value};
+      scale_dump = sat16(wide >>> shift);
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_fields = ^dumps_log2 | ^loop1[REG_W-1:LOOP1_ERR_SHIFT_LSB+LOOP1_ERR_SHIFT_W] | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;
+  // verilator lint_on UNUSEDSIGNAL
+
+  genvar go;
+  generate
+    for (go = 0; go < NCH; go = go + 1) begin : g_out
+      assign loop_dop_word[go*DOP_W+:DOP_W] = dop_word_q[go];
+      assign loop_code_offset[go*DOP_W+:DOP_W] = code_offset_q[go];
+    end
+  endgenerate
+
+  assign loop_dop_wr_valid = dop_valid_q;
+  assign loop_code_valid = code_valid_q;
+  assign loop_code_lock = code_lock_q;
+  assign loop_carr_lock = carr_lock_q;
+  assign loop_abort_ack = ack_q;
+
 endmodule
