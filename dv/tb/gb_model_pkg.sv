@@ -27,4 +27,13 @@ package gb_model_pkg;
   import "DPI-C" function int gbm_sb_last(int link);
   import "DPI-C" function int gbm_crc16_bytes(int len);
   import "DPI-C" function int gbm_selftest();
+
+  // records and bursts
+  import "DPI-C" function int gbm_rec_size(int payload_len);
+  import "DPI-C" function int gbm_rec_header(int payload_len, int ring, int seq);
+  import "DPI-C" function int gbm_ring_free(int size, int rptr, int iptr);
+  import "DPI-C" function int gbm_bursts(int base, int size, int offset, int record_bytes);
+  import "DPI-C" function int gbm_burst_addr(int index);
+  import "DPI-C" function int gbm_burst_beats(int index);
+  import "DPI-C" function int gbm_rec_status_check(int link, int frame, int chan, int status);
 endpackage

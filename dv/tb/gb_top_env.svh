@@ -216,3 +216,201 @@ endfunction
 function automatic logic [11:0] ring_reg(int ring, logic [3:0] offset);
   return REG_RING_BASE0 + 12'(ring) * REG_RING_STRIDE + 12'(offset);
 endfunction
+
+// channel set-up with the loop fields at the values the tracking
+// specification gives as their defaults
+localparam logic [31:0] LOOP0_DEFAULT = 32'h3044_0240;
+localparam logic [31:0] LOOP1_DEFAULT = 32'h0844_0880;
+localparam logic [31:0] LOOP2_DEFAULT = 32'h73C8_5B6C;
+localparam int TEST_TFVN = 1;
+localparam int TEST_SCID = 8'hA5;
+
+task automatic channel_config(int ch, int sf, int frame_len, int vcid = 0);
+  apb.write(ch_reg(ch, REG_CH_SF), 32'(sf));
+  apb.write(ch_reg(ch, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h7FF) | 32'(frame_len));
+  apb.write(ch_reg(ch, REG_CH_AOS), 32'(TEST_TFVN) | (32'(TEST_SCID) << AOS_SCID_LSB) | (32'h1 << AOS_CHECK_EN));
+  apb.write(ch_reg(ch, REG_CH_LOOP0), LOOP0_DEFAULT);
+  apb.write(ch_reg(ch, REG_CH_LOOP1), LOOP1_DEFAULT);
+  apb.write(ch_reg(ch, REG_CH_LOOP2), LOOP2_DEFAULT);
+endtask
+
+task automatic channel_start(int ch);
+  apb.write(ch_reg(ch, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
+endtask
+
+task automatic channel_state(int ch, output int state);
+  logic [31:0] data;
+  apb.read(ch_reg(ch, REG_CH_STATUS), data);
+  state = int'(data[2:0]);
+endtask
+
+// rings as the testbench keeps track of them
+logic [31:0] ring_base[3];
+logic [31:0] ring_size[3];
+logic [31:0] ring_rptr[3];
+int ring_seq[3];
+int ring_link[3] = '{-1, -1, -1};
+int ring_records[3];
+int ring_log_pos[3];
+int ring_burst_errors = 0;
+
+task automatic ring_setup(int ring, logic [31:0] base, logic [31:0] size, int link);
+  apb.write(ring_reg(ring, REG_RING_BASE), base);
+  apb.write(ring_reg(ring, REG_RING_SIZE), size);
+  apb.write(ring_reg(ring, REG_RING_RPTR), 32'h0);
+  ring_base[ring] = base;
+  ring_size[ring] = size;
+  ring_rptr[ring] = 0;
+  ring_seq[ring] = 0;
+  ring_link[ring] = link;
+  ring_records[ring] = 0;
+  ring_log_pos[ring] = mem.log_addr.size();
+  mem.fill(base, int'(size), 8'hEE);
+endtask
+
+task automatic dma_start();
+  apb.write(REG_DMA_CTRL, 32'h1 << DMA_CTRL_ENABLE);
+endtask
+
+function automatic logic [7:0] ring_byte(int ring, logic [31:0] offset);
+  return mem.peek(ring_base[ring] + (offset % ring_size[ring]));
+endfunction
+
+function automatic logic [31:0] ring_word(int ring, logic [31:0] offset);
+  return {ring_byte(ring, offset + 3), ring_byte(ring, offset + 2), ring_byte(ring, offset + 1), ring_byte(ring, offset)};
+endfunction
+
+// the next logged burst that falls in the ring
+function automatic int next_ring_burst(int ring);
+  for (int i = ring_log_pos[ring]; i < mem.log_addr.size(); i++) begin
+    if (mem.log_addr[i] >= ring_base[ring] && mem.log_addr[i] < ring_base[ring] + ring_size[ring]) begin
+      ring_log_pos[ring] = i + 1;
+      return i;
+    end
+  end
+  return -1;
+endfunction
+
+// check one record against the model: header, status, payload and bursts
+function automatic void check_record(int ring, logic [31:0] offset, int chan);
+  logic [31:0] word0 = ring_word(ring, offset);
+  logic [31:0] status = ring_word(ring, offset + 4);
+  int len = int'(word0[15:0]);
+  int bytes;
+  int index;
+  int count;
+
+  if (word0 !== 32'(gbm_rec_header(len, ring, ring_seq[ring])))
+    fail($sformatf("ring %0d record %0d: header 0x%08h, expected length %0d ring %0d sequence %0d", ring,
+                   ring_records[ring], word0, len, ring, ring_seq[ring] & 255));
+  if (len < 8 || len > 1024) begin
+    fail($sformatf("ring %0d: record length %0d", ring, len));
+    return;
+  end
+  bytes = gbm_rec_size(len);
+
+  for (int k = 0; k < len; k++) gbm_rec_byte(k, int'(ring_byte(ring, offset + 8 + k)));
+  for (int k = len; k < bytes - 8; k++)
+    if (ring_byte(ring, offset + 8 + k) !== 8'h00) fail($sformatf("ring %0d: padding byte %0d not zero", ring, k));
+  index = gbm_rec_check(ring_link[ring], len);
+  if (index < 0)
+    fail($sformatf("ring %0d record %0d: payload is no frame sent, or a repeat (%0d)", ring, ring_records[ring],
+                   index));
+  else if (gbm_rec_status_check(ring_link[ring], index, chan, int'(status)) != 0)
+    fail($sformatf("ring %0d record %0d: status 0x%08h does not match frame %0d", ring, ring_records[ring], status,
+                   index));
+
+  count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'(offset), bytes);
+  for (int b = 0; b < count; b++) begin
+    int i = next_ring_burst(ring);
+    if (i < 0) begin
+      ring_burst_errors++;
+      fail($sformatf("ring %0d record %0d: burst %0d not seen", ring, ring_records[ring], b));
+    end else if (mem.log_addr[i] !== 32'(gbm_burst_addr(b)) || mem.log_beats[i] != gbm_burst_beats(b)) begin
+      ring_burst_errors++;
+      fail($sformatf("ring %0d record %0d: burst at 0x%08h of %0d beats, expected 0x%08h of %0d", ring,
+                     ring_records[ring], mem.log_addr[i], mem.log_beats[i], gbm_burst_addr(b),
+                     gbm_burst_beats(b)));
+    end
+  end
+  ring_seq[ring]++;
+  ring_records[ring]++;
+endfunction
+
+// take every record up to the write pointer and hand the room back
+task automatic ring_drain(int ring, int chan);
+  logic [31:0] wptr;
+  apb.read(ring_reg(ring, REG_RING_WPTR), wptr);
+  while (ring_rptr[ring] != wptr) begin
+    int len = int'(ring_word(ring, ring_rptr[ring]) & 32'hFFFF);
+    check_record(ring, ring_rptr[ring], chan);
+    if (len < 8 || len > 1024) begin
+      ring_rptr[ring] = wptr;
+      break;
+    end
+    ring_rptr[ring] = (ring_rptr[ring] + 32'(gbm_rec_size(len))) % ring_size[ring];
+  end
+  apb.write(ring_reg(ring, REG_RING_RPTR), ring_rptr[ring]);
+endtask
+
+// drop counters of a channel, as the reason for a gap
+localparam logic [7:0] drop_regs[5] = '{
+    REG_CH_CNT_CRC_FAIL, REG_CH_CNT_HDR_FAIL, REG_CH_CNT_DROP_SLOT, REG_CH_CNT_DROP_LOCK, REG_CH_CNT_DROP_FAIL
+};
+
+task automatic drop_count(int ch, output int drops);
+  logic [31:0] data;
+  drops = 0;
+  foreach (drop_regs[i]) begin
+    apb.read(ch_reg(ch, drop_regs[i]), data);
+    drops += int'(data);
+  end
+  apb.read(REG_RING_DROP0 + 12'(4 * ch), data);
+  drops += int'(data);
+endtask
+
+logic [31:0] last_status[2] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
+
+// wait until every listed channel has delivered its frames
+task automatic collect(int unsigned mask, int frames, longint unsigned limit_cycles, int unsigned poll = 20000);
+  longint unsigned start = cycle;
+  bit done;
+  do begin
+    repeat (poll) @(posedge clk);
+    done = 1'b1;
+    for (int c = 0; c < NCH; c++) begin
+      logic [31:0] status;
+      apb.read(ch_reg(c, REG_CH_STATUS), status);
+      if (status[13:0] !== last_status[c][13:0]) begin
+        $display("cycle %0d: channel %0d status 0x%04h, state %0d", cycle, c, status[13:0], status[2:0]);
+        last_status[c] = status;
+      end
+      if (ring_link[c] >= 0) ring_drain(c, c);
+      if (mask[c] && gbm_sb_matched(ring_link[c]) < frames) done = 1'b0;
+    end
+  end while (!done && cycle - start < limit_cycles);
+  for (int c = 0; c < NCH; c++)
+    if (mask[c] && gbm_sb_matched(ring_link[c]) < frames)
+      fail($sformatf("channel %0d delivered %0d of %0d frames within %0d cycles", c,
+                     gbm_sb_matched(ring_link[c]), frames, limit_cycles));
+endtask
+
+// the frame invariant: every gap inside the delivered run is explained by a drop counter
+task automatic check_gaps(int ch);
+  int drops;
+  drop_count(ch, drops);
+  if (gbm_sb_errors(ring_link[ch]) != 0)
+    fail($sformatf("channel %0d: %0d records that were never sent or repeated", ch, gbm_sb_errors(ring_link[ch])));
+  if (gbm_sb_missing(ring_link[ch]) > drops)
+    fail($sformatf("channel %0d: %0d frames missing inside the run, drop counters say %0d", ch,
+                   gbm_sb_missing(ring_link[ch]), drops));
+endtask
+
+task automatic finish_test();
+  int total;
+  repeat (10) @(posedge clk);
+  total = int'(apb.errors + mem.errors + axi_chk.errors + apb_chk.errors + test_errors);
+  if (total == 0) $display("TEST PASSED");
+  else $error("test failed with %0d errors", total);
+  $finish;
+endtask
