@@ -19,9 +19,7 @@ module tb_top_apb_small;
     apb.expect_read(ch_reg(0, REG_CH_FRAME), REG_CH_FRAME_RST);
     apb.expect_read(ch_reg(0, REG_CH_AOS), REG_CH_AOS_RST);
 
-    repeat (10) @(posedge clk);
-    if (apb.errors + mem.errors + axi_chk.errors + apb_chk.errors + test_errors == 0) $display("TEST PASSED");
-    else $error("test failed");
-    $finish;
+
+    finish_test();
   end
 endmodule

@@ -12,4 +12,7 @@
 ../../model/gb_rx_dpi.c
 ../../model/gb_model_back.c
 ../../model/gb_back_dpi.c
+../../model/gb_back_vit.c
+../../model/gb_back_fsy.c
+../../model/gb_back_dma.c
 tb_top_apb_small.sv
