@@ -127,8 +127,9 @@ is
 
 ``ddc_fq_i[n] = sat_16((y[n] + 2^14) >>> 15)`` (and the same for Q).
 
-The DC gain from ``mi`` to ``ddc_fq_i`` is therefore 1/64, so a full-scale
-carrier at the NCO frequency gives about ±32,704. The negative taps can
+The DC gain from ``mi`` to ``ddc_fq_i`` is therefore 512 * 512 / 2^15 = 8.
+The largest ``mi`` (4,088) gives 32,704, and a real full-scale tone at the NCO
+frequency (``mi`` about 2,040) gives about 16,330. The negative taps can
 overshoot, which is why the last step saturates.
 
 ``ddc_fq_valid`` is high for one cycle every 16 cycles (5.12 Msps), with
