@@ -1,0 +1,137 @@
+// Sequencer handshake and output checks
+module gb_chan_seq_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_srst,
+    input logic core_abort_ack,
+    input logic [2:0] seq_state,
+    input logic [1:0] seq_dop_owner,
+    input logic seq_fll_req,
+    input logic seq_srch_req,
+    input logic seq_weak_req,
+    input logic seq_abort,
+    input logic seq_chan_clear,
+    input logic seq_srst_ack,
+    input logic seq_slew_valid,
+    input logic [10:0] seq_slew_chips,
+    input logic seq_evt_track,
+    input logic seq_evt_lock_loss,
+    input logic seq_evt_search_fail,
+    input logic seq_evt_holdoff
+);
+
+  // state codes as in the shared parameters
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] FREQ_ACQ = 3'd1;
+  localparam logic [2:0] CODE_SEARCH = 3'd2;
+  localparam logic [2:0] WEAK_SEARCH = 3'd3;
+  localparam logic [2:0] PULL_IN = 3'd4;
+  localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [1:0] OWN_NONE = 2'd0;
+
+  // four-phase abort
+  a_abort_held :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort && !core_abort_ack |=> seq_abort)
+  else $error("abort dropped before its acknowledge");
+
+  a_abort_not_again :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(seq_abort) |-> !seq_abort)
+  else $error("abort toggled");
+
+  a_no_request_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_abort || core_abort_ack) |-> !(seq_fll_req || seq_srch_req || seq_weak_req))
+  else $error("request raised during the abort handshake");
+
+  a_owner_none_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort |-> seq_dop_owner == OWN_NONE)
+  else $error("Doppler owner set during the abort handshake");
+
+  // requests follow the state
+  a_fll_req_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fll_req |-> seq_state == FREQ_ACQ)
+  else $error("frequency request outside FREQ_ACQ");
+
+  a_srch_req_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srch_req |-> seq_state == CODE_SEARCH)
+  else $error("search request outside CODE_SEARCH");
+
+  a_weak_req_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_weak_req |-> seq_state == WEAK_SEARCH)
+  else $error("weak request outside WEAK_SEARCH");
+
+  a_state_code :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state <= 3'd6)
+  else $error("state code out of range");
+
+  // channel clear
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_chan_clear |-> seq_state == IDLE)
+  else $error("channel clear outside IDLE");
+
+  a_srst_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_srst |=> seq_chan_clear)
+  else $error("soft reset did not clear the channel");
+
+  a_srst_ack_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst_ack |-> seq_chan_clear && !seq_abort)
+  else $error("soft reset acknowledged outside the clear");
+
+  // events are single pulses
+  a_evt_track_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_track |=> !seq_evt_track)
+  else $error("track event longer than a cycle");
+
+  a_evt_track_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_track |-> seq_state == TRACK)
+  else $error("track event outside TRACK");
+
+  a_evt_loss_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_lock_loss |=> !seq_evt_lock_loss)
+  else $error("lock loss event longer than a cycle");
+
+  a_evt_fail_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_search_fail |=> !seq_evt_search_fail)
+  else $error("search fail event longer than a cycle");
+
+  a_evt_holdoff_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_holdoff |=> !seq_evt_holdoff)
+  else $error("holdoff event longer than a cycle");
+
+  // handoff slew within half a code
+  a_slew_range :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_slew_valid |-> ($signed(
+      seq_slew_chips
+  ) >= -512) && ($signed(
+      seq_slew_chips
+  ) <= 511))
+  else $error("slew outside half a code period");
+
+  c_track :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_track);
+  c_weak :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_state == WEAK_SEARCH);
+  c_pull_in :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_state == PULL_IN);
+
+endmodule
+
+bind gb_chan_seq gb_chan_seq_chk u_chan_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_srst(reg_srst),
+    .core_abort_ack(core_abort_ack),
+    .seq_state(seq_state),
+    .seq_dop_owner(seq_dop_owner),
+    .seq_fll_req(seq_fll_req),
+    .seq_srch_req(seq_srch_req),
+    .seq_weak_req(seq_weak_req),
+    .seq_abort(seq_abort),
+    .seq_chan_clear(seq_chan_clear),
+    .seq_srst_ack(seq_srst_ack),
+    .seq_slew_valid(seq_slew_valid),
+    .seq_slew_chips(seq_slew_chips),
+    .seq_evt_track(seq_evt_track),
+    .seq_evt_lock_loss(seq_evt_lock_loss),
+    .seq_evt_search_fail(seq_evt_search_fail),
+    .seq_evt_holdoff(seq_evt_holdoff)
+);
