@@ -156,6 +156,37 @@ uint32_t gbm_rec_word0(int payload_len, int ring, int seq);
 int gbm_dma_free(uint32_t size, uint32_t rptr, uint32_t iptr);
 int gbm_dma_bursts(uint32_t base, uint32_t size, uint32_t offset, int record_bytes, gbm_burst_t *bursts, int max);
 
+/* symbol sync: edge search and soft symbols from despread prompt chips */
+typedef struct {
+    int sf;
+    int hist_passes;
+    int pos;
+    int edge;
+    int level;
+    int base;
+    int span;
+    int slots;
+    int q;
+    int r;
+    int hist[16];
+    int passes;
+    int slot;
+    long long slot_sum;
+    int prev_neg;
+    int have_prev;
+    int in_window;
+    int offset;
+    int searching_done;
+    int lock;
+    int send;
+    long long sum;
+    long long mean;
+    long boundaries;
+} gbm_sym_t;
+
+void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2);
+int gbm_sym_chip(gbm_sym_t *sym, int value);
+
 #ifdef __cplusplus
 }
 #endif

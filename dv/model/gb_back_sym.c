@@ -1,0 +1,130 @@
+/* Symbol sync model: edge search by transition histograms and soft symbols */
+#include <stdlib.h>
+#include <string.h>
+#include "gb_model_back.h"
+
+static int slot_start(const gbm_sym_t *sym, int k)
+{
+    return k * sym->q + (k < sym->r ? k : sym->r);
+}
+
+static void level_begin(gbm_sym_t *sym, int base, int span, int level)
+{
+    sym->level = level;
+    sym->base = base;
+    sym->span = span;
+    if (span < 16) {
+        sym->slots = span;
+        sym->q = 1;
+        sym->r = 0;
+    } else {
+        sym->slots = 16;
+        sym->q = span >> 4;
+        sym->r = span & 15;
+    }
+    memset(sym->hist, 0, sizeof(sym->hist));
+    sym->passes = 0;
+    sym->slot = 0;
+    sym->slot_sum = 0;
+    sym->have_prev = 0;
+    sym->in_window = level == 0;
+    sym->offset = 0;
+}
+
+void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2)
+{
+    memset(sym, 0, sizeof(*sym));
+    sym->sf = sf;
+    sym->hist_passes = 1 << hist_log2;
+    level_begin(sym, 0, sf, 0);
+}
+
+static int soft_symbol(long long d, long long m)
+{
+    long long u = -d;
+    int k, n = 0;
+    if (m == 0)
+        return d <= 0 ? 7 : 0;
+    for (k = -3; k <= 3; k++)
+        if (4 * u >= k * m)
+            n++;
+    return n;
+}
+
+static void level_end(gbm_sym_t *sym)
+{
+    int k, best = 0;
+    for (k = 1; k < sym->slots; k++)
+        if (sym->hist[k] > sym->hist[best])
+            best = k;
+    if (sym->hist[best] < sym->hist_passes / 8) {
+        level_begin(sym, sym->base, sym->span, sym->level);
+        return;
+    }
+    sym->edge = (sym->base + slot_start(sym, best)) % sym->sf;
+    if (sym->span <= 16) {
+        sym->lock = 1;
+        sym->searching_done = 1;
+    } else {
+        int w = sym->q + (sym->r != 0);
+        level_begin(sym, ((sym->edge - w) % sym->sf + sym->sf) % sym->sf, 2 * w, sym->level + 1);
+    }
+}
+
+static void edge_search(gbm_sym_t *sym, int value)
+{
+    int neg;
+    if (sym->searching_done)
+        return;
+    if (!sym->in_window) {
+        if (sym->pos != sym->base)
+            return;
+        sym->in_window = 1;
+        sym->offset = 0;
+        sym->slot = 0;
+        sym->slot_sum = 0;
+    }
+    sym->slot_sum += value;
+    if (sym->offset + 1 == slot_start(sym, sym->slot + 1) || sym->offset + 1 == sym->span) {
+        neg = sym->slot_sum < 0;
+        if (sym->slot > 0)
+            sym->hist[sym->slot] += neg != sym->prev_neg;
+        else if (sym->level == 0 && sym->have_prev)
+            sym->hist[0] += neg != sym->prev_neg;
+        sym->prev_neg = neg;
+        sym->have_prev = 1;
+        sym->slot_sum = 0;
+        sym->slot++;
+    }
+    sym->offset++;
+    if (sym->offset == sym->span) {
+        sym->passes++;
+        sym->offset = 0;
+        sym->slot = 0;
+        if (sym->level > 0)
+            sym->in_window = 0;
+        if (sym->passes == sym->hist_passes)
+            level_end(sym);
+    }
+}
+
+/* returns a soft symbol 0..7, or -1 when the chip ends no sent symbol */
+int gbm_sym_chip(gbm_sym_t *sym, int value)
+{
+    int out = -1;
+    long long d;
+
+    sym->sum += value;
+    if (sym->pos == (sym->edge + sym->sf - 1) % sym->sf) {
+        d = sym->sum;
+        if (sym->send)
+            out = soft_symbol(d, sym->mean >> 4);
+        sym->mean = (sym->mean + (d < 0 ? -d : d) - (sym->mean >> 4)) & 0xFFFFFFll;
+        sym->sum = 0;
+        sym->send = sym->lock;
+        sym->boundaries++;
+    }
+    edge_search(sym, value);
+    sym->pos = (sym->pos + 1) % sym->sf;
+    return out;
+}
