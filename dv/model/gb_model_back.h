@@ -187,6 +187,26 @@ typedef struct {
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
 
+/* loop processor: one channel's context from activation on */
+typedef struct {
+    uint32_t loop0;
+    uint32_t loop1;
+    uint32_t loop2;
+    long long freq;
+    long long se, sl, sp, sn, sc, sx;
+    long long pi0, pq0;
+    int have_prev;
+    int dumps;
+    int32_t word;
+    int32_t offset;
+    int code_lock, code_count;
+    int carr_lock, carr_count;
+} gbm_loop_t;
+
+void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int32_t doppler_word);
+int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6]);
+int32_t gbm_loop_aid(uint32_t loop2, int32_t doppler_word);
+
 #ifdef __cplusplus
 }
 #endif

@@ -19,4 +19,5 @@
 ../../model/gb_back_fsy.c
 ../../model/gb_back_dma.c
 ../../model/gb_back_sym.c
+../../model/gb_back_loop.c
 tb_top_random_init_small.sv

@@ -1,0 +1,101 @@
+/* Loop processor model: interval sums, loop filters, aiding and lock detectors */
+#include <string.h>
+#include "gb_model_back.h"
+
+static long long sat(long long x, int bits)
+{
+    long long hi = (1ll << (bits - 1)) - 1;
+    long long lo = -(1ll << (bits - 1));
+    return x > hi ? hi : x < lo ? lo : x;
+}
+
+static long long gain(unsigned field, long long e)
+{
+    long long m = field & 0xFFu;
+    int x = (int)((field >> 8) & 0xFu);
+    return (e * m) * (1ll << x);
+}
+
+/* arithmetic shift right, rounding towards minus infinity */
+static long long asr(long long x, int n)
+{
+    return x >= 0 ? x >> n : -((-x + (1ll << n) - 1) >> n);
+}
+
+void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int32_t doppler_word)
+{
+    memset(loop, 0, sizeof(*loop));
+    loop->loop0 = loop0;
+    loop->loop1 = loop1;
+    loop->loop2 = loop2;
+    loop->freq = (long long)doppler_word * 65536ll;
+}
+
+static void detector(int pass, int *lock, int *count, int in, int out)
+{
+    if (!*lock) {
+        *count = pass ? *count + 1 : 0;
+        if (*count == in + 1) {
+            *lock = 1;
+            *count = 0;
+        }
+    } else {
+        *count = pass ? 0 : *count + 1;
+        if (*count == out + 1) {
+            *lock = 0;
+            *count = 0;
+        }
+    }
+}
+
+int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
+{
+    int shift = (int)((loop->loop0 >> 24) & 0xFu);
+    int dumps = 1 << ((loop->loop0 >> 28) & 7u);
+    int err_shift = (int)((loop->loop1 >> 24) & 0x1Fu);
+    long long ei = sat(asr(sums[0], shift), 16), eq = sat(asr(sums[1], shift), 16);
+    long long pi = sat(asr(sums[2], shift), 16), pq = sat(asr(sums[3], shift), 16);
+    long long li = sat(asr(sums[4], shift), 16), lq = sat(asr(sums[5], shift), 16);
+    long long e_code, e_pll, e_fll, w, aid;
+    unsigned ratio = loop->loop2 & 0xFFFFu;
+    int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
+
+    loop->se += ei * ei + eq * eq;
+    loop->sl += li * li + lq * lq;
+    loop->sp += pi * pi + pq * pq;
+    loop->sn += pi * pi - pq * pq;
+    loop->sc += pi * pq;
+    if (loop->have_prev) {
+        long long dot = loop->pi0 * pi + loop->pq0 * pq;
+        loop->sx += (dot < 0 ? -1 : 1) * (loop->pi0 * pq - loop->pq0 * pi);
+    }
+    loop->pi0 = pi;
+    loop->pq0 = pq;
+    loop->have_prev = 1;
+
+    if (++loop->dumps < dumps)
+        return 0;
+    loop->dumps = 0;
+
+    e_code = sat(asr(loop->se - loop->sl, err_shift), 16);
+    e_pll = sat(asr(loop->sc, err_shift), 16);
+    e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, err_shift), 16) : 0;
+    loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + gain(loop->loop0 >> 12, e_fll), 48);
+    w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
+    aid = asr(w * (long long)ratio, 24);
+    loop->word = (int32_t)w;
+    loop->offset = (int32_t)sat(asr(gain(loop->loop0, e_code), 16) - aid, 32);
+
+    detector(8 * loop->sp >= code_th * (loop->se + loop->sl), &loop->code_lock, &loop->code_count,
+             (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
+    detector(16 * loop->sn >= carr_th * loop->sp, &loop->carr_lock, &loop->carr_count,
+             (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
+
+    loop->se = loop->sl = loop->sp = loop->sn = loop->sc = loop->sx = 0;
+    return 1;
+}
+
+int32_t gbm_loop_aid(uint32_t loop2, int32_t doppler_word)
+{
+    return (int32_t)-asr((long long)doppler_word * (long long)(loop2 & 0xFFFFu), 24);
+}
