@@ -123,10 +123,42 @@ typedef struct {
     int hit;
 } gb_srch_result_t;
 
+typedef struct {
+    int index;
+    int64_t rn;
+    int64_t amag;
+    int hit;
+} gb_srch_obs_t;
+
+#define GB_SRCH_OBS_MAX 64
+
+enum { GB_SRCH_SCAN, GB_SRCH_SETTLE, GB_SRCH_VERIFY, GB_SRCH_ENDING, GB_SRCH_DONE };
+enum { GB_SRCH_ACT_NONE, GB_SRCH_ACT_SLEW, GB_SRCH_ACT_DONE };
+
+typedef struct {
+    int nlog2, klog2, dwells, accept, passes, theta, code_start;
+    uint8_t code[256];
+    int win_i[256], win_q[256];
+    int state, chip, pass;
+    int t0, cand, have_cand;
+    int64_t cand_rn, cand_a, prev_rn, prev_a;
+    int crossings, dwell;
+    int end_chip, success;
+    int found, target;
+    int64_t peak_metric;
+    int64_t obs_total;
+    gb_srch_obs_t obs[GB_SRCH_OBS_MAX];
+    int obs_head, obs_count;
+} gb_srch_job_t;
+
 int gb_srch_level(int code4);
 int gb_srch_mag(int level_i, int level_q);
 void gb_srch_direct(const int *win_i, const int *win_q, const uint8_t *code, int nlog2,
                     int theta, gb_srch_result_t *res);
+void gb_srch_job_start(gb_srch_job_t *job, int nlog2, int klog2, int dwells, int accept,
+                       int passes, int theta, int code_start, const uint8_t *local_code);
+int gb_srch_job_chip(gb_srch_job_t *job, int code_i, int code_q, int index);
+int gb_srch_obs_pop(gb_srch_job_t *job, gb_srch_obs_t *o);
 
 #define GB_FS_HZ 81.92e6
 #define GB_IF_HZ 140.0e6

@@ -22,6 +22,16 @@ void gb_fft_vec_gen(int kind, int log2n, int seed);
 int gb_fft_vec_in(int index);
 int gb_fft_vec_run(int log2n, int scale_fixed, int sched);
 int gb_fft_vec_out(int index);
+void gb_srchm_start(int nlog2, int klog2, int dwells, int accept, int passes, int theta,
+                    int code_start, int taps, int init);
+int gb_srchm_chip(int code_i, int code_q, int index);
+int gb_srchm_obs_pop(int *index, long long *rn, int *amag, int *hit);
+int gb_srchm_found(void);
+int gb_srchm_target(void);
+long long gb_srchm_peak(void);
+int gb_srchm_pass(void);
+void gb_dpi_seed(int seed);
+double gb_dpi_gauss(void);
 
 #ifdef __cplusplus
 }
@@ -200,4 +210,63 @@ int gb_fft_vec_run(int log2n, int scale_fixed, int sched)
 int gb_fft_vec_out(int index)
 {
     return (int)(((uint32_t)(fft_out_re[index] & 0xFFFF) << 16) | (uint32_t)(fft_out_im[index] & 0xFFFF));
+}
+
+/* search job model for the search testbench */
+static gb_srch_job_t srch_job;
+static gb_rng_t dpi_rng;
+
+void gb_srchm_start(int nlog2, int klog2, int dwells, int accept, int passes, int theta,
+                    int code_start, int taps, int init)
+{
+    uint8_t chips[1023];
+    gb_code_gen(taps & 0x3FF, (taps >> 16) & 0x3FF, init & 0x3FF, (init >> 16) & 0x3FF, chips);
+    gb_srch_job_start(&srch_job, nlog2, klog2, dwells, accept, passes, theta, code_start, chips);
+}
+
+int gb_srchm_chip(int code_i, int code_q, int index)
+{
+    return gb_srch_job_chip(&srch_job, code_i, code_q, index);
+}
+
+int gb_srchm_obs_pop(int *index, long long *rn, int *amag, int *hit)
+{
+    gb_srch_obs_t o;
+    if (!gb_srch_obs_pop(&srch_job, &o))
+        return 0;
+    *index = o.index;
+    *rn = (long long)o.rn;
+    *amag = (int)o.amag;
+    *hit = o.hit;
+    return 1;
+}
+
+int gb_srchm_found(void)
+{
+    return srch_job.found;
+}
+
+int gb_srchm_target(void)
+{
+    return srch_job.target;
+}
+
+long long gb_srchm_peak(void)
+{
+    return (long long)srch_job.peak_metric;
+}
+
+int gb_srchm_pass(void)
+{
+    return srch_job.pass;
+}
+
+void gb_dpi_seed(int seed)
+{
+    gb_rng_seed(&dpi_rng, (uint64_t)(unsigned)seed);
+}
+
+double gb_dpi_gauss(void)
+{
+    return gb_rng_gauss(&dpi_rng);
 }
