@@ -7,7 +7,7 @@ module tb_top_soft_reset_large;
 
   initial begin
     int link[2];
-    int before;
+    int matched_before;
     int waited;
     logic [31:0] data;
 
@@ -34,7 +34,7 @@ module tb_top_soft_reset_large;
 
     // mid-frame soft reset of channel 1
     repeat (30000) @(posedge clk);
-    before = gbm_sb_matched(link[0]);
+    matched_before = gbm_sb_matched(link[0]);
     apb.write(ch_reg(1, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_SRST));
     waited = 0;
     do begin
@@ -45,7 +45,7 @@ module tb_top_soft_reset_large;
     if (data[2:0] != 3'd0) fail($sformatf("channel 1 in state %0d during soft reset", data[2:0]));
 
     // channel 0 carries on without a gap while channel 1 is held
-    collect(1, before + 2, 800000);
+    collect(1, matched_before + 2, 800000);
     ring_drain(RING_CH1, 1);
     check_gaps(0);
     check_gaps(1);
