@@ -1,3 +1,8 @@
+// Frequency acquisition for the FLL of either channel. On a grant it squares
+// the next 16,384 samples of the channel's 5.12 Msps stream into the FFT
+// memory, runs one 16,384-point transform and reads every bin once to find the
+// strongest. The fraction of a bin comes from a 32-step comparison of the
+// neighbour powers, and the weighted step goes to the DDC before the job ends.
 module gb_freq_acq #(
     parameter NCH = 2
 ) (
@@ -13,7 +18,10 @@ module gb_freq_acq #(
     input wire [0:0] fft_grant_chan,
     input wire fft_wr_ready,
     input wire fft_done,
+    // The peak search works on powers, so the transform's exponent is not needed.
+    // verilator lint_off UNUSEDSIGNAL
     input wire [4:0] fft_exponent,
+    // verilator lint_on UNUSEDSIGNAL
     input wire fft_rd_ready,
     input wire fft_rd_data_valid,
     input wire [31:0] fft_rd_data,
@@ -34,4 +42,352 @@ module gb_freq_acq #(
     output wire [31:0] fqa_upd_estimate,
     output wire [NCH-1:0] fqa_abort_ack
 );
+
+  localparam FQ_W = 16;
+  localparam WEIGHT_W = 9;
+  localparam BOUND_W = 8;
+  localparam ADDR_W = 14;
+  localparam SQ_W = 34;
+  localparam POW_W = 32;
+  localparam BIN_W = 15;
+  localparam OFFS_W = 21;
+  localparam STEP_W = OFFS_W + WEIGHT_W + 1;
+  localparam M_W = 6;
+  localparam LHS_W = 44;
+  localparam RHS_W = 46;
+  localparam [3:0] LOG2N = 4'd14;
+  localparam [ADDR_W-1:0] LAST_POINT = 14'd16383;
+  localparam signed [SQ_W-1:0] ROUND_HALF = 34'sd32768;
+  localparam signed [SQ_W-1:0] SQ_MAX = 34'sd16383;
+  localparam signed [SQ_W-1:0] SQ_MIN = -34'sd16384;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CAPTURE = 3'd1;
+  localparam [2:0] ST_START = 3'd2;
+  localparam [2:0] ST_XFORM = 3'd3;
+  localparam [2:0] ST_SEARCH = 3'd4;
+  localparam [2:0] ST_INTERP = 3'd5;
+  localparam [2:0] ST_UPDATE = 3'd6;
+  localparam [2:0] ST_REPORT = 3'd7;
+
+  reg [2:0] fqa_state;
+  reg [0:0] fqa_chan;
+  reg [WEIGHT_W-1:0] fqa_weight;
+  reg [BOUND_W-1:0] fqa_bound;
+
+  wire fqa_abort = seq_abort[fqa_chan];
+  wire fqa_busy = (fqa_state != ST_IDLE);
+  wire fqa_kill = fqa_busy && fqa_abort;
+  wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[fft_grant_chan];
+
+  // capture: square, round, clamp
+  reg [ADDR_W:0] cap_taken;
+  reg [ADDR_W-1:0] cap_written;
+  wire cap_in_valid = (fqa_state == ST_CAPTURE) && !cap_taken[ADDR_W] && ddc_fq_valid[fqa_chan];
+  wire signed [FQ_W-1:0] cap_i = ddc_fq_i[fqa_chan*FQ_W+:FQ_W];
+  wire signed [FQ_W-1:0] cap_q = ddc_fq_q[fqa_chan*FQ_W+:FQ_W];
+
+  reg cap_valid_s1;
+  reg signed [2*FQ_W-1:0] cap_ii_s1;
+  reg signed [2*FQ_W-1:0] cap_qq_s1;
+  reg signed [2*FQ_W-1:0] cap_iq_s1;
+
+  always @(posedge clk) begin
+    cap_ii_s1 <= cap_i * cap_i;
+    cap_qq_s1 <= cap_q * cap_q;
+    cap_iq_s1 <= cap_i * cap_q;
+  end
+
+  function automatic [FQ_W-1:0] round_clamp;
+    input signed [SQ_W-1:0] value;
+    reg signed [SQ_W-1:0] rounded;
+    begin
+      rounded = (value + ROUND_HALF) >>> FQ_W;
+      if (rounded > SQ_MAX) round_clamp = SQ_MAX[FQ_W-1:0];
+      else if (rounded < SQ_MIN) round_clamp = SQ_MIN[FQ_W-1:0];
+      else round_clamp = rounded[FQ_W-1:0];
+    end
+  endfunction
+
+  wire signed [SQ_W-1:0] cap_re_full = {{2{cap_ii_s1[2*FQ_W-1]}}, cap_ii_s1} - {{2{cap_qq_s1[2*FQ_W-1]}}, cap_qq_s1};
+  wire signed [SQ_W-1:0] cap_im_full = {cap_iq_s1[2*FQ_W-1], cap_iq_s1, 1'b0};
+
+  reg cap_valid_s2;
+  reg [2*FQ_W-1:0] cap_point_s2;
+
+  always @(posedge clk) begin
+    cap_point_s2 <= {round_clamp(cap_re_full), round_clamp(cap_im_full)};
+  end
+
+  assign fqa_wr_valid = cap_valid_s2;
+  assign fqa_wr_addr = cap_written;
+  assign fqa_wr_data = cap_point_s2;
+  assign fqa_log2n = LOG2N;
+  assign fqa_scale_fixed = 1'b0;
+  assign fqa_sched = {ADDR_W{1'b0}};
+
+  // bin reads
+  reg [ADDR_W:0] rd_issued;
+  reg [ADDR_W:0] rd_returned;
+  wire rd_issue = (fqa_state == ST_SEARCH) && !rd_issued[ADDR_W];
+
+  assign fqa_rd_valid = rd_issue;
+  assign fqa_rd_addr  = rd_issued[ADDR_W-1:0];
+
+  // power per bin
+  wire signed [FQ_W-1:0] bin_re = fft_rd_data[31:16];
+  wire signed [FQ_W-1:0] bin_im = fft_rd_data[15:0];
+  reg pow_valid_s1;
+  reg [ADDR_W-1:0] pow_bin_s1;
+  reg [POW_W-1:0] pow_re2_s1;
+  reg [POW_W-1:0] pow_im2_s1;
+
+  always @(posedge clk) begin
+    pow_re2_s1 <= bin_re * bin_re;
+    pow_im2_s1 <= bin_im * bin_im;
+    pow_bin_s1 <= rd_returned[ADDR_W-1:0];
+  end
+
+  wire [POW_W-1:0] pow_s1 = pow_re2_s1 + pow_im2_s1;
+
+  // peak tracking
+  reg [POW_W-1:0] pk_max;
+  reg [ADDR_W-1:0] pk_bin;
+  reg [POW_W-1:0] pk_left;
+  reg [POW_W-1:0] pk_right;
+  reg [POW_W-1:0] pk_prev;
+  reg [POW_W-1:0] pk_first;
+  reg pk_need_right;
+  reg pk_final;
+
+  wire pk_first_bin = (pow_bin_s1 == {ADDR_W{1'b0}});
+  wire pk_new = pk_first_bin || (pow_s1 > pk_max);
+
+  // fraction search
+  reg [M_W-1:0] it_m;
+  reg it_side;
+  reg it_equal;
+  reg [POW_W-1:0] it_near;
+  reg it_valid_s1;
+  reg [11:0] it_lsq_s1;
+  reg [13:0] it_rsq_s1;
+  reg it_valid_s2;
+  reg [LHS_W-1:0] it_lhs_s2;
+  reg [RHS_W-1:0] it_rhs_s2;
+  reg [M_W-1:0] it_j;
+  reg [1:0] it_drain;
+
+  // 2m - 1 and 129 - 2m for m = 1..32 fit in 6 and 7 bits.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [M_W+1:0] it_odd = {1'b0, it_m, 1'b0} - 8'd1;
+  wire [M_W+1:0] it_rest = 8'd129 - {1'b0, it_m, 1'b0};
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    it_lsq_s1 <= it_odd[M_W-1:0] * it_odd[M_W-1:0];
+    it_rsq_s1 <= it_rest[M_W:0] * it_rest[M_W:0];
+    it_lhs_s2 <= it_lsq_s1 * pk_max;
+    it_rhs_s2 <= it_rsq_s1 * it_near;
+  end
+
+  // update arithmetic
+  wire signed [BIN_W-1:0] up_bin = {pk_bin[ADDR_W-1], pk_bin};
+  wire signed [OFFS_W-1:0] up_offset = {up_bin, 6'd0} + (it_side ? -{{(OFFS_W - M_W) {1'b0}}, it_j} : {{(OFFS_W - M_W) {1'b0}}, it_j});
+  reg signed [OFFS_W-1:0] up_offset_q;
+  wire signed [STEP_W-1:0] up_product = up_offset_q * $signed({1'b0, fqa_weight});
+  wire signed [STEP_W-1:0] up_step = (up_product + 31'sd1) >>> 1;
+  wire [OFFS_W-1:0] up_abs = up_offset_q[OFFS_W-1] ? -up_offset_q : up_offset_q;
+  wire [OFFS_W-1:0] up_limit = {{(OFFS_W - BOUND_W - 2) {1'b0}}, fqa_bound, 2'b00};
+
+  reg [31:0] up_delta;
+  reg [31:0] up_estimate;
+  reg up_in_bound;
+  reg up_dop_pulse;
+  reg up_upd_pulse;
+  reg [NCH-1:0] up_abort_ack;
+
+  // control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fqa_state <= ST_IDLE;
+      fqa_chan <= 1'b0;
+      fqa_weight <= {WEIGHT_W{1'b0}};
+      fqa_bound <= {BOUND_W{1'b0}};
+      cap_taken <= {(ADDR_W + 1) {1'b0}};
+      cap_written <= {ADDR_W{1'b0}};
+      cap_valid_s1 <= 1'b0;
+      cap_valid_s2 <= 1'b0;
+      rd_issued <= {(ADDR_W + 1) {1'b0}};
+      rd_returned <= {(ADDR_W + 1) {1'b0}};
+      pow_valid_s1 <= 1'b0;
+      pk_max <= {POW_W{1'b0}};
+      pk_bin <= {ADDR_W{1'b0}};
+      pk_left <= {POW_W{1'b0}};
+      pk_right <= {POW_W{1'b0}};
+      pk_prev <= {POW_W{1'b0}};
+      pk_first <= {POW_W{1'b0}};
+      pk_need_right <= 1'b0;
+      pk_final <= 1'b0;
+      it_m <= {M_W{1'b0}};
+      it_side <= 1'b0;
+      it_equal <= 1'b0;
+      it_near <= {POW_W{1'b0}};
+      it_valid_s1 <= 1'b0;
+      it_valid_s2 <= 1'b0;
+      it_j <= {M_W{1'b0}};
+      it_drain <= 2'd0;
+      up_offset_q <= {OFFS_W{1'b0}};
+      up_delta <= 32'd0;
+      up_estimate <= 32'd0;
+      up_in_bound <= 1'b0;
+      up_dop_pulse <= 1'b0;
+      up_upd_pulse <= 1'b0;
+    end else begin
+      cap_valid_s1 <= cap_in_valid && !fqa_kill;
+      cap_valid_s2 <= cap_valid_s1 && !fqa_kill;
+      pow_valid_s1 <= fft_rd_data_valid && (fqa_state == ST_SEARCH) && !fqa_kill;
+      it_valid_s1  <= 1'b0;
+      it_valid_s2  <= it_valid_s1 && !fqa_kill;
+      up_dop_pulse <= 1'b0;
+      up_upd_pulse <= 1'b0;
+
+      if (cap_in_valid) begin
+        cap_taken <= cap_taken + 1'b1;
+      end
+      if (cap_valid_s2 && fft_wr_ready) begin
+        cap_written <= cap_written + 1'b1;
+      end
+      if (rd_issue && fft_rd_ready) begin
+        rd_issued <= rd_issued + 1'b1;
+      end
+      if (fft_rd_data_valid && (fqa_state == ST_SEARCH)) begin
+        rd_returned <= rd_returned + 1'b1;
+      end
+
+      // peak, neighbours and wrap-around
+      if (pow_valid_s1) begin
+        pk_prev <= pow_s1;
+        if (pk_first_bin) begin
+          pk_first <= pow_s1;
+        end
+        if (pk_new) begin
+          pk_max <= pow_s1;
+          pk_bin <= pow_bin_s1;
+          pk_left <= pk_prev;
+          pk_need_right <= 1'b1;
+        end else if (pk_need_right) begin
+          pk_right <= pow_s1;
+          pk_need_right <= 1'b0;
+        end
+        pk_final <= (pow_bin_s1 == LAST_POINT);
+      end else begin
+        pk_final <= 1'b0;
+      end
+
+      if (it_valid_s2 && ({{(RHS_W - LHS_W) {1'b0}}, it_lhs_s2} <= it_rhs_s2)) begin
+        it_j <= it_j + 1'b1;
+      end
+
+      if (fqa_kill) begin
+        fqa_state <= ST_IDLE;
+      end else begin
+        case (fqa_state)
+          ST_IDLE: begin
+            if (fqa_take) begin
+              fqa_state <= ST_CAPTURE;
+              fqa_chan <= fft_grant_chan;
+              fqa_weight <= reg_fll_weight[fft_grant_chan*WEIGHT_W+:WEIGHT_W];
+              fqa_bound <= reg_fll_lock_bound[fft_grant_chan*BOUND_W+:BOUND_W];
+              cap_taken <= {(ADDR_W + 1) {1'b0}};
+              cap_written <= {ADDR_W{1'b0}};
+              rd_issued <= {(ADDR_W + 1) {1'b0}};
+              rd_returned <= {(ADDR_W + 1) {1'b0}};
+            end
+          end
+          ST_CAPTURE: begin
+            if (cap_valid_s2 && fft_wr_ready && (cap_written == LAST_POINT)) begin
+              fqa_state <= ST_START;
+            end
+          end
+          ST_START: begin
+            fqa_state <= ST_XFORM;
+          end
+          ST_XFORM: begin
+            if (fft_done) begin
+              fqa_state <= ST_SEARCH;
+            end
+          end
+          ST_SEARCH: begin
+            if (pk_final) begin
+              fqa_state <= ST_INTERP;
+              it_m <= 6'd1;
+              it_j <= {M_W{1'b0}};
+              it_drain <= 2'd0;
+              if (pk_bin == {ADDR_W{1'b0}}) begin
+                pk_left <= pk_prev;
+              end
+              if (pk_need_right) begin
+                pk_right <= pk_first;
+                pk_need_right <= 1'b0;
+              end
+            end
+          end
+          ST_INTERP: begin
+            if (it_m == 6'd1 && it_drain == 2'd0) begin
+              it_side  <= (pk_right < pk_left);
+              it_equal <= (pk_right == pk_left);
+              it_near  <= (pk_right < pk_left) ? pk_left : pk_right;
+              it_drain <= 2'd1;
+            end else if (it_m != {M_W{1'b0}}) begin
+              it_valid_s1 <= !it_equal;
+              it_m <= (it_m == 6'd32) ? {M_W{1'b0}} : it_m + 1'b1;
+            end else if (it_drain != 2'd3) begin
+              it_drain <= it_drain + 1'b1;
+            end else begin
+              up_offset_q <= up_offset;
+              fqa_state   <= ST_UPDATE;
+            end
+          end
+          ST_UPDATE: begin
+            up_delta <= {{(32 - STEP_W) {up_step[STEP_W-1]}}, up_step};
+            up_estimate <= {{(32 - OFFS_W - 7) {up_offset_q[OFFS_W-1]}}, up_offset_q, 7'd0};
+            up_in_bound <= (up_abs < up_limit);
+            up_dop_pulse <= 1'b1;
+            fqa_state <= ST_REPORT;
+          end
+          ST_REPORT: begin
+            up_upd_pulse <= 1'b1;
+            fqa_state <= ST_IDLE;
+          end
+          default: begin
+            fqa_state <= ST_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign fqa_start = (fqa_state == ST_START);
+
+  // outputs to the DDC and the sequencer
+  wire [NCH-1:0] fqa_chan_hot = {{(NCH - 1) {1'b0}}, 1'b1} << fqa_chan;
+
+  assign fqa_dop_add_valid = (up_dop_pulse && !fqa_abort) ? fqa_chan_hot : {NCH{1'b0}};
+  assign fqa_upd_valid = (up_upd_pulse && !fqa_abort) ? fqa_chan_hot : {NCH{1'b0}};
+  assign fqa_release = up_upd_pulse && !fqa_abort;
+  assign fqa_dop_delta = up_delta;
+  assign fqa_upd_estimate = up_estimate;
+  assign fqa_upd_in_bound = up_in_bound;
+
+  // abort handshake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_abort_ack <= {NCH{1'b0}};
+    end else begin
+      up_abort_ack <= seq_abort;
+    end
+  end
+
+  assign fqa_abort_ack = up_abort_ack;
+
 endmodule

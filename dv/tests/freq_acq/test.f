@@ -1,0 +1,13 @@
++incdir+../../../rtl/include
+../../../rtl/gb_ram_sp.v
+../../../rtl/gb_fft_twiddle.v
+../../../rtl/gb_fft_bfly.v
+../../../rtl/gb_fft_arb.v
+../../../rtl/gb_fft.v
+../../../rtl/gb_freq_acq.v
+../../checkers/gb_fft_chk.sv
+../../checkers/gb_freq_acq_chk.sv
+../../model/gb_rx_fft.c
+../../model/gb_rx_stim.c
+fqa_tone.c
+tb_freq_acq.sv
