@@ -217,7 +217,8 @@ function automatic logic [11:0] ring_reg(int ring, logic [3:0] offset);
   return REG_RING_BASE0 + 12'(ring) * REG_RING_STRIDE + 12'(offset);
 endfunction
 
-// channel set-up with the loop fields at the values the tracking
+// channel set-up, with one in-bound update enough for frequency lock to keep
+// the tests short, and with the loop fields at the values the tracking
 // specification gives as their defaults
 localparam logic [31:0] LOOP0_DEFAULT = 32'h3044_0240;
 localparam logic [31:0] LOOP1_DEFAULT = 32'h0844_0880;
@@ -229,6 +230,7 @@ task automatic channel_config(int ch, int sf, int frame_len, int vcid = 0);
   apb.write(ch_reg(ch, REG_CH_SF), 32'(sf));
   apb.write(ch_reg(ch, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h7FF) | 32'(frame_len));
   apb.write(ch_reg(ch, REG_CH_AOS), 32'(TEST_TFVN) | (32'(TEST_SCID) << AOS_SCID_LSB) | (32'h1 << AOS_CHECK_EN));
+  apb.write(ch_reg(ch, REG_CH_FLL), (REG_CH_FLL_RST & ~32'h0000_F000) | (32'd1 << FLL_LOCK_COUNT_LSB));
   apb.write(ch_reg(ch, REG_CH_LOOP0), LOOP0_DEFAULT);
   apb.write(ch_reg(ch, REG_CH_LOOP1), LOOP1_DEFAULT);
   apb.write(ch_reg(ch, REG_CH_LOOP2), LOOP2_DEFAULT);

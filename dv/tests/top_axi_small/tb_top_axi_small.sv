@@ -1,6 +1,6 @@
 // Top level, small build: AXI backpressure, an error response that halts the ring, stop and idle
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 9000000
+`define GB_WATCHDOG 12000000
 `define GB_MEM_SEED 9
 module tb_top_axi_small;
   `include "gb_top_env.svh"

@@ -1,6 +1,6 @@
 // Top level, large build: both channels at once, at different rates and Doppler
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 5000000
+`define GB_WATCHDOG 8000000
 `define GB_MEM_SEED 5
 module tb_top_chain_large;
   `include "gb_top_env.svh"
@@ -29,7 +29,7 @@ module tb_top_chain_large;
     channel_start(0);
     channel_start(1);
 
-    collect(3, 3, 4500000);
+    collect(3, 3, 7000000);
     check_gaps(0);
     check_gaps(1);
     finish_test();

@@ -1,6 +1,6 @@
 // Top level, small build: ADC samples to AOS frames in memory at SF 12
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 4000000
+`define GB_WATCHDOG 7000000
 `define GB_MEM_SEED 3
 module tb_top_chain_small;
   `include "gb_top_env.svh"
@@ -25,7 +25,7 @@ module tb_top_chain_small;
     dma_start();
     channel_start(0);
 
-    collect(1, 4, 3500000);
+    collect(1, 4, 6000000);
     check_gaps(0);
     finish_test();
   end

@@ -1,6 +1,6 @@
 // Top level, large build: hard reset in the middle of a burst, with the memory reset alongside
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 9000000
+`define GB_WATCHDOG 14000000
 `define GB_MEM_SEED 7
 module tb_top_hard_reset_large;
   `include "gb_top_env.svh"

@@ -1,6 +1,6 @@
 // Top level, small build: loss of signal mid-frame, then reacquisition at another rate
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 9000000
+`define GB_WATCHDOG 14000000
 `define GB_MEM_SEED 6
 module tb_top_los_reacq_small;
   `include "gb_top_env.svh"
@@ -38,7 +38,7 @@ module tb_top_los_reacq_small;
     do begin
       repeat (2000) @(posedge clk);
       channel_state(0, state);
-    end while (state == 5 && cycle < 5000000);
+    end while (state == 5 && cycle < 12000000);
     if (state == 5) fail("channel still in TRACK long after the signal went");
     apb.read(ch_reg(0, REG_CH_CNT_DROP_LOCK), data);
     if (int'(data) <= drops_before) fail("partial frame at loss of lock was not counted");

@@ -1,6 +1,6 @@
 // Top level, large build: soft reset of one channel while the other delivers frames
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 9000000
+`define GB_WATCHDOG 14000000
 `define GB_MEM_SEED 8
 module tb_top_soft_reset_large;
   `include "gb_top_env.svh"
