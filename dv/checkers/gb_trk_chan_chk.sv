@@ -1,0 +1,96 @@
+// Assertions of the tracking channel, bound into every instance
+module gb_trk_chan_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_srst,
+    input logic sym_boundary,
+    input logic agc_prompt_valid,
+    input logic srch_code_req,
+    input logic trk_delta_over,
+    input logic trk_request,
+    input logic trk_late_wait,
+    input logic trk_prompt_stb,
+    input logic trk_code_valid,
+    input logic [9:0] trk_code_chip,
+    input logic [9:0] trk_chip_index,
+    input logic [9:0] trk_gen_index
+);
+
+  localparam int CODE_LEN = 1023;
+  localparam int LOAD_LEN = 256;
+  localparam int LOAD_WAIT = 260;
+
+  wire active = rst_n && !reg_srst;
+
+  // Settings and input protocol
+  spacing_below_chip :
+  assert property (@(posedge clk) disable iff (!active) !trk_delta_over)
+  else $error("grid spacing is a chip or more");
+
+  boundary_between_chips :
+  assert property (@(posedge clk) disable iff (!active) sym_boundary |-> !agc_prompt_valid)
+  else $error("symbol boundary in the cycle of a prompt chip");
+
+  // Indices stay in the code
+  index_in_code :
+  assert property (@(posedge clk) disable iff (!active)
+      trk_code_chip < CODE_LEN && trk_chip_index < CODE_LEN && trk_gen_index < CODE_LEN)
+  else $error("chip index outside the code");
+
+  // A dump waiting for its late chip is never overtaken
+  one_dump_open :
+  assert property (@(posedge clk) disable iff (!active) trk_late_wait |-> !trk_request)
+  else $error("dump request while the previous dump waits for its late chip");
+
+  // Search code loads are 256 bits long and start in time
+  int   load_bits;
+  int   load_wait;
+  logic load_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_bits <= 0;
+      load_wait <= 0;
+      load_open <= 1'b0;
+    end else if (reg_srst || srch_code_req) begin
+      load_bits <= 0;
+      load_wait <= 0;
+      load_open <= srch_code_req;
+    end else if (load_open) begin
+      load_wait <= load_wait + 1;
+      if (trk_code_valid) load_bits <= load_bits + 1;
+      if (trk_code_valid && load_bits == LOAD_LEN - 1) load_open <= 1'b0;
+    end
+  end
+
+  load_starts :
+  assert property (@(posedge clk) disable iff (!active) load_open && load_bits == 0 |-> load_wait <= LOAD_WAIT)
+  else $error("search code load did not start in time");
+
+  load_unbroken :
+  assert property (@(posedge clk) disable iff (!active)
+      trk_code_valid && load_open && load_bits < LOAD_LEN - 1 |=> trk_code_valid || srch_code_req || reg_srst)
+  else $error("search code load broken off");
+
+  load_length :
+  assert property (@(posedge clk) disable iff (!active) trk_code_valid |-> load_open)
+  else $error("search code bit outside a load");
+
+endmodule
+
+bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_srst(reg_srst),
+    .sym_boundary(sym_boundary),
+    .agc_prompt_valid(agc_prompt_valid),
+    .srch_code_req(srch_code_req),
+    .trk_delta_over(trk_delta_over),
+    .trk_request(trk_request),
+    .trk_late_wait(trk_late_wait),
+    .trk_prompt_stb(trk_prompt_stb),
+    .trk_code_valid(trk_code_valid),
+    .trk_code_chip(trk_code_chip),
+    .trk_chip_index(trk_chip_index),
+    .trk_gen_index(trk_gen_index)
+);

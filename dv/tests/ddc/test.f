@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
+../../../rtl/gb_ddc.v
+../../checkers/gb_ddc_chk.sv
+../../model/gb_rx_front.c
+ddc_dpi.c
+tb_ddc.sv
