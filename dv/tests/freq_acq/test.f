@@ -9,5 +9,6 @@
 ../../checkers/gb_freq_acq_chk.sv
 ../../model/gb_rx_fft.c
 ../../model/gb_rx_stim.c
+../../model/gb_rx_code.c
 fqa_tone.c
 tb_freq_acq.sv
