@@ -1,0 +1,12 @@
++incdir+../../../rtl/include
+../../../rtl/gb_ram_sp.v
+../../../rtl/gb_fft_twiddle.v
+../../../rtl/gb_fft_bfly.v
+../../../rtl/gb_fft_arb.v
+../../../rtl/gb_fft.v
+../../checkers/gb_fft_chk.sv
+../../model/gb_rx_fft.c
+../../model/gb_rx_stim.c
+../../model/gb_rx_code.c
+fft_smoke_ref.c
+tb_fft_smoke.sv
