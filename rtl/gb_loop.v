@@ -216,6 +216,14 @@ module gb_loop #(
     end
   end
 
+  wire [NCH-1:0] pick_onehot;
+  genvar gp;
+  generate
+    for (gp = 0; gp < NCH; gp = gp + 1) begin : g_pick
+      assign pick_onehot[gp] = pick_valid & (pick_ch == gp);
+    end
+  endgenerate
+
   // fields of the job's channel
   wire [REG_W-1:0] loop0 = reg_loop0[job_ch_q*REG_W+:REG_W];
   wire [REG_W-1:0] loop1 = reg_loop1[job_ch_q*REG_W+:REG_W];
@@ -343,9 +351,15 @@ module gb_loop #(
   wire signed [SUM_W-1:0] job_sc = sum_sc_q[job_ch_q];
   wire signed [SUM_W-1:0] job_sx = sum_sx_q[job_ch_q];
   wire signed [SUM_W-1:0] code_diff = job_se - job_sl;
-  wire signed [WIDE_W-1:0] code_err_wide = {{(WIDE_W - SUM_W) {code_diff[SUM_W-1]}}, code_diff} >>> err_shift;
-  wire signed [WIDE_W-1:0] pll_err_wide = {{(WIDE_W - SUM_W) {job_sc[SUM_W-1]}}, job_sc} >>> err_shift;
-  wire signed [WIDE_W-1:0] fll_err_wide = {{(WIDE_W - SUM_W) {job_sx[SUM_W-1]}}, job_sx} >>> err_shift;
+  wire signed [WIDE_W-1:0] code_err_wide = $signed(
+      {{(WIDE_W - SUM_W) {code_diff[SUM_W-1]}}, code_diff}
+  ) >>> err_shift;
+  wire signed [WIDE_W-1:0] pll_err_wide = $signed(
+      {{(WIDE_W - SUM_W) {job_sc[SUM_W-1]}}, job_sc}
+  ) >>> err_shift;
+  wire signed [WIDE_W-1:0] fll_err_wide = $signed(
+      {{(WIDE_W - SUM_W) {job_sx[SUM_W-1]}}, job_sx}
+  ) >>> err_shift;
   wire signed [TEST_W-1:0] sp_test = {{(TEST_W - SUM_W) {job_sp[SUM_W-1]}}, job_sp};
   wire signed [TEST_W-1:0] sn_test = {{(TEST_W - SUM_W) {job_sn[SUM_W-1]}}, job_sn};
   wire signed [TEST_W-1:0] el_test = {{(TEST_W - SUM_W) {job_se[SUM_W-1]}}, job_se} + {{(TEST_W - SUM_W) {job_sl[SUM_W-1]}}, job_sl};
@@ -354,11 +368,15 @@ module gb_loop #(
   wire signed [FREQ_W-1:0] job_freq = freq_q[job_ch_q];
   wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - FREQ_W) {job_freq[FREQ_W-1]}}, job_freq} + {{(WIDE_W - GAIN_W) {g_pi_q[GAIN_W-1]}}, g_pi_q} + {{(WIDE_W - GAIN_W) {g_fll_q[GAIN_W-1]}}, g_fll_q};
   wire signed [FREQ_W-1:0] freq_new = sat48(freq_sum);
-  wire signed [WIDE_W-1:0] word_sum = ({{(WIDE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new} + {{(WIDE_W - GAIN_W) {g_pp_q[GAIN_W-1]}}, g_pp_q}) >>> FREQ_FRAC;
+  wire signed [WIDE_W-1:0] word_sum = $signed(
+      {{(WIDE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new} + {{(WIDE_W - GAIN_W) {g_pp_q[GAIN_W-1]}}, g_pp_q}
+  ) >>> FREQ_FRAC;
   wire signed [DOP_W-1:0] word_new = sat32(word_sum);
   wire signed [WIDE_W-1:0] aid_full = ({{(WIDE_W - PROD_W) {aid_hi_q[PROD_W-1]}}, aid_hi_q} <<< OP_W) + {{(WIDE_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
   wire signed [WIDE_W-1:0] aid_term = aid_full >>> AID_SHIFT;
-  wire signed [WIDE_W-1:0] dll_term = {{(WIDE_W - GAIN_W) {g_dll_q[GAIN_W-1]}}, g_dll_q} >>> FREQ_FRAC;
+  wire signed [WIDE_W-1:0] dll_term = $signed(
+      {{(WIDE_W - GAIN_W) {g_dll_q[GAIN_W-1]}}, g_dll_q}
+  ) >>> FREQ_FRAC;
   wire signed [DOP_W-1:0] offset_new = sat32(dll_term - aid_term);
 
   // engine sequence
@@ -637,7 +655,7 @@ module gb_loop #(
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_fields = ^dumps_log2 | ^loop1[REG_W-1:LOOP1_ERR_SHIFT_LSB+LOOP1_ERR_SHIFT_W] | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;
+  wire unused_fields = ^dumps_log2 | ^pick_onehot | ^loop1[REG_W-1:LOOP1_ERR_SHIFT_LSB+LOOP1_ERR_SHIFT_W] | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar go;
