@@ -1,0 +1,54 @@
+// Loop processor holding register, job and abort checks
+module gb_loop_chk #(
+    parameter NCH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NCH-1:0] seq_abort,
+    input logic [NCH-1:0] hold_valid_q,
+    input logic [NCH-1:0] capture,
+    input logic start_dump,
+    input logic [NCH-1:0] pick_onehot,
+    input logic busy_q,
+    input logic start,
+    input logic [NCH-1:0] loop_dop_wr_valid,
+    input logic [NCH-1:0] loop_code_valid,
+    input logic [NCH-1:0] loop_abort_ack
+);
+
+  for (genvar c = 0; c < NCH; c++) begin : g_ch
+    a_hold_no_overrun :
+    assert property (@(posedge clk) disable iff (!rst_n) capture[c] && hold_valid_q[c] |-> start_dump && pick_onehot[c])
+    else $error("loop dump overwritten before its job started, channel %0d", c);
+
+    a_no_write_in_abort :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_abort[c] |-> !loop_dop_wr_valid[c] && !loop_code_valid[c])
+    else $error("loop write during abort, channel %0d", c);
+
+    a_ack_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) loop_abort_ack[c] == $past(seq_abort[c]))
+    else $error("loop abort acknowledge out of step, channel %0d", c);
+  end
+
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q)
+  else $error("job started while the engine is busy");
+
+endmodule
+
+bind gb_loop gb_loop_chk #(
+    .NCH(NCH)
+) u_loop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_abort(seq_abort),
+    .hold_valid_q(hold_valid_q),
+    .capture(capture),
+    .start_dump(start_dump),
+    .pick_onehot(pick_onehot),
+    .busy_q(busy_q),
+    .start(start),
+    .loop_dop_wr_valid(loop_dop_wr_valid),
+    .loop_code_valid(loop_code_valid),
+    .loop_abort_ack(loop_abort_ack)
+);

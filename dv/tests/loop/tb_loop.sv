@@ -1,0 +1,360 @@
+// Loop processor against the model, both channels dumping at the worst rate
+module tb_loop;
+
+  import "DPI-C" function void tb_loop_start(
+    int ch,
+    int loop0,
+    int loop1,
+    int loop2,
+    int doppler_word
+  );
+  import "DPI-C" function int tb_loop_dump(
+    int ch,
+    int tracking,
+    int ei,
+    int eq,
+    int pi,
+    int pq,
+    int li,
+    int lq
+  );
+  import "DPI-C" function int tb_loop_word(int ch);
+  import "DPI-C" function int tb_loop_offset(int ch);
+  import "DPI-C" function int tb_loop_code_lock(int ch);
+  import "DPI-C" function int tb_loop_carr_lock(int ch);
+  import "DPI-C" function int tb_loop_aid(
+    int loop2,
+    int doppler_word
+  );
+
+  localparam int NCH = 2;
+  localparam int WATCHDOG = 3_000_000;
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] FREQ_ACQ = 3'd1;
+  localparam logic [2:0] CODE_SEARCH = 3'd2;
+  localparam logic [2:0] PULL_IN = 3'd4;
+  localparam logic [2:0] TRACK = 3'd5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [NCH*32-1:0] reg_loop0;
+  logic [NCH*32-1:0] reg_loop1;
+  logic [NCH*32-1:0] reg_loop2;
+  logic [NCH*3-1:0] seq_state;
+  logic [NCH-1:0] seq_abort;
+  logic [NCH*32-1:0] ddc_doppler_fcw;
+  logic [NCH-1:0] trk_dump_valid;
+  logic [NCH*24-1:0] trk_early_i;
+  logic [NCH*24-1:0] trk_early_q;
+  logic [NCH*24-1:0] trk_prompt_i;
+  logic [NCH*24-1:0] trk_prompt_q;
+  logic [NCH*24-1:0] trk_late_i;
+  logic [NCH*24-1:0] trk_late_q;
+  wire [NCH-1:0] loop_dop_wr_valid;
+  wire [NCH*32-1:0] loop_dop_word;
+  wire [NCH-1:0] loop_code_valid;
+  wire [NCH*32-1:0] loop_code_offset;
+  wire [NCH-1:0] loop_code_lock;
+  wire [NCH-1:0] loop_carr_lock;
+  wire [NCH-1:0] loop_abort_ack;
+
+  gb_loop #(
+      .NCH(NCH)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_loop0(reg_loop0),
+      .reg_loop1(reg_loop1),
+      .reg_loop2(reg_loop2),
+      .seq_state(seq_state),
+      .seq_abort(seq_abort),
+      .ddc_doppler_fcw(ddc_doppler_fcw),
+      .trk_dump_valid(trk_dump_valid),
+      .trk_early_i(trk_early_i),
+      .trk_early_q(trk_early_q),
+      .trk_prompt_i(trk_prompt_i),
+      .trk_prompt_q(trk_prompt_q),
+      .trk_late_i(trk_late_i),
+      .trk_late_q(trk_late_q),
+      .loop_dop_wr_valid(loop_dop_wr_valid),
+      .loop_dop_word(loop_dop_word),
+      .loop_code_valid(loop_code_valid),
+      .loop_code_offset(loop_code_offset),
+      .loop_code_lock(loop_code_lock),
+      .loop_carr_lock(loop_carr_lock),
+      .loop_abort_ack(loop_abort_ack)
+  );
+
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+  int pending[NCH];
+  int updates[NCH];
+  int aids[NCH];
+  int expect_aid[NCH];
+  int dump_cycle[NCH];
+  int latency_max = 0;
+  logic checking = 1'b1;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $error("%s (cycle %0d)", msg, cycle);
+  endtask
+
+  // outputs against the model, in order per channel
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int c = 0; c < NCH; c++) begin
+      if (loop_dop_wr_valid[c]) begin
+        if (pending[c] == 0) fail($sformatf("ch%0d update without a pending interval", c));
+        else begin
+          pending[c]--;
+          updates[c]++;
+          if ($signed(loop_dop_word[c*32+:32]) != tb_loop_word(c))
+            fail($sformatf(
+                 "ch%0d Doppler word %0d, model %0d",
+                 c,
+                 $signed(
+                     loop_dop_word[c*32+:32]
+                 ),
+                 tb_loop_word(
+                     c
+                 )
+                 ));
+          if ($signed(loop_code_offset[c*32+:32]) != tb_loop_offset(c))
+            fail($sformatf(
+                 "ch%0d code offset %0d, model %0d",
+                 c,
+                 $signed(
+                     loop_code_offset[c*32+:32]
+                 ),
+                 tb_loop_offset(
+                     c
+                 )
+                 ));
+          if (loop_code_lock[c] != tb_loop_code_lock(
+                  c
+              ) || loop_carr_lock[c] != tb_loop_carr_lock(
+                  c
+              ))
+            fail($sformatf(
+                 "ch%0d locks %0d%0d, model %0d%0d",
+                 c,
+                 loop_code_lock[c],
+                 loop_carr_lock[c],
+                 tb_loop_code_lock(
+                     c
+                 ),
+                 tb_loop_carr_lock(
+                     c
+                 )
+                 ));
+          if (cycle - dump_cycle[c] > latency_max) latency_max = cycle - dump_cycle[c];
+          if (!loop_code_valid[c]) fail("code offset not written with the Doppler word");
+        end
+      end else if (loop_code_valid[c]) begin
+        aids[c]++;
+        if ($signed(loop_code_offset[c*32+:32]) != expect_aid[c])
+          fail($sformatf(
+               "ch%0d aided offset %0d, expected %0d",
+               c,
+               $signed(
+                   loop_code_offset[c*32+:32]
+               ),
+               expect_aid[c]
+               ));
+      end
+    end
+  end
+
+  function automatic int rnd(int lo, int hi);
+    return $urandom_range(0, hi - lo) + lo;
+  endfunction
+
+  // random loop registers of one channel
+  task automatic random_regs(int c, int dumps_log2);
+    logic [31:0] l0, l1, l2;
+    l0 = {
+      1'($urandom_range(0, 1)),
+      3'(dumps_log2),
+      4'($urandom_range(0, 6)),
+      12'($urandom),
+      12'($urandom)
+    };
+    l1 = {3'd0, 5'($urandom_range(6, 22)), 12'($urandom), 12'($urandom)};
+    l2 = {
+      4'($urandom_range(0, 3)), 4'($urandom_range(0, 3)), 4'($urandom), 4'($urandom), 16'($urandom)
+    };
+    reg_loop0[c*32+:32] = l0;
+    reg_loop1[c*32+:32] = l1;
+    reg_loop2[c*32+:32] = l2;
+  endtask
+
+  task automatic activate(int c, logic [2:0] state);
+    seq_state[c*3+:3] = state;
+    tb_loop_start(c, reg_loop0[c*32+:32], reg_loop1[c*32+:32], reg_loop2[c*32+:32],
+                  ddc_doppler_fcw[c*32+:32]);
+    pending[c] = 0;
+  endtask
+
+  // one dump of channel c, driven for one cycle and given to the model
+  task automatic dump(int c, int amp);
+    int v[6];
+    for (int k = 0; k < 6; k++) v[k] = rnd(-amp, amp);
+    trk_early_i[c*24+:24] = v[0][23:0];
+    trk_early_q[c*24+:24] = v[1][23:0];
+    trk_prompt_i[c*24+:24] = v[2][23:0];
+    trk_prompt_q[c*24+:24] = v[3][23:0];
+    trk_late_i[c*24+:24] = v[4][23:0];
+    trk_late_q[c*24+:24] = v[5][23:0];
+    trk_dump_valid[c] = 1'b1;
+    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0)
+      pending[c]++;
+    dump_cycle[c] = cycle;
+  endtask
+
+  // both channels dump with the given spacing; the phase offset between them
+  // is random and can be zero
+  task automatic run_dumps(int spacing, int count, int amp, int skew = -1);
+    int next[NCH];
+    next[0] = 2 + rnd(0, 3);
+    next[1] = next[0] + ((skew < 0) ? rnd(0, spacing - 1) : skew);
+    for (int t = 0; t < count * spacing; t++) begin
+      @(negedge clk);
+      trk_dump_valid = '0;
+      for (int c = 0; c < NCH; c++) begin
+        if (t == next[c]) begin
+          dump(c, amp);
+          next[c] = t + spacing + ((skew < 0) ? rnd(0, 1) : 0);
+        end
+      end
+    end
+    @(negedge clk);
+    trk_dump_valid = '0;
+    repeat (60) @(negedge clk);
+  endtask
+
+  initial begin
+    int total;
+    void'($urandom(11));
+    reg_loop0 = '0;
+    reg_loop1 = '0;
+    reg_loop2 = '0;
+    seq_state = '0;
+    seq_abort = '0;
+    ddc_doppler_fcw = '0;
+    trk_dump_valid = '0;
+    trk_early_i = '0;
+    trk_early_q = '0;
+    trk_prompt_i = '0;
+    trk_prompt_q = '0;
+    trk_late_i = '0;
+    trk_late_q = '0;
+    for (int c = 0; c < NCH; c++) begin
+      pending[c] = 0;
+      updates[c] = 0;
+      aids[c] = 0;
+      expect_aid[c] = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // aiding outside tracking follows every Doppler word change
+    for (int c = 0; c < NCH; c++) random_regs(c, 0);
+    for (int k = 0; k < 6; k++) begin
+      for (int c = 0; c < NCH; c++) begin
+        ddc_doppler_fcw[c*32+:32] = $urandom;
+        expect_aid[c] = tb_loop_aid(reg_loop2[c*32+:32], ddc_doppler_fcw[c*32+:32]);
+        seq_state[c*3+:3] = (k < 3) ? FREQ_ACQ : CODE_SEARCH;
+      end
+      repeat (20) @(negedge clk);
+    end
+    for (int c = 0; c < NCH; c++)
+    if (aids[c] != 6) fail($sformatf("ch%0d %0d aided offsets, expected 6", c, aids[c]));
+    seq_state = '0;
+    ddc_doppler_fcw[31:0] = 32'h0001_0000;
+    repeat (10) @(negedge clk);
+    if (aids[0] != 6) fail("aided offset written in IDLE");
+
+    // worst load: both channels, one dump per interval, dumps 12 chips apart
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, 0);
+      ddc_doppler_fcw[c*32+:32] = $urandom;
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_dumps(320, 60, 1 << 19);
+
+    // both at the shortest spacing the loop keeps up with
+    for (int c = 0; c < NCH; c++) activate(c, TRACK);
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, 0);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_dumps(80, 100, 1 << 16);
+    run_dumps(80, 50, 1 << 16, 0);
+    run_dumps(80, 50, 1 << 16, 1);
+
+    // longer intervals, PULL_IN then TRACK without a restart
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, 2);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_dumps(150, 40, 1 << 12);
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = TRACK;
+    run_dumps(150, 40, 1 << 12);
+
+    // abort of channel 0 with its dump waiting; channel 1 keeps running
+    @(negedge clk);
+    dump(0, 1 << 12);
+    dump(1, 1 << 12);
+    @(negedge clk);
+    trk_dump_valid = '0;
+    seq_abort[0] = 1'b1;
+    pending[0] = 0;
+    @(negedge clk);
+    @(negedge clk);
+    if (!loop_abort_ack[0]) fail("abort not acknowledged");
+    if (loop_abort_ack[1]) fail("acknowledge on the other channel");
+    seq_state[2:0] = FREQ_ACQ;
+    repeat (40) @(negedge clk);
+    if (pending[1] != 0) fail("channel 1 lost its update during the abort of channel 0");
+    seq_abort[0] = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (loop_abort_ack[0]) fail("acknowledge held after the abort fell");
+    if (loop_code_lock[0] || loop_carr_lock[0]) fail("locks survived the abort");
+    expect_aid[0] = tb_loop_aid(reg_loop2[31:0], ddc_doppler_fcw[31:0]);
+    repeat (20) @(negedge clk);
+
+    // re-activation after the abort starts from the current Doppler word
+    activate(0, PULL_IN);
+    repeat (3) @(negedge clk);
+    run_dumps(200, 20, 1 << 14);
+
+    total = updates[0] + updates[1];
+    $display("loop updates %0d and %0d, worst dump to update latency %0d cycles", updates[0],
+             updates[1], latency_max);
+    for (int c = 0; c < NCH; c++)
+    if (pending[c] != 0) fail($sformatf("ch%0d %0d updates missing", c, pending[c]));
+    if (total < 300) fail("too few updates");
+    if (latency_max > 80) fail("update latency over three chips");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
