@@ -59,7 +59,7 @@ Ports
    * - ``sym_valid``, ``sym_soft``
      - out
      - 1, 3
-     - soft symbol, 2 cycles after its ``sym_boundary``
+     - soft symbol, 1 cycle after its ``sym_boundary``
    * - ``sym_lock``
      - out
      - 1
@@ -400,8 +400,8 @@ Activation and aiding outside tracking
 A channel is active while ``seq_state`` is PULL_IN or TRACK and its abort is
 low. When it becomes active the loop loads ``F = ddc_doppler_fcw << 16`` from
 that cycle, clears the interval sums, the dump count and the lock detectors,
-and forgets the previous prompt. Dumps outside the active states are
-ignored.
+and forgets the previous prompt. Dumps are taken from the cycle after the
+channel becomes active, and a dump at any other time is ignored.
 
 Carrier aiding runs in every state except IDLE, so the code rate follows
 every Doppler word change, including the frequency acquisition updates in
@@ -439,18 +439,21 @@ and picks the next channel round-robin. A job is one of these:
      - 14
    * - dump that ends an interval
      - 17
-     - 28
+     - 26
    * - aiding outside tracking
      - 2
-     - 6
+     - 5
 
-A holding register is freed when its job starts, so a dump waits at most one
-job of the other channel (28 cycles) to start. The loop keeps up if each
-channel's dumps are at least three chips (80 cycles) apart. A faster dump
-would overwrite the waiting one, and the checker flags it. The worst load in
-use is both channels at SF 12 with an interval of one dump. Dumps then come
-every 12 chips, about 320 cycles, and need 2*28 = 56 cycles, 18% of the
-engine.
+The cycle counts include the one cycle in which the engine picks the next
+job. A holding register is freed when its job starts, so a dump waits at most
+one job of the other channel (26 cycles) to start, and its Doppler word and
+code offset are written at most 53 cycles after the dump. The loop keeps up
+if each channel's dumps are at least three chips (80 cycles) apart. A faster
+dump would overwrite the waiting one, and the checker flags it. The worst
+load in use is both channels at SF 12 with an interval of one dump. Dumps
+then come every 12 chips, about 320 cycles, and need 2*26 = 52 cycles, 16% of
+the engine. The unit test runs this case and the 80-cycle spacing with both
+channels dumping in the same cycle.
 
 Channel sequencer
 -----------------
