@@ -285,9 +285,10 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
 2. A ``weak_req`` is granted in its own cycle (``fft_weak_grant`` high) when
    the memory is free. It is also granted while the weak search already holds
    the memory and no channel has ``seq_fll_req`` high, and the weak job then
-   continues for another bit without a release. Otherwise it is refused and
-   that bit is lost to the weak search. In the small build ``weak_req`` is
-   ignored.
+   continues for another bit without a release. Such a continuation in the
+   cycle of the weak search's own ``release`` voids the release. Otherwise the
+   request is refused and that bit is lost to the weak search. In the small
+   build ``weak_req`` is ignored.
 3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
    granted, so the weak search gets the next bit. The mark is cleared by the
@@ -409,8 +410,8 @@ Timing
 
 An FLL job takes the capture (16,384 samples, one every 16 cycles, so
 262,144 cycles), the transform (221,242 cycles), the read and search
-(16,384 cycles plus a pipeline of 6), and 34 cycles for the interpolation and
-the update, about 500,000 cycles or 6.1 ms in all.
+(16,384 cycles plus a pipeline of a few cycles), and about 40 cycles for the
+interpolation and the update, about 500,000 cycles or 6.1 ms in all.
 
 Resources
 ---------
@@ -426,5 +427,5 @@ Resources
      - 4 of 16x18 for the butterfly, 4 of 17x11 or 17x5 for the twiddle
    * - ``gb_freq_acq``
      - none
-     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 32x14 for
-       the interpolation, 1 of 9x20 for the update
+     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 7x7 and 2
+       of 32x14 for the interpolation, 1 of 21x10 for the update
