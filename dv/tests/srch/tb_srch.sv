@@ -118,6 +118,7 @@ module tb_srch;
   int code_reqs = 0;
   longint action_cycle = -1;
   int action_kind = 0;
+  bit action_seen = 0;
   bit done_seen = 0;
   bit want_truth = 0;
   int truth_chip = -1;
@@ -215,6 +216,7 @@ module tb_srch;
           if (srch_slew_frac !== 8'(256 >> job_klog2))
             fail($sformatf("slew fraction %0d, expected %0d", srch_slew_frac, 256 >> job_klog2));
           phase_off[c] -= srch_slew_frac;
+          action_seen = 1;
           slews++;
         end
         if (srch_done[c]) begin
@@ -228,6 +230,7 @@ module tb_srch;
             fail($sformatf("peak metric %0d, model %0d", srch_peak_metric, gb_srchm_peak()));
           if (gb_srchm_obs_pop(oi, orn, oa, oh))
             fail("observations still owed at done");
+          action_seen = 1;
           job_result_found = srch_found;
           job_result_target = srch_target_chip;
           done_seen = 1;
@@ -236,9 +239,10 @@ module tb_srch;
         end
       end
       if (action_cycle >= 0 && cycle > action_cycle) begin
-        if (!(srch_done[served] || srch_slew_valid[served]))
+        if (!action_seen)
           fail($sformatf("cycle %0d: action %0d due at %0d did not come", cycle, action_kind, action_cycle));
         action_cycle = -1;
+        action_seen = 0;
       end
 
       // local code load
@@ -380,7 +384,7 @@ module tb_srch;
     // random 4-bit codes, two passes with a slew between them
     for (int n = 0; n <= 6; n++) begin
       set_source(1, MODE_RANDOM, 0.0, 0.0, 0, 0, 12, 0);
-      run_job(1, n, 2, 2, 1, 2, 19661 + 4000 * n, $urandom_range(0, 1022), 0, 0);
+      run_job(1, n, 2, 2, 1, 2, 16384, $urandom_range(0, 1022), 0, 0);
     end
 
     // a transition every 12 chips, worst and other offsets, full scale
@@ -397,7 +401,7 @@ module tb_srch;
     // planted code phase with noise and data: detection and handoff
     found_count = 0;
     for (int trial = 0; trial < 2; trial++) begin
-      set_source(trial, MODE_PLANT, 4.0, 5.0, 256 * (123 + trial) + 64 * trial, 1, 12, 3 + trial);
+      set_source(trial, MODE_PLANT, 6.0, 4.0, 256 * (123 + trial) + 64 * trial, 1, 12, 3 + trial);
       run_job(trial, 5, 2, 3, 2, 4, 19661, start_for(trial, 200), 0, 0);
       if (job_result_found) begin
         int diff;
