@@ -35,4 +35,526 @@ module gb_code_search #(
     output wire srch_obs_hit,
     output wire [NCH-1:0] srch_abort_ack
 );
+  // Shared N-segment code search. One channel's job runs at a time: load 256
+  // code chips, then passes of 1,279 chips, each scanning 1,023 hypotheses and
+  // verifying the first crossing on later code periods, with a 1/K chip slew
+  // between passes. The correlator and chain produce R_N per chip; this level
+  // keeps the job, the normalizer, the peak and the verification count.
+
+  // The shared header is included whole, so most of its names are unused.
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam CH_W = (NCH > 1) ? $clog2(NCH) : 1;
+  localparam P_W = 15;
+  localparam RN_W = 23;
+  localparam A_W = 14;
+  localparam A2_W = 27;
+  localparam PROD_W = 50;
+  localparam CMP_W = 43;
+  localparam THETA_W = GB_THETA_W;
+  localparam CHIP_W = GB_CHIP_W;
+
+  localparam ST_IDLE = 3'd0;
+  localparam ST_LOAD = 3'd1;
+  localparam ST_FIRST = 3'd2;
+  localparam ST_PASS = 3'd3;
+  localparam ST_DONE = 3'd4;
+  localparam ST_GAP = 3'd5;
+
+  localparam PH_SCAN = 2'd0;
+  localparam PH_CAND = 2'd1;
+  localparam PH_VERIFY = 2'd2;
+  localparam PH_END = 2'd3;
+
+  localparam [P_W-1:0] FIRST_HYP = 15'd256;
+  localparam [P_W-1:0] LAST_SCAN = 15'd1278;
+  localparam [P_W-1:0] CODE_PERIOD = 15'd1023;
+  localparam [10:0] TARGET_LEAD = 11'd258;
+  localparam [10:0] CODE_LEN = 11'd1023;
+
+  // job state
+  reg [2:0] srch_state;
+  reg [CH_W-1:0] srch_cur;
+  reg [CH_W-1:0] srch_last;
+  reg srch_busy;
+
+  reg [2:0] srch_cfg_nlog2;
+  reg [1:0] srch_cfg_klog2;
+  reg [3:0] srch_cfg_dwells;
+  reg [3:0] srch_cfg_accept;
+  reg [7:0] srch_cfg_passes;
+  reg [THETA_W-1:0] srch_cfg_theta;
+  reg [CHIP_W-1:0] srch_cfg_start;
+
+  // served channel
+  wire srch_abort_cur = srch_busy && seq_abort[srch_cur];
+  wire srch_chip_strobe = srch_busy && trk_chip_valid[srch_cur] && !srch_abort_cur;
+  wire [3:0] srch_chip_i = trk_chip_i[srch_cur*4+:4];
+  wire [3:0] srch_chip_q = trk_chip_q[srch_cur*4+:4];
+  wire [CHIP_W-1:0] srch_chip_index = trk_chip_index[srch_cur*CHIP_W+:CHIP_W];
+  wire srch_code_strobe = (srch_state == ST_LOAD) && trk_code_valid[srch_cur] && !srch_abort_cur;
+
+  // round-robin pick, channel 0 first after reset
+  reg srch_pick;
+  reg [CH_W-1:0] srch_pick_ch;
+  reg [CH_W:0] srch_cand;
+  integer offset;
+
+  always @* begin
+    srch_pick = 1'b0;
+    srch_pick_ch = {CH_W{1'b0}};
+    srch_cand = {(CH_W + 1) {1'b0}};
+    for (offset = 1; offset <= NCH; offset = offset + 1) begin
+      srch_cand = {1'b0, srch_last} + offset[CH_W:0];
+      if (srch_cand >= NCH[CH_W:0]) srch_cand = srch_cand - NCH[CH_W:0];
+      if (!srch_pick && seq_srch_req[srch_cand[CH_W-1:0]] && !seq_abort[srch_cand[CH_W-1:0]]) begin
+        srch_pick = 1'b1;
+        srch_pick_ch = srch_cand[CH_W-1:0];
+      end
+    end
+    if (srch_state != ST_IDLE) srch_pick = 1'b0;
+  end
+
+  wire srch_clear = srch_pick || srch_abort_cur;
+
+  // correlator and chain
+  reg [8:0] srch_code_count;
+  reg [P_W-1:0] srch_chip_no;
+  reg [1:0] srch_phase;
+  wire srch_run_start = srch_chip_strobe && (srch_state == ST_PASS) &&
+                        (srch_chip_no != {P_W{1'b0}}) && (srch_phase != PH_END);
+  wire srch_pass_start = srch_chip_strobe && (srch_state == ST_FIRST);
+
+  wire [A_W-1:0] srch_amag;
+  wire srch_row_read;
+  wire srch_q_valid;
+  wire [6:0] srch_q_seg;
+  wire [1:0] srch_q_count;
+  wire [68:0] srch_q_sum;
+  wire srch_rn_valid;
+  wire [RN_W-1:0] srch_rn;
+  // only the bound checker reads the run flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire srch_run_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gb_srch_corr u_corr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srch_clear     (srch_clear),
+      .srch_nlog2     (srch_cfg_nlog2),
+      .srch_code_shift(srch_code_strobe),
+      .srch_code_bit  (trk_code_bit[srch_cur]),
+      .srch_chip_valid(srch_chip_strobe),
+      .srch_chip_i    (srch_chip_i),
+      .srch_chip_q    (srch_chip_q),
+      .srch_run_start (srch_run_start),
+      .srch_amag      (srch_amag),
+      .srch_run_busy  (srch_run_busy),
+      .srch_row_read  (srch_row_read),
+      .srch_q_valid   (srch_q_valid),
+      .srch_q_seg     (srch_q_seg),
+      .srch_q_count   (srch_q_count),
+      .srch_q_sum     (srch_q_sum)
+  );
+
+  gb_srch_chain u_chain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srch_clear     (srch_clear),
+      .srch_ram_block (srch_abort_cur),
+      .srch_nlog2     (srch_cfg_nlog2),
+      .srch_pass_start(srch_pass_start),
+      .srch_row_read  (srch_row_read),
+      .srch_q_valid   (srch_q_valid),
+      .srch_q_seg     (srch_q_seg),
+      .srch_q_count   (srch_q_count),
+      .srch_q_sum     (srch_q_sum),
+      .srch_rn_valid  (srch_rn_valid),
+      .srch_rn        (srch_rn)
+  );
+
+  // hypothesis tag, taken at the strobe and moved on at the row read
+  reg srch_start_d1;
+  reg [P_W-1:0] srch_tag_p_s;
+  reg [CHIP_W-1:0] srch_tag_index_s;
+  reg [A_W-1:0] srch_tag_a_s;
+  reg [P_W-1:0] srch_tag_p_h;
+  reg [CHIP_W-1:0] srch_tag_index_h;
+  reg [A_W-1:0] srch_tag_a_h;
+
+  always @(posedge clk) begin
+    if (srch_run_start) begin
+      srch_tag_p_s <= srch_chip_no;
+      srch_tag_index_s <= srch_chip_index;
+    end
+    if (srch_start_d1) srch_tag_a_s <= srch_amag;
+    if (srch_row_read) begin
+      srch_tag_p_h <= srch_tag_p_s;
+      srch_tag_index_h <= srch_tag_index_s;
+      srch_tag_a_h <= srch_tag_a_s;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) srch_start_d1 <= 1'b0;
+    else srch_start_d1 <= srch_run_start;
+  end
+
+  // normalizer, two shared multipliers
+  reg srch_valid_x1;
+  reg srch_valid_x2;
+  reg srch_valid_x3;
+  reg [RN_W-1:0] srch_rn_x1;
+  reg [RN_W-1:0] srch_rn_x2;
+  reg [RN_W-1:0] srch_rn_x3;
+  reg [A2_W-1:0] srch_a2_x1;
+  reg [A2_W-1:0] srch_a2_x2;
+  reg [A2_W-1:0] srch_a2_x3;
+  reg [A_W-1:0] srch_a_x1;
+  reg [A_W-1:0] srch_a_x2;
+  reg [A_W-1:0] srch_a_x3;
+  reg [P_W-1:0] srch_p_x1;
+  reg [P_W-1:0] srch_p_x2;
+  reg [P_W-1:0] srch_p_x3;
+  reg [CHIP_W-1:0] srch_index_x1;
+  reg [CHIP_W-1:0] srch_index_x2;
+  reg [CHIP_W-1:0] srch_index_x3;
+  // theta*A^2 stays below 2^43, so the top bits of the product are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PROD_W-1:0] srch_thr_x2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [PROD_W-1:0] srch_pa_x2;
+  reg [PROD_W-1:0] srch_pa_x3;
+  reg [PROD_W-1:0] srch_pb_x3;
+  reg srch_hit_x3;
+
+  reg srch_ref_valid;
+  reg [RN_W-1:0] srch_ref_rn;
+  reg [A2_W-1:0] srch_ref_a2;
+  reg [P_W-1:0] srch_ref_p;
+
+  wire [A2_W-1:0] srch_mul_a_x = srch_valid_x1 ? srch_ref_a2 : {{(A2_W - A_W) {1'b0}}, srch_tag_a_h};
+  wire [RN_W-1:0] srch_mul_a_y = srch_valid_x1 ? srch_rn_x1 : {{(RN_W - A_W) {1'b0}}, srch_tag_a_h};
+  wire [A2_W-1:0] srch_mul_b_x = srch_valid_x1 ? srch_a2_x1 : srch_a2_x2;
+  wire [RN_W-1:0] srch_mul_b_y = srch_valid_x1 ? {{(RN_W - THETA_W) {1'b0}}, srch_cfg_theta} : srch_ref_rn;
+  wire [PROD_W-1:0] srch_mul_a = srch_mul_a_x * srch_mul_a_y;
+  wire [PROD_W-1:0] srch_mul_b = srch_mul_b_x * srch_mul_b_y;
+
+  wire [CMP_W-1:0] srch_lhs_x2 = {srch_rn_x2, 20'd0} << srch_cfg_nlog2;
+  wire srch_hit_x2 = (srch_lhs_x2 >= srch_thr_x2[CMP_W-1:0]);
+  wire srch_better_x3 = (srch_pa_x3 > srch_pb_x3);
+
+  always @(posedge clk) begin
+    if (srch_rn_valid) begin
+      srch_rn_x1 <= srch_rn;
+      srch_a2_x1 <= srch_mul_a[A2_W-1:0];
+      srch_a_x1 <= srch_tag_a_h;
+      srch_p_x1 <= srch_tag_p_h;
+      srch_index_x1 <= srch_tag_index_h;
+    end
+    if (srch_valid_x1) begin
+      srch_rn_x2 <= srch_rn_x1;
+      srch_a2_x2 <= srch_a2_x1;
+      srch_a_x2 <= srch_a_x1;
+      srch_p_x2 <= srch_p_x1;
+      srch_index_x2 <= srch_index_x1;
+      srch_thr_x2 <= srch_mul_b;
+      srch_pa_x2 <= srch_mul_a;
+    end
+    if (srch_valid_x2) begin
+      srch_rn_x3 <= srch_rn_x2;
+      srch_a2_x3 <= srch_a2_x2;
+      srch_a_x3 <= srch_a_x2;
+      srch_p_x3 <= srch_p_x2;
+      srch_index_x3 <= srch_index_x2;
+      srch_pa_x3 <= srch_pa_x2;
+      srch_pb_x3 <= srch_mul_b;
+      srch_hit_x3 <= srch_hit_x2;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_valid_x1 <= 1'b0;
+      srch_valid_x2 <= 1'b0;
+      srch_valid_x3 <= 1'b0;
+    end else begin
+      srch_valid_x1 <= srch_rn_valid && !srch_clear;
+      srch_valid_x2 <= srch_valid_x1 && !srch_clear;
+      srch_valid_x3 <= srch_valid_x2 && !srch_clear;
+    end
+  end
+
+  // candidate, verification and pass end
+  reg [P_W-1:0] srch_verify_p;
+  reg [3:0] srch_crossings;
+  reg [3:0] srch_dwells_left;
+  reg [P_W-1:0] srch_end_p;
+  reg srch_end_found;
+  reg [1:0] srch_end_e;
+  reg [7:0] srch_pass_count;
+  reg [RN_W-1:0] srch_peak;
+
+  wire srch_hyp = srch_valid_x3 && (srch_state == ST_PASS) && (srch_phase != PH_END) &&
+                  (srch_p_x3 >= FIRST_HYP);
+  // the candidate is at most two chips behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P_W-1:0] srch_cand_gap = srch_p_x3 - srch_ref_p;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] srch_cross_next = {1'b0, srch_crossings} + {4'd0, srch_hit_x3};
+  wire [3:0] srch_left_next = srch_dwells_left - 4'd1;
+  wire srch_accept_now = (srch_cfg_accept == 4'd0);
+  wire srch_reject_now = (srch_cfg_accept > srch_cfg_dwells);
+  wire srch_dwell = (srch_phase == PH_VERIFY) && (srch_p_x3 == srch_verify_p);
+  wire srch_dwell_pass = srch_dwell && (srch_cross_next >= {1'b0, srch_cfg_accept});
+  wire srch_dwell_fail = srch_dwell && !srch_dwell_pass &&
+                         (srch_cross_next + {1'b0, srch_left_next} < {1'b0, srch_cfg_accept});
+
+  // end-of-pass action on the strobe of chip h_d + 2
+  wire srch_end_strobe = srch_chip_strobe && (srch_state == ST_PASS) && (srch_phase == PH_END) &&
+                         (srch_chip_no == srch_end_p);
+  wire srch_last_pass = (srch_pass_count + 8'd1 == srch_cfg_passes);
+  wire srch_no_pass = srch_pass_start && (srch_cfg_passes == 8'd0);
+  wire srch_finish = (srch_end_strobe && (srch_end_found || srch_last_pass)) || srch_no_pass;
+  wire srch_slew_now = srch_end_strobe && !srch_end_found && !srch_last_pass &&
+                       (srch_cfg_klog2 != 2'd0);
+
+  wire [10:0] srch_target_sum = {1'b0, srch_cfg_start} + TARGET_LEAD + {9'd0, srch_end_e};
+  // one subtraction brings the sum below 1,023
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] srch_target_wrap = (srch_target_sum >= CODE_LEN) ? srch_target_sum - CODE_LEN :
+                                 srch_target_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg srch_done_r;
+  reg srch_found_r;
+  reg [CHIP_W-1:0] srch_target_r;
+  reg srch_slew_r;
+  reg srch_code_req_r;
+  reg srch_obs_valid_r;
+  reg [CHIP_W-1:0] srch_obs_index_r;
+  reg [RN_W-1:0] srch_obs_rn_r;
+  reg [A_W-1:0] srch_obs_amag_r;
+  reg srch_obs_hit_r;
+  reg [NCH-1:0] srch_ack_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_state <= ST_IDLE;
+      srch_cur <= {CH_W{1'b0}};
+      srch_last <= NCH[CH_W-1:0] - 1'b1;
+      srch_busy <= 1'b0;
+      srch_cfg_nlog2 <= 3'd0;
+      srch_cfg_klog2 <= 2'd0;
+      srch_cfg_dwells <= 4'd0;
+      srch_cfg_accept <= 4'd0;
+      srch_cfg_passes <= 8'd0;
+      srch_cfg_theta <= {THETA_W{1'b0}};
+      srch_cfg_start <= {CHIP_W{1'b0}};
+      srch_code_count <= 9'd0;
+      srch_chip_no <= {P_W{1'b0}};
+      srch_phase <= PH_SCAN;
+      srch_pass_count <= 8'd0;
+      srch_ref_valid <= 1'b0;
+      srch_ref_rn <= {RN_W{1'b0}};
+      srch_ref_a2 <= {A2_W{1'b0}};
+      srch_ref_p <= {P_W{1'b0}};
+      srch_verify_p <= {P_W{1'b0}};
+      srch_crossings <= 4'd0;
+      srch_dwells_left <= 4'd0;
+      srch_end_p <= {P_W{1'b0}};
+      srch_end_found <= 1'b0;
+      srch_end_e <= 2'd0;
+      srch_peak <= {RN_W{1'b0}};
+      srch_done_r <= 1'b0;
+      srch_found_r <= 1'b0;
+      srch_target_r <= {CHIP_W{1'b0}};
+      srch_slew_r <= 1'b0;
+      srch_code_req_r <= 1'b0;
+      srch_obs_valid_r <= 1'b0;
+      srch_obs_index_r <= {CHIP_W{1'b0}};
+      srch_obs_rn_r <= {RN_W{1'b0}};
+      srch_obs_amag_r <= {A_W{1'b0}};
+      srch_obs_hit_r <= 1'b0;
+    end else begin
+      srch_code_req_r <= 1'b0;
+      srch_slew_r <= 1'b0;
+      srch_done_r <= 1'b0;
+      srch_obs_valid_r <= 1'b0;
+
+      if (srch_abort_cur) begin
+        srch_state <= ST_IDLE;
+        srch_busy  <= 1'b0;
+        srch_phase <= PH_SCAN;
+      end else begin
+        case (srch_state)
+          ST_IDLE: begin
+            if (srch_pick) begin
+              srch_state <= ST_LOAD;
+              srch_cur <= srch_pick_ch;
+              srch_last <= srch_pick_ch;
+              srch_busy <= 1'b1;
+              srch_code_req_r <= 1'b1;
+              srch_cfg_nlog2 <= (reg_srch_nlog2[srch_pick_ch*3+:3] > 3'd6) ? 3'd6 :
+                                reg_srch_nlog2[srch_pick_ch*3+:3];
+              srch_cfg_klog2 <= reg_srch_klog2[srch_pick_ch*2+:2];
+              srch_cfg_dwells <= reg_srch_dwells[srch_pick_ch*4+:4];
+              srch_cfg_accept <= reg_srch_accept[srch_pick_ch*4+:4];
+              srch_cfg_passes <= reg_srch_passes[srch_pick_ch*8+:8];
+              srch_cfg_theta <= reg_srch_theta[srch_pick_ch*THETA_W+:THETA_W];
+              srch_cfg_start <= reg_srch_code_start[srch_pick_ch*CHIP_W+:CHIP_W];
+              srch_code_count <= 9'd0;
+              srch_pass_count <= 8'd0;
+              srch_peak <= {RN_W{1'b0}};
+              srch_phase <= PH_SCAN;
+            end
+          end
+          ST_LOAD: begin
+            if (srch_code_strobe) begin
+              srch_code_count <= srch_code_count + 9'd1;
+              if (srch_code_count == 9'd255) srch_state <= ST_FIRST;
+            end
+          end
+          ST_FIRST: begin
+            if (srch_pass_start) begin
+              srch_chip_no <= {{(P_W - 1) {1'b0}}, 1'b1};
+              srch_phase <= PH_SCAN;
+              srch_ref_valid <= 1'b0;
+              srch_state <= srch_no_pass ? ST_DONE : ST_PASS;
+            end
+          end
+          ST_PASS: begin
+            if (srch_chip_strobe) srch_chip_no <= srch_chip_no + 1'b1;
+            if (srch_end_strobe) begin
+              if (srch_finish) begin
+                srch_state <= ST_DONE;
+              end else begin
+                srch_state <= ST_FIRST;
+                srch_pass_count <= srch_pass_count + 8'd1;
+              end
+            end
+          end
+          ST_DONE: begin
+            srch_state <= ST_GAP;
+            srch_busy  <= 1'b0;
+          end
+          default: begin
+            srch_state <= ST_IDLE;
+          end
+        endcase
+
+        if (srch_finish) begin
+          srch_done_r <= 1'b1;
+          srch_found_r <= srch_end_found && !srch_no_pass;
+          srch_target_r <= (srch_end_found && !srch_no_pass) ? srch_target_wrap[CHIP_W-1:0] :
+                           {CHIP_W{1'b0}};
+        end
+        if (srch_slew_now) srch_slew_r <= 1'b1;
+
+        // hypothesis results
+        if (srch_hyp) begin
+          srch_obs_valid_r <= 1'b1;
+          srch_obs_index_r <= srch_index_x3;
+          srch_obs_rn_r <= srch_rn_x3;
+          srch_obs_amag_r <= srch_a_x3;
+          srch_obs_hit_r <= srch_hit_x3;
+          case (srch_phase)
+            PH_SCAN: begin
+              if (srch_hit_x3) begin
+                srch_phase <= PH_CAND;
+                if (!srch_ref_valid || srch_better_x3) begin
+                  srch_ref_valid <= 1'b1;
+                  srch_ref_rn <= srch_rn_x3;
+                  srch_ref_a2 <= srch_a2_x3;
+                  srch_ref_p <= srch_p_x3;
+                end
+              end else begin
+                srch_ref_valid <= 1'b1;
+                srch_ref_rn <= srch_rn_x3;
+                srch_ref_a2 <= srch_a2_x3;
+                srch_ref_p <= srch_p_x3;
+                if (srch_p_x3 == LAST_SCAN) begin
+                  srch_phase <= PH_END;
+                  srch_end_p <= srch_p_x3 + 15'd2;
+                  srch_end_found <= 1'b0;
+                  srch_end_e <= 2'd0;
+                end
+              end
+            end
+            PH_CAND: begin
+              if (srch_better_x3) begin
+                srch_ref_rn <= srch_rn_x3;
+                srch_ref_a2 <= srch_a2_x3;
+                srch_ref_p <= srch_p_x3;
+                srch_peak <= srch_rn_x3;
+                srch_verify_p <= srch_p_x3 + CODE_PERIOD;
+              end else begin
+                srch_peak <= srch_ref_rn;
+                srch_verify_p <= srch_ref_p + CODE_PERIOD;
+              end
+              srch_crossings   <= 4'd0;
+              srch_dwells_left <= srch_cfg_dwells;
+              if (srch_accept_now || srch_reject_now) begin
+                srch_phase <= PH_END;
+                srch_end_p <= srch_p_x3 + 15'd2;
+                srch_end_found <= srch_accept_now;
+                srch_end_e <= srch_better_x3 ? 2'd0 : srch_cand_gap[1:0];
+              end else begin
+                srch_phase <= PH_VERIFY;
+              end
+            end
+            PH_VERIFY: begin
+              if (srch_dwell) begin
+                srch_crossings <= srch_cross_next[3:0];
+                srch_dwells_left <= srch_left_next;
+                srch_verify_p <= srch_verify_p + CODE_PERIOD;
+                if (srch_dwell_pass || srch_dwell_fail) begin
+                  srch_phase <= PH_END;
+                  srch_end_p <= srch_p_x3 + 15'd2;
+                  srch_end_found <= srch_dwell_pass;
+                  srch_end_e <= 2'd0;
+                end
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) srch_ack_r <= {NCH{1'b0}};
+    else srch_ack_r <= seq_abort;
+  end
+
+  // outputs
+  genvar ch;
+  generate
+    for (ch = 0; ch < NCH; ch = ch + 1) begin : g_out
+      wire srch_is_cur = (srch_cur == ch[CH_W-1:0]);
+      assign srch_grant[ch] = srch_busy && srch_is_cur;
+      assign srch_code_req[ch] = srch_code_req_r && srch_is_cur;
+      assign srch_slew_valid[ch] = srch_slew_r && srch_is_cur;
+      assign srch_done[ch] = srch_done_r && srch_is_cur;
+    end
+  endgenerate
+
+  assign srch_abort_ack = srch_ack_r;
+  assign srch_code_start = srch_cfg_start;
+  assign srch_slew_frac = (srch_cfg_klog2 == 2'd0) ? 8'd0 : (8'd128 >> (srch_cfg_klog2 - 2'd1));
+  assign srch_found = srch_found_r;
+  assign srch_target_chip = srch_target_r;
+  assign srch_target_frac = 8'd0;
+  assign srch_peak_metric = {{(32 - RN_W) {1'b0}}, srch_peak};
+  assign srch_obs_valid = srch_obs_valid_r;
+  assign srch_obs_index = srch_obs_index_r;
+  assign srch_obs_rn = {{(32 - RN_W) {1'b0}}, srch_obs_rn_r};
+  assign srch_obs_amag = {{(16 - A_W) {1'b0}}, srch_obs_amag_r};
+  assign srch_obs_hit = srch_obs_hit_r;
+
 endmodule

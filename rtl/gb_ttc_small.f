@@ -15,6 +15,8 @@ gb_fft_bfly.v
 gb_fft_arb.v
 gb_fft.v
 gb_freq_acq.v
+gb_srch_corr.v
+gb_srch_chain.v
 gb_code_search.v
 gb_vit_input.v
 gb_viterbi.v

@@ -219,8 +219,8 @@ End of a pass and of the job
 
 The pass ends at hypothesis h_d, which is the one that settled the outcome, or
 chip 1,278 when the scan finds no crossing. Hypotheses after h_d belong to no
-pass. The next action happens in the cycle of the chip sample strobe for chip
-h_d + 2:
+pass. The next action happens in the cycle after the chip sample strobe for
+chip h_d + 2:
 
 * if the pass succeeded, ``srch_done`` is asserted with ``srch_found`` = 1;
 * if the pass failed and it was the last of ``reg_srch_passes`` passes,
@@ -230,16 +230,16 @@ h_d + 2:
   chip step adds nothing the scan does not already cover.
 
 A pass count of 0 ends the job with ``srch_found`` = 0 at the first chip sample
-after the code load. ``srch_grant`` falls in the cycle after ``srch_done``.
+after the code load, one cycle after that sample's strobe. ``srch_grant`` falls in the cycle after ``srch_done``.
 
 Handoff target
 ~~~~~~~~~~~~~~
 
 Let b be the accepted candidate and e = (h_d - b) mod 1,023, which is 0 after
 a verification dwell and 0, 1 or 2 when the accept count is 0. Chip h_d carries
-received code chip (s + 255 + e) mod 1,023, and ``srch_done`` is asserted on
-the strobe of chip h_d + 2, so the received code chip that starts at the end of
-that chip is
+received code chip (s + 255 + e) mod 1,023, and ``srch_done`` is asserted in
+the cycle after the strobe of chip h_d + 2, so the received code chip that
+starts at the end of that chip is
 
   ``srch_target_chip`` = (s + 258 + e) mod 1,023,   ``srch_target_frac`` = 0
 
@@ -255,8 +255,9 @@ Observation port
 
 ``srch_obs_valid`` pulses once for every hypothesis of every pass, from chip 256
 up to and including h_d, in order, with ``srch_obs_index`` =
-``trk_chip_index``(t), R_N(t), A(t) and hit(t). It comes about 30 cycles after
-the strobe of chip t and always before the strobe of chip t+2.
+``trk_chip_index``(t), R_N(t), A(t) and hit(t). It comes 26 to 32 cycles after
+the strobe of chip t, depending on N, and always before the strobe of chip
+t+2.
 
 Datapath and schedule
 ---------------------
@@ -302,8 +303,10 @@ Chain memory
 ~~~~~~~~~~~~
 
 The N-1 FIFOs of M entries are one single-port RAM of 64 words by 126 bits,
-which is six 21-bit entries per word and maps onto two 64×64 macros with bit
-masks. Chip t uses row r = t mod M, counted from chip 1 of the pass. For
+which is six 21-bit entries per word, three in each 64-bit half. At 8,064
+bits it is over the macro threshold, so the RAM wrapper builds it from two
+64-bit-wide single-port SG13G2 macros with bit masks. Flops would need 5,355
+bits plus four read and write ports, several times the area. Chip t uses row r = t mod M, counted from chip 1 of the pass. For
 N >= 8 row r starts at word r·W with W words per row from the table, and entry
 Z_j sits in word r·W + (j-1) div 6 at lane (j-1) mod 6. For N = 2 the single
 entry of row r is word r div 6, lane r mod 6. For N = 4 the three entries of
