@@ -3,10 +3,10 @@
 
 module tb_fft_arb;
 
-  import "DPI-C" function void gb_fft_vec_gen(input int kind, input int log2n, input int seed);
-  import "DPI-C" function int gb_fft_vec_in(input int index);
-  import "DPI-C" function int gb_fft_vec_run(input int log2n, input int scale_fixed, input int sched);
-  import "DPI-C" function int gb_fft_vec_out(input int index);
+  import "DPI-C" function void arb_vec_gen(input int seed);
+  import "DPI-C" function int arb_vec_in(input int index);
+  import "DPI-C" function void arb_vec_run(input int sched);
+  import "DPI-C" function int arb_vec_out(input int index);
 
   localparam int NCH = 2;
   localparam int WATCHDOG = 3_000_000;
@@ -169,13 +169,13 @@ module tb_fft_arb;
     int k;
     int got;
     base = (bit_index % 128) * 128;
-    gb_fft_vec_gen(1, 7, 100 + bit_index);
-    void'(gb_fft_vec_run(7, 1, 14'h007f));
+    arb_vec_gen(100 + bit_index);
+    arb_vec_run(14'h007f);
     weak_base <= 14'(base);
     for (k = 0; k < 128; k++) begin
       weak_wr_valid <= 1'b1;
       weak_wr_addr <= 14'(base + k);
-      weak_wr_data <= 32'(gb_fft_vec_in(k));
+      weak_wr_data <= 32'(arb_vec_in(k));
       @(posedge clk);
       while (!fft_wr_ready) @(posedge clk);
     end
@@ -198,9 +198,9 @@ module tb_fft_arb;
         while (got < 128) begin
           @(posedge clk);
           if (fft_rd_data_valid) begin
-            if (fft_rd_data != 32'(gb_fft_vec_out(got))) begin
+            if (fft_rd_data != 32'(arb_vec_out(got))) begin
               $error("weak bit %0d bin %0d: %h, model %h", bit_index, got, fft_rd_data,
-                     32'(gb_fft_vec_out(got)));
+                     32'(arb_vec_out(got)));
               errors++;
             end
             got++;

@@ -5,7 +5,7 @@
 ../../../rtl/gb_fft_arb.v
 ../../../rtl/gb_fft.v
 ../../checkers/gb_fft_chk.sv
-../../model/gb_rx_dpi.c
+arb_vec.c
 ../../model/gb_rx_fft.c
 ../../model/gb_rx_stim.c
 ../../model/gb_rx_code.c
