@@ -60,7 +60,6 @@ module gb_code_search #(
   localparam ST_LOAD = 3'd1;
   localparam ST_FIRST = 3'd2;
   localparam ST_PASS = 3'd3;
-  localparam ST_DONE = 3'd4;
   localparam ST_GAP = 3'd5;
 
   localparam PH_SCAN = 2'd0;
@@ -329,10 +328,6 @@ module gb_code_search #(
                                  srch_target_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg srch_done_r;
-  reg srch_found_r;
-  reg [CHIP_W-1:0] srch_target_r;
-  reg srch_slew_r;
   reg srch_code_req_r;
   reg srch_obs_valid_r;
   reg [CHIP_W-1:0] srch_obs_index_r;
@@ -369,10 +364,6 @@ module gb_code_search #(
       srch_end_found <= 1'b0;
       srch_end_e <= 2'd0;
       srch_peak <= {RN_W{1'b0}};
-      srch_done_r <= 1'b0;
-      srch_found_r <= 1'b0;
-      srch_target_r <= {CHIP_W{1'b0}};
-      srch_slew_r <= 1'b0;
       srch_code_req_r <= 1'b0;
       srch_obs_valid_r <= 1'b0;
       srch_obs_index_r <= {CHIP_W{1'b0}};
@@ -380,9 +371,7 @@ module gb_code_search #(
       srch_obs_amag_r <= {A_W{1'b0}};
       srch_obs_hit_r <= 1'b0;
     end else begin
-      srch_code_req_r <= 1'b0;
-      srch_slew_r <= 1'b0;
-      srch_done_r <= 1'b0;
+      srch_code_req_r  <= 1'b0;
       srch_obs_valid_r <= 1'b0;
 
       if (srch_abort_cur) begin
@@ -423,36 +412,31 @@ module gb_code_search #(
               srch_chip_no <= {{(P_W - 1) {1'b0}}, 1'b1};
               srch_phase <= PH_SCAN;
               srch_ref_valid <= 1'b0;
-              srch_state <= srch_no_pass ? ST_DONE : ST_PASS;
+              if (srch_no_pass) begin
+                srch_state <= ST_GAP;
+                srch_busy  <= 1'b0;
+              end else begin
+                srch_state <= ST_PASS;
+              end
             end
           end
           ST_PASS: begin
             if (srch_chip_strobe) srch_chip_no <= srch_chip_no + 1'b1;
             if (srch_end_strobe) begin
               if (srch_finish) begin
-                srch_state <= ST_DONE;
+                srch_state <= ST_GAP;
+                srch_busy  <= 1'b0;
               end else begin
                 srch_state <= ST_FIRST;
                 srch_pass_count <= srch_pass_count + 8'd1;
               end
             end
           end
-          ST_DONE: begin
-            srch_state <= ST_GAP;
-            srch_busy  <= 1'b0;
-          end
           default: begin
             srch_state <= ST_IDLE;
           end
         endcase
 
-        if (srch_finish) begin
-          srch_done_r <= 1'b1;
-          srch_found_r <= srch_end_found && !srch_no_pass;
-          srch_target_r <= (srch_end_found && !srch_no_pass) ? srch_target_wrap[CHIP_W-1:0] :
-                           {CHIP_W{1'b0}};
-        end
-        if (srch_slew_now) srch_slew_r <= 1'b1;
 
         // hypothesis results
         if (srch_hyp) begin
@@ -539,16 +523,17 @@ module gb_code_search #(
       wire srch_is_cur = (srch_cur == ch[CH_W-1:0]);
       assign srch_grant[ch] = srch_busy && srch_is_cur;
       assign srch_code_req[ch] = srch_code_req_r && srch_is_cur;
-      assign srch_slew_valid[ch] = srch_slew_r && srch_is_cur;
-      assign srch_done[ch] = srch_done_r && srch_is_cur;
+      assign srch_slew_valid[ch] = srch_slew_now && srch_is_cur;
+      assign srch_done[ch] = srch_finish && srch_is_cur;
     end
   endgenerate
 
   assign srch_abort_ack = srch_ack_r;
   assign srch_code_start = srch_cfg_start;
   assign srch_slew_frac = (srch_cfg_klog2 == 2'd0) ? 8'd0 : (8'd128 >> (srch_cfg_klog2 - 2'd1));
-  assign srch_found = srch_found_r;
-  assign srch_target_chip = srch_target_r;
+  // done, slew and target are valid in the strobe cycle of chip h_d + 2
+  assign srch_found = srch_end_found && !srch_no_pass;
+  assign srch_target_chip = srch_found ? srch_target_wrap[CHIP_W-1:0] : {CHIP_W{1'b0}};
   assign srch_target_frac = 8'd0;
   assign srch_peak_metric = {{(32 - RN_W) {1'b0}}, srch_peak};
   assign srch_obs_valid = srch_obs_valid_r;

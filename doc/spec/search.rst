@@ -219,8 +219,8 @@ End of a pass and of the job
 
 The pass ends at hypothesis h_d, which is the one that settled the outcome, or
 chip 1,278 when the scan finds no crossing. Hypotheses after h_d belong to no
-pass. The next action happens in the cycle after the chip sample strobe for
-chip h_d + 2:
+pass. The next action happens in the cycle of the chip sample strobe for chip
+h_d + 2:
 
 * if the pass succeeded, ``srch_done`` is asserted with ``srch_found`` = 1;
 * if the pass failed and it was the last of ``reg_srch_passes`` passes,
@@ -230,7 +230,7 @@ chip h_d + 2:
   chip step adds nothing the scan does not already cover.
 
 A pass count of 0 ends the job with ``srch_found`` = 0 at the first chip sample
-after the code load, one cycle after that sample's strobe. ``srch_grant`` falls in the cycle after ``srch_done``.
+after the code load, in that sample's strobe cycle. ``srch_grant`` falls in the cycle after ``srch_done``.
 
 Handoff target
 ~~~~~~~~~~~~~~
@@ -238,8 +238,8 @@ Handoff target
 Let b be the accepted candidate and e = (h_d - b) mod 1,023, which is 0 after
 a verification dwell and 0, 1 or 2 when the accept count is 0. Chip h_d carries
 received code chip (s + 255 + e) mod 1,023, and ``srch_done`` is asserted in
-the cycle after the strobe of chip h_d + 2, so the received code chip that
-starts at the end of that chip is
+the strobe cycle of chip h_d + 2, so the received code chip that starts at the
+end of that chip is
 
   ``srch_target_chip`` = (s + 258 + e) mod 1,023,   ``srch_target_frac`` = 0
 
