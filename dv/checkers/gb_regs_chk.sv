@@ -1,0 +1,174 @@
+// APB4 protocol and register block invariants
+module gb_regs_chk #(
+    parameter int NCH = 2
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              psel,
+    input logic              penable,
+    input logic              pwrite,
+    input logic [      11:0] paddr,
+    input logic [      31:0] pwdata,
+    input logic [       3:0] pstrb,
+    input logic [      31:0] prdata,
+    input logic              pready,
+    input logic              pslverr,
+    input logic [   NCH-1:0] reg_commit_apply,
+    input logic [ NCH*3-1:0] seq_state,
+    input logic [   NCH-1:0] sym_boundary,
+    input logic [NCH*32-1:0] reg_ch_sf,
+    input logic [NCH*32-1:0] reg_ch_srch,
+    input logic [NCH*32-1:0] reg_ch_theta,
+    input logic [NCH*32-1:0] reg_ch_srch_code,
+    input logic [NCH*32-1:0] reg_ch_fll,
+    input logic [NCH*32-1:0] reg_ch_loop0,
+    input logic [NCH*32-1:0] reg_ch_loop1,
+    input logic [NCH*32-1:0] reg_ch_loop2,
+    input logic [NCH*32-1:0] reg_ch_trk,
+    input logic [NCH*32-1:0] reg_ch_frame,
+    input logic [NCH*32-1:0] reg_ch_aos,
+    input logic [       2:0] reg_ring_init,
+    input logic [      23:0] reg_irq_clear
+);
+
+  localparam logic [2:0] SEQ_TRACK = 3'd5;
+
+  wire access = psel && penable && pready;
+
+  // master side of APB4
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_stable_into_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_stable_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_read_strobes_low :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !pwrite |-> pstrb == 4'h0);
+
+  // slave side
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_not_ready_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !pready);
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+
+  a_error_in_access_only :
+  assert property (@(posedge clk) pslverr |-> access);
+
+  a_read_data_in_read_only :
+  assert property (@(posedge clk) (prdata != 32'h0) |-> access && !pwrite);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) pslverr |-> prdata == 32'h0);
+
+  a_clear_from_write :
+  assert property (@(posedge clk) (reg_irq_clear != 24'h0) |-> access && pwrite);
+
+  // commit: active values move only with the apply pulse
+  genvar ch;
+  generate
+    for (ch = 0; ch < NCH; ch++) begin : g_ch
+      a_active_moves_on_apply :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && !reg_commit_apply[ch] |-> $stable(
+          reg_ch_sf[ch*32+:32]
+      ) && $stable(
+          reg_ch_srch[ch*32+:32]
+      ) && $stable(
+          reg_ch_theta[ch*32+:32]
+      ) && $stable(
+          reg_ch_srch_code[ch*32+:32]
+      ) && $stable(
+          reg_ch_fll[ch*32+:32]
+      ) && $stable(
+          reg_ch_loop0[ch*32+:32]
+      ) && $stable(
+          reg_ch_loop1[ch*32+:32]
+      ) && $stable(
+          reg_ch_loop2[ch*32+:32]
+      ) && $stable(
+          reg_ch_trk[ch*32+:32]
+      ) && $stable(
+          reg_ch_frame[ch*32+:32]
+      ) && $stable(
+          reg_ch_aos[ch*32+:32]
+      ));
+
+      a_apply_at_boundary_in_track :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_commit_apply[ch] && $past(
+          seq_state[ch*3+:3]
+      ) == SEQ_TRACK |-> $past(
+          sym_boundary[ch]
+      ));
+    end
+  endgenerate
+
+  // a ring init is a single-cycle pulse
+  genvar ring;
+  generate
+    for (ring = 0; ring < 3; ring++) begin : g_ring
+      a_init_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_ring_init[ring] |=> !reg_ring_init[ring]);
+    end
+  endgenerate
+
+endmodule
+
+bind gb_regs gb_regs_chk #(
+    .NCH(NCH)
+) u_gb_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .reg_commit_apply(reg_commit_apply),
+    .seq_state(seq_state),
+    .sym_boundary(sym_boundary),
+    .reg_ch_sf(reg_ch_sf),
+    .reg_ch_srch(reg_ch_srch),
+    .reg_ch_theta(reg_ch_theta),
+    .reg_ch_srch_code(reg_ch_srch_code),
+    .reg_ch_fll(reg_ch_fll),
+    .reg_ch_loop0(reg_ch_loop0),
+    .reg_ch_loop1(reg_ch_loop1),
+    .reg_ch_loop2(reg_ch_loop2),
+    .reg_ch_trk(reg_ch_trk),
+    .reg_ch_frame(reg_ch_frame),
+    .reg_ch_aos(reg_ch_aos),
+    .reg_ring_init(reg_ring_init),
+    .reg_irq_clear(reg_irq_clear)
+);

@@ -1,0 +1,925 @@
+// Register block and interrupt unit test, run on the large and small builds
+`timescale 1ns / 1ps
+
+module tb_regs;
+
+  import "DPI-C" function int regs_table_build(
+    input int nch,
+    input int weak_en
+  );
+  import "DPI-C" function void regs_table_entry(
+    input  int i,
+    output int addr,
+    output int kind,
+    output int reset,
+    output int mask,
+    output int unit,
+    output int index
+  );
+  import "DPI-C" function int regs_commit_bit();
+  import "DPI-C" function int regs_pending_bit();
+  import "DPI-C" function int regs_ch_addr(
+    input int ch,
+    input int ofs
+  );
+  import "DPI-C" function int regs_ofs_ctrl();
+  import "DPI-C" function int regs_ofs_status();
+  import "DPI-C" function int regs_ofs_sf();
+  import "DPI-C" function int regs_ofs_srch();
+  import "DPI-C" function int regs_ofs_agc();
+  import "DPI-C" function int regs_ofs_cnt_frames();
+  import "DPI-C" function int regs_irq_status();
+  import "DPI-C" function int regs_irq_enable();
+  import "DPI-C" function int regs_srst_bit();
+  import "DPI-C" function int regs_seq_track();
+  import "DPI-C" function int regs_seq_idle();
+  import "DPI-C" function int regs_ring_reg(
+    input int ring,
+    input int which
+  );
+
+  localparam int DUTS = 2;
+  localparam int MAXCH = 2;
+  localparam int WORDS = 1024;
+  localparam int WATCHDOG = 400000;
+  localparam real PERIOD = 12.207;
+
+  localparam int KIND_NONE = 0;
+  localparam int KIND_RW = 1;
+  localparam int KIND_SHADOW = 2;
+  localparam int KIND_CTRL = 3;
+  localparam int KIND_CONST = 4;
+  localparam int KIND_W1C = 5;
+  localparam int KIND_CH_RO = 6;
+  localparam int KIND_COUNTER = 7;
+  localparam int KIND_RING_WPTR = 8;
+  localparam int KIND_RING_DROP = 9;
+  localparam int KIND_DMA_STATUS = 10;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #(PERIOD / 2.0) clk = ~clk;
+
+  // APB buses, index 0 large and 1 small
+  logic                   psel            [DUTS];
+  logic                   penable         [DUTS];
+  logic                   pwrite          [DUTS];
+  logic [           11:0] paddr           [DUTS];
+  logic [           31:0] pwdata          [DUTS];
+  logic [            3:0] pstrb           [DUTS];
+  logic [            2:0] pprot           [DUTS];
+  wire  [           31:0] prdata          [DUTS];
+  wire                    pready          [DUTS];
+  wire                    pslverr         [DUTS];
+
+  // hardware side, driven by the testbench
+  logic [    MAXCH*3-1:0] seq_state       [DUTS];
+  logic [      MAXCH-1:0] sym_boundary    [DUTS];
+  logic [ MAXCH*6*32-1:0] core_ch_ro      [DUTS];
+  logic [    MAXCH*6-1:0] core_ch_cnt_evt [DUTS];
+  logic [       3*32-1:0] dma_ring_wptr   [DUTS];
+  logic [            2:0] dma_ring_halted [DUTS];
+  logic                   dma_idle        [DUTS];
+  logic [            2:0] dma_evt_drop    [DUTS];
+  logic [           23:0] core_irq_evt    [DUTS];
+
+  // outputs
+  wire  [           31:0] reg_if_fcw      [DUTS];
+  wire  [           31:0] reg_code_fcw    [DUTS];
+  wire  [    MAXCH*8-1:0] reg_ch_ctrl     [DUTS];
+  wire  [      MAXCH-1:0] reg_commit_apply[DUTS];
+  wire  [MAXCH*11*32-1:0] active_out      [DUTS];
+  wire  [ MAXCH*4*32-1:0] direct_out      [DUTS];
+  wire                    reg_dma_enable  [DUTS];
+  wire                    reg_dma_stop    [DUTS];
+  wire  [       3*32-1:0] reg_ring_base   [DUTS];
+  wire  [       3*32-1:0] reg_ring_size   [DUTS];
+  wire  [       3*32-1:0] reg_ring_rptr   [DUTS];
+  wire  [            2:0] reg_ring_init   [DUTS];
+  wire  [           23:0] reg_irq_enable  [DUTS];
+  wire  [           23:0] reg_irq_clear   [DUTS];
+  wire  [           23:0] irq_status      [DUTS];
+  wire                    irq             [DUTS];
+
+  // large build
+  wire [2*32-1:0] l_sf, l_srch, l_theta, l_srch_code, l_fll, l_loop0, l_loop1, l_loop2;
+  wire [2*32-1:0] l_trk, l_frame, l_aos, l_code_taps, l_code_init, l_agc, l_limits;
+
+  gb_regs #(
+      .NCH(2),
+      .WEAK_EN(1)
+  ) u_regs_large (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel[0]),
+      .penable(penable[0]),
+      .pwrite(pwrite[0]),
+      .paddr(paddr[0]),
+      .pwdata(pwdata[0]),
+      .pstrb(pstrb[0]),
+      .pprot(pprot[0]),
+      .prdata(prdata[0]),
+      .pready(pready[0]),
+      .pslverr(pslverr[0]),
+      .reg_if_fcw(reg_if_fcw[0]),
+      .reg_code_fcw(reg_code_fcw[0]),
+      .reg_ch_ctrl(reg_ch_ctrl[0]),
+      .reg_commit_apply(reg_commit_apply[0]),
+      .reg_ch_sf(l_sf),
+      .reg_ch_srch(l_srch),
+      .reg_ch_theta(l_theta),
+      .reg_ch_srch_code(l_srch_code),
+      .reg_ch_code_taps(l_code_taps),
+      .reg_ch_code_init(l_code_init),
+      .reg_ch_fll(l_fll),
+      .reg_ch_loop0(l_loop0),
+      .reg_ch_loop1(l_loop1),
+      .reg_ch_loop2(l_loop2),
+      .reg_ch_agc(l_agc),
+      .reg_ch_trk(l_trk),
+      .reg_ch_limits(l_limits),
+      .reg_ch_frame(l_frame),
+      .reg_ch_aos(l_aos),
+      .seq_state(seq_state[0]),
+      .sym_boundary(sym_boundary[0]),
+      .core_ch_ro(core_ch_ro[0]),
+      .core_ch_cnt_evt(core_ch_cnt_evt[0]),
+      .reg_dma_enable(reg_dma_enable[0]),
+      .reg_dma_stop(reg_dma_stop[0]),
+      .reg_ring_base(reg_ring_base[0]),
+      .reg_ring_size(reg_ring_size[0]),
+      .reg_ring_rptr(reg_ring_rptr[0]),
+      .reg_ring_init(reg_ring_init[0]),
+      .dma_ring_wptr(dma_ring_wptr[0]),
+      .dma_ring_halted(dma_ring_halted[0]),
+      .dma_idle(dma_idle[0]),
+      .dma_evt_drop(dma_evt_drop[0]),
+      .reg_irq_enable(reg_irq_enable[0]),
+      .reg_irq_clear(reg_irq_clear[0]),
+      .irq_status(irq_status[0])
+  );
+
+  gb_irq u_irq_large (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_irq_evt(core_irq_evt[0]),
+      .reg_irq_enable(reg_irq_enable[0]),
+      .reg_irq_clear(reg_irq_clear[0]),
+      .irq_status(irq_status[0]),
+      .irq(irq[0])
+  );
+
+  // small build
+  wire [31:0] s_sf, s_srch, s_theta, s_srch_code, s_fll, s_loop0, s_loop1, s_loop2;
+  wire [31:0] s_trk, s_frame, s_aos, s_code_taps, s_code_init, s_agc, s_limits;
+  wire [7:0] s_ctrl;
+  wire s_apply;
+
+  gb_regs #(
+      .NCH(1),
+      .WEAK_EN(0)
+  ) u_regs_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel[1]),
+      .penable(penable[1]),
+      .pwrite(pwrite[1]),
+      .paddr(paddr[1]),
+      .pwdata(pwdata[1]),
+      .pstrb(pstrb[1]),
+      .pprot(pprot[1]),
+      .prdata(prdata[1]),
+      .pready(pready[1]),
+      .pslverr(pslverr[1]),
+      .reg_if_fcw(reg_if_fcw[1]),
+      .reg_code_fcw(reg_code_fcw[1]),
+      .reg_ch_ctrl(s_ctrl),
+      .reg_commit_apply(s_apply),
+      .reg_ch_sf(s_sf),
+      .reg_ch_srch(s_srch),
+      .reg_ch_theta(s_theta),
+      .reg_ch_srch_code(s_srch_code),
+      .reg_ch_code_taps(s_code_taps),
+      .reg_ch_code_init(s_code_init),
+      .reg_ch_fll(s_fll),
+      .reg_ch_loop0(s_loop0),
+      .reg_ch_loop1(s_loop1),
+      .reg_ch_loop2(s_loop2),
+      .reg_ch_agc(s_agc),
+      .reg_ch_trk(s_trk),
+      .reg_ch_limits(s_limits),
+      .reg_ch_frame(s_frame),
+      .reg_ch_aos(s_aos),
+      .seq_state(seq_state[1][2:0]),
+      .sym_boundary(sym_boundary[1][0]),
+      .core_ch_ro(core_ch_ro[1][6*32-1:0]),
+      .core_ch_cnt_evt(core_ch_cnt_evt[1][5:0]),
+      .reg_dma_enable(reg_dma_enable[1]),
+      .reg_dma_stop(reg_dma_stop[1]),
+      .reg_ring_base(reg_ring_base[1]),
+      .reg_ring_size(reg_ring_size[1]),
+      .reg_ring_rptr(reg_ring_rptr[1]),
+      .reg_ring_init(reg_ring_init[1]),
+      .dma_ring_wptr(dma_ring_wptr[1]),
+      .dma_ring_halted(dma_ring_halted[1]),
+      .dma_idle(dma_idle[1]),
+      .dma_evt_drop(dma_evt_drop[1]),
+      .reg_irq_enable(reg_irq_enable[1]),
+      .reg_irq_clear(reg_irq_clear[1]),
+      .irq_status(irq_status[1])
+  );
+
+  gb_irq u_irq_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_irq_evt(core_irq_evt[1]),
+      .reg_irq_enable(reg_irq_enable[1]),
+      .reg_irq_clear(reg_irq_clear[1]),
+      .irq_status(irq_status[1]),
+      .irq(irq[1])
+  );
+
+  // outputs gathered per build, channel-major, in the table's index order
+  assign active_out[0] = {
+    l_aos[63:32],
+    l_frame[63:32],
+    l_trk[63:32],
+    l_loop2[63:32],
+    l_loop1[63:32],
+    l_loop0[63:32],
+    l_fll[63:32],
+    l_srch_code[63:32],
+    l_theta[63:32],
+    l_srch[63:32],
+    l_sf[63:32],
+    l_aos[31:0],
+    l_frame[31:0],
+    l_trk[31:0],
+    l_loop2[31:0],
+    l_loop1[31:0],
+    l_loop0[31:0],
+    l_fll[31:0],
+    l_srch_code[31:0],
+    l_theta[31:0],
+    l_srch[31:0],
+    l_sf[31:0]
+  };
+  assign direct_out[0] = {
+    l_limits[63:32],
+    l_agc[63:32],
+    l_code_init[63:32],
+    l_code_taps[63:32],
+    l_limits[31:0],
+    l_agc[31:0],
+    l_code_init[31:0],
+    l_code_taps[31:0]
+  };
+  assign active_out[1] = {
+    {(11 * 32) {1'b0}},
+    s_aos,
+    s_frame,
+    s_trk,
+    s_loop2,
+    s_loop1,
+    s_loop0,
+    s_fll,
+    s_srch_code,
+    s_theta,
+    s_srch,
+    s_sf
+  };
+  assign direct_out[1] = {{(4 * 32) {1'b0}}, s_limits, s_agc, s_code_init, s_code_taps};
+  assign reg_ch_ctrl[1] = {8'h00, s_ctrl};
+  assign reg_commit_apply[1] = {1'b0, s_apply};
+
+  // register table from the header
+  int        tab_kind   [DUTS] [WORDS];
+  int        tab_reset  [DUTS] [WORDS];
+  int        tab_mask   [DUTS] [WORDS];
+  int        tab_unit   [DUTS] [WORDS];
+  int        tab_index  [DUTS] [WORDS];
+  int        nch_of     [DUTS];
+
+  // expected state
+  bit [31:0] exp_val    [DUTS] [WORDS];
+  bit [31:0] exp_active [DUTS] [MAXCH] [11];
+  bit [31:0] exp_count  [DUTS] [MAXCH] [ 6];
+  bit [31:0] exp_drop   [DUTS] [    3];
+  bit [23:0] exp_irq    [DUTS];
+
+  int        errors = 0;
+  int        checks = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  task automatic check32(input string what, input bit [31:0] got, input bit [31:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %08h, expected %08h", what, got, want));
+  endtask
+
+  task automatic load_table();
+    int count, i, addr, kind, reset, mask, unit, index;
+    for (int d = 0; d < DUTS; d++) begin
+      nch_of[d] = (d == 0) ? 2 : 1;
+      for (int w = 0; w < WORDS; w++) tab_kind[d][w] = KIND_NONE;
+      count = regs_table_build(nch_of[d], (d == 0) ? 1 : 0);
+      for (i = 0; i < count; i++) begin
+        regs_table_entry(i, addr, kind, reset, mask, unit, index);
+        tab_kind[d][addr/4]  = kind;
+        tab_reset[d][addr/4] = reset;
+        tab_mask[d][addr/4]  = mask;
+        tab_unit[d][addr/4]  = unit;
+        tab_index[d][addr/4] = index;
+      end
+    end
+  endtask
+
+  // expected state after a hard reset
+  task automatic model_reset();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        exp_val[d][w] = tab_reset[d][w];
+        if (tab_kind[d][w] == KIND_SHADOW)
+          exp_active[d][tab_unit[d][w]][tab_index[d][w]] = tab_reset[d][w];
+      end
+      for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 6; n++) exp_count[d][c][n] = 0;
+      for (int r = 0; r < 3; r++) exp_drop[d][r] = 0;
+      exp_irq[d] = 0;
+    end
+  endtask
+
+  function automatic bit [31:0] merge(input bit [31:0] old, input bit [31:0] data,
+                                      input bit [3:0] strb);
+    bit [31:0] result = old;
+    for (int lane = 0; lane < 4; lane++) if (strb[lane]) result[lane*8+:8] = data[lane*8+:8];
+    return result;
+  endfunction
+
+  // expected read data of a mapped word
+  function automatic bit [31:0] expect_read(input int d, input int w);
+    int unit = tab_unit[d][w];
+    int index = tab_index[d][w];
+    case (tab_kind[d][w])
+      KIND_RW, KIND_SHADOW, KIND_CTRL, KIND_CONST: return exp_val[d][w];
+      KIND_W1C: return {8'h00, exp_irq[d]};
+      KIND_CH_RO: return core_ch_ro[d][(unit*6+index)*32+:32];
+      KIND_COUNTER: return exp_count[d][unit][index];
+      KIND_RING_WPTR: return dma_ring_wptr[d][unit*32+:32];
+      KIND_RING_DROP: return exp_drop[d][unit];
+      KIND_DMA_STATUS: return {25'd0, dma_ring_halted[d], 3'd0, dma_idle[d]};
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // expected effect of a completed write
+  function automatic void model_write(input int d, input int w, input bit [31:0] data,
+                                      input bit [3:0] strb);
+    int unit = tab_unit[d][w];
+    bit [31:0] merged = merge(exp_val[d][w], data, strb) & tab_mask[d][w];
+    case (tab_kind[d][w])
+      KIND_RW, KIND_SHADOW, KIND_CTRL: exp_val[d][w] = merged;
+      KIND_W1C: exp_irq[d] = exp_irq[d] & ~merge(32'h0, data, strb);
+      default: ;
+    endcase
+    if (tab_kind[d][w] == KIND_CTRL && strb[0] && data[$clog2(
+            regs_commit_bit()
+        )] && seq_state[d][unit*3+:3] != regs_seq_track())
+      for (int k = 0; k < 11; k++)
+      exp_active[d][unit][k] = exp_val[d][regs_ch_addr(unit, table_ofs(d, unit, k))/4];
+  endfunction
+
+  function automatic int table_ofs(input int d, input int unit, input int k);
+    for (int w = 0; w < WORDS; w++)
+    if (tab_kind[d][w] == KIND_SHADOW && tab_unit[d][w] == unit && tab_index[d][w] == k)
+      return w * 4 - regs_ch_addr(unit, 0);
+    return 0;
+  endfunction
+
+  // APB transfers
+  task automatic apb_transfer(input int d, input bit write, input bit [11:0] addr,
+                              input bit [31:0] data, input bit [3:0] strb, output bit [31:0] rdata,
+                              output bit err, output int waits, output bit aborted);
+    @(posedge clk);
+    #1;
+    psel[d] = 1'b1;
+    penable[d] = 1'b0;
+    pwrite[d] = write;
+    paddr[d] = addr;
+    pwdata[d] = data;
+    pstrb[d] = write ? strb : 4'h0;
+    pprot[d] = $urandom_range(0, 7);
+    @(posedge clk);
+    #1;
+    penable[d] = 1'b1;
+    waits = 0;
+    aborted = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (pready[d]) break;
+      waits++;
+    end
+    rdata = prdata[d];
+    err   = pslverr[d];
+    #1;
+    psel[d] = 1'b0;
+    penable[d] = 1'b0;
+    pwrite[d] = 1'b0;
+    paddr[d] = $urandom;
+    pwdata[d] = $urandom;
+  endtask
+
+  task automatic apb_write(input int d, input bit [11:0] addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hF);
+    bit [31:0] rdata;
+    bit err;
+    int waits;
+    bit aborted;
+    apb_transfer(d, 1'b1, addr, data, strb, rdata, err, waits, aborted);
+    if (aborted) return;
+    checks++;
+    if (err !== (tab_kind[d][addr/4] == KIND_NONE))
+      fail($sformatf("build %0d write %03h: PSLVERR %0b", d, addr, err));
+    model_write(d, addr / 4, data, strb);
+  endtask
+
+  task automatic apb_read_check(input int d, input bit [11:0] addr);
+    bit [31:0] rdata;
+    bit err;
+    int waits;
+    bit [31:0] want;
+    bit aborted;
+    apb_transfer(d, 1'b0, addr, 32'h0, 4'h0, rdata, err, waits, aborted);
+    if (aborted) return;
+    want = expect_read(d, addr / 4);
+    checks++;
+    if (err !== (tab_kind[d][addr/4] == KIND_NONE))
+      fail($sformatf("build %0d read %03h: PSLVERR %0b", d, addr, err));
+    check32($sformatf("build %0d read %03h", d, addr), rdata, want);
+  endtask
+
+  task automatic read_all(input int d);
+    for (int w = 0; w < WORDS; w++) apb_read_check(d, w * 4);
+  endtask
+
+  // every output port against the expected register state
+  task automatic check_outputs(input int d);
+    for (int w = 0; w < WORDS; w++) begin
+      int unit = tab_unit[d][w];
+      int index = tab_index[d][w];
+      string name = $sformatf("build %0d output of %03h", d, w * 4);
+      if (tab_kind[d][w] == KIND_RW) begin
+        case (index)
+          0: check32(name, reg_if_fcw[d], exp_val[d][w]);
+          1: check32(name, reg_code_fcw[d], exp_val[d][w]);
+          2: check32(name, {8'h00, reg_irq_enable[d]}, exp_val[d][w]);
+          3: check32(name, {30'd0, reg_dma_stop[d], reg_dma_enable[d]}, exp_val[d][w]);
+          4: check32(name, reg_ring_base[d][unit*32+:32], exp_val[d][w]);
+          5: check32(name, reg_ring_size[d][unit*32+:32], exp_val[d][w]);
+          6: check32(name, reg_ring_rptr[d][unit*32+:32], exp_val[d][w]);
+          default: check32(name, direct_out[d][(unit*4+index-10)*32+:32], exp_val[d][w]);
+        endcase
+      end else if (tab_kind[d][w] == KIND_CTRL) begin
+        check32(name, {24'd0, reg_ch_ctrl[d][unit*8+:8]}, exp_val[d][w]);
+      end else if (tab_kind[d][w] == KIND_SHADOW) begin
+        check32(name, active_out[d][(unit*11+index)*32+:32], exp_active[d][unit][index]);
+      end
+    end
+  endtask
+
+  // reset values on the outputs while the reset is still asserted
+  task automatic read_idle_check(input int d);
+    check_outputs(d);
+  endtask
+
+  // one-cycle hardware pulses
+  task automatic pulse_counters(input int d, input bit [11:0] mask);
+    @(posedge clk);
+    #1;
+    core_ch_cnt_evt[d] = mask;
+    for (int c = 0; c < nch_of[d]; c++)
+      for (int n = 0; n < 6; n++) if (mask[c*6+n]) exp_count[d][c][n]++;
+    @(posedge clk);
+    #1;
+    core_ch_cnt_evt[d] = '0;
+  endtask
+
+  task automatic pulse_drops(input int d, input bit [2:0] mask);
+    @(posedge clk);
+    #1;
+    dma_evt_drop[d] = mask;
+    for (int r = 0; r < 3; r++) if (mask[r] && !(d == 1 && r == 1)) exp_drop[d][r]++;
+    @(posedge clk);
+    #1;
+    dma_evt_drop[d] = '0;
+  endtask
+
+  task automatic pulse_irq(input int d, input bit [23:0] mask);
+    @(posedge clk);
+    #1;
+    core_irq_evt[d] = mask;
+    exp_irq[d] |= mask;
+    @(posedge clk);
+    #1;
+    core_irq_evt[d] = '0;
+  endtask
+
+  // PREADY is never high while the internal reset is asserted
+  always @(posedge clk) begin
+    for (int d = 0; d < DUTS; d++) if (!rst_n && pready[d]) fail("PREADY high during reset");
+  end
+
+  // ring init pulses follow BASE and SIZE writes
+  int ring_inits[DUTS][3];
+  always @(posedge clk) begin
+    for (int d = 0; d < DUTS; d++)
+    for (int r = 0; r < 3; r++) if (reg_ring_init[d][r]) ring_inits[d][r]++;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  // test sequence
+  initial begin
+    bit [31:0] value;
+    bit [31:0] rdata;
+    bit err;
+    bit aborted;
+    int waits;
+    int w;
+    int c;
+
+    for (int d = 0; d < DUTS; d++) begin
+      psel[d] = 0;
+      penable[d] = 0;
+      pwrite[d] = 0;
+      paddr[d] = 0;
+      pwdata[d] = 0;
+      pstrb[d] = 0;
+      pprot[d] = 0;
+      seq_state[d] = {MAXCH{3'(regs_seq_idle())}};
+      sym_boundary[d] = 0;
+      core_ch_cnt_evt[d] = 0;
+      dma_evt_drop[d] = 0;
+      core_irq_evt[d] = 0;
+      dma_idle[d] = 1;
+      dma_ring_halted[d] = 3'b000;
+      for (int k = 0; k < MAXCH * 6; k++) begin
+        // keep the core's COMMIT_PENDING bit clear, as the core does
+        core_ch_ro[d][k*32+:32] = $urandom & ~((k % 6 == 0) ? 32'(regs_pending_bit()) : 32'h0);
+      end
+      for (int r = 0; r < 3; r++) dma_ring_wptr[d][r*32+:32] = $urandom;
+      for (int r = 0; r < 3; r++) ring_inits[d][r] = 0;
+    end
+
+    load_table();
+    model_reset();
+    #2 rst_n = 1'b0;
+
+    // reset, with PREADY checked low throughout
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // reset values of every word and of every output
+    $display("reset values");
+    for (int d = 0; d < DUTS; d++) begin
+      check_outputs(d);
+      read_all(d);
+    end
+
+    // read-write access with every strobe pattern
+    $display("access and byte strobes");
+    for (int d = 0; d < DUTS; d++) begin
+      for (w = 0; w < WORDS; w++) begin
+        if (tab_kind[d][w] == KIND_NONE || tab_kind[d][w] == KIND_W1C) continue;
+        if (tab_kind[d][w] == KIND_CTRL) continue;
+        apb_write(d, w * 4, $urandom, 4'hF);
+        apb_read_check(d, w * 4);
+        apb_write(d, w * 4, $urandom, 4'(1 + $urandom_range(0, 14)));
+        apb_read_check(d, w * 4);
+        apb_write(d, w * 4, $urandom, 4'h0);
+        apb_read_check(d, w * 4);
+      end
+      check_outputs(d);
+    end
+
+    // CH_CTRL fields, COMMIT reads as zero
+    $display("channel control");
+    for (int d = 0; d < DUTS; d++) begin
+      for (c = 0; c < nch_of[d]; c++) begin
+        w = regs_ch_addr(c, regs_ofs_ctrl()) / 4;
+        apb_write(d, w * 4, 32'hFFFF_FFFF & ~32'(regs_commit_bit()));
+        apb_read_check(d, w * 4);
+        apb_write(d, w * 4, 32'h0000_00A1, 4'h1);
+        apb_read_check(d, w * 4);
+      end
+      check_outputs(d);
+    end
+
+    // commit outside TRACK applies at once
+    $display("commit outside tracking");
+    for (int d = 0; d < DUTS; d++) begin
+      for (c = 0; c < nch_of[d]; c++) begin
+        apb_write(d, regs_ch_addr(c, regs_ofs_sf()), $urandom);
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()) | 32'h1, 4'h1);
+        apb_read_check(d, regs_ch_addr(c, regs_ofs_status()));
+        apb_read_check(d, regs_ch_addr(c, regs_ofs_ctrl()));
+      end
+      check_outputs(d);
+    end
+
+    // commit while tracking waits for the symbol boundary
+    $display("commit while tracking");
+    for (int d = 0; d < DUTS; d++) begin
+      for (c = 0; c < nch_of[d]; c++) begin
+        automatic int sf_word = regs_ch_addr(c, regs_ofs_sf()) / 4;
+        automatic int srch_word = regs_ch_addr(c, regs_ofs_srch()) / 4;
+        automatic int status_word = regs_ch_addr(c, regs_ofs_status()) / 4;
+        seq_state[d][c*3+:3] = 3'(regs_seq_track());
+        apb_write(d, sf_word * 4, $urandom);
+        apb_write(d, srch_word * 4, $urandom);
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        apb_transfer(d, 1'b0, status_word * 4, 0, 0, rdata, err, waits, aborted);
+        checks++;
+        if (!rdata[$clog2(regs_pending_bit())]) fail("COMMIT_PENDING not set while tracking");
+        repeat (20) @(posedge clk);
+        #1;
+        check_outputs(d);
+        checks++;
+        if (reg_commit_apply[d][c]) fail("commit applied inits_before the symbol boundary");
+
+        // boundary in cycle B, new values and the apply pulse in cycle B+1
+        sym_boundary[d][c] = 1'b1;
+        @(posedge clk);
+        #1;
+        sym_boundary[d][c] = 1'b0;
+        for (int k = 0; k < 11; k++)
+        exp_active[d][c][k] = exp_val[d][regs_ch_addr(c, table_ofs(d, c, k))/4];
+        checks++;
+        if (!reg_commit_apply[d][c]) fail("no apply pulse after the symbol boundary");
+        check_outputs(d);
+        @(posedge clk);
+        #1;
+        checks++;
+        if (reg_commit_apply[d][c]) fail("apply pulse longer than one cycle");
+        apb_transfer(d, 1'b0, status_word * 4, 0, 0, rdata, err, waits, aborted);
+        checks++;
+        if (rdata[$clog2(regs_pending_bit())]) fail("COMMIT_PENDING still set after apply");
+
+        // a shadow write in the apply cycle reaches the shadow only
+        value = exp_val[d][sf_word];
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        fork
+          apb_write(d, sf_word * 4, $urandom);
+          begin
+            @(posedge penable[d]);
+            sym_boundary[d][c] = 1'b1;
+            @(posedge clk);
+            #1 sym_boundary[d][c] = 1'b0;
+          end
+        join
+        exp_active[d][c][0] = value;
+        #1;
+        check_outputs(d);
+        apb_read_check(d, sf_word * 4);
+
+        // a commit write in the apply cycle leaves a new commit pending
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        fork
+          apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+          begin
+            @(posedge penable[d]);
+            sym_boundary[d][c] = 1'b1;
+            @(posedge clk);
+            #1 sym_boundary[d][c] = 1'b0;
+          end
+        join
+        apb_transfer(d, 1'b0, status_word * 4, 0, 0, rdata, err, waits, aborted);
+        checks++;
+        if (!rdata[$clog2(regs_pending_bit())]) fail("commit in the apply cycle was lost");
+        for (int k = 0; k < 11; k++)
+        exp_active[d][c][k] = exp_val[d][regs_ch_addr(c, table_ofs(d, c, k))/4];
+        check_outputs(d);
+        sym_boundary[d][c] = 1'b1;
+        @(posedge clk);
+        #1 sym_boundary[d][c] = 1'b0;
+        exp_active[d][c][0] = exp_val[d][sf_word];
+        check_outputs(d);
+
+        // leaving TRACK applies a pending commit at once
+        apb_write(d, sf_word * 4, $urandom);
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        repeat (3) @(posedge clk);
+        #1;
+        check_outputs(d);
+        seq_state[d][c*3+:3] = 3'(regs_seq_idle());
+        repeat (2) @(posedge clk);
+        #1;
+        exp_active[d][c][0] = exp_val[d][sf_word];
+        check_outputs(d);
+      end
+    end
+
+    // counters and ring drops, read-only and wrapping upward
+    $display("counters");
+    for (int d = 0; d < DUTS; d++) begin
+      for (int i = 0; i < 40; i++) begin
+        pulse_counters(d, 12'($urandom));
+        pulse_drops(d, 3'($urandom));
+      end
+      for (w = 0; w < WORDS; w++) begin
+        if (tab_kind[d][w] == KIND_COUNTER || tab_kind[d][w] == KIND_RING_DROP) begin
+          apb_write(d, w * 4, 32'hFFFF_FFFF);
+          apb_read_check(d, w * 4);
+        end
+      end
+      // a read in the same cycle as an event returns the count before it
+      w = regs_ch_addr(0, regs_ofs_cnt_frames()) / 4;
+      value = exp_count[d][0][0];
+      fork
+        apb_transfer(d, 1'b0, w * 4, 0, 0, rdata, err, waits, aborted);
+        begin
+          @(posedge penable[d]);
+          core_ch_cnt_evt[d][0] = 1'b1;
+          exp_count[d][0][0]++;
+          @(posedge clk);
+          #1 core_ch_cnt_evt[d][0] = 1'b0;
+        end
+      join
+      check32("count read against a same-cycle event", rdata, value);
+      apb_read_check(d, w * 4);
+      // counters survive a channel soft reset
+      apb_write(d, regs_ch_addr(0, regs_ofs_ctrl()), 32'(regs_srst_bit()));
+      for (w = 0; w < WORDS; w++) if (tab_kind[d][w] == KIND_COUNTER) apb_read_check(d, w * 4);
+      apb_write(d, regs_ch_addr(0, regs_ofs_ctrl()), 32'h0);
+    end
+
+    // read-only inputs follow the hardware
+    $display("read-only words");
+    for (int d = 0; d < DUTS; d++) begin
+      for (int k = 0; k < MAXCH * 6; k++)
+      core_ch_ro[d][k*32+:32] = $urandom & ~((k % 6 == 0) ? 32'(regs_pending_bit()) : 32'h0);
+      for (int r = 0; r < 3; r++) dma_ring_wptr[d][r*32+:32] = $urandom;
+      dma_idle[d] = 0;
+      dma_ring_halted[d] = 3'b101;
+      for (w = 0; w < WORDS; w++) if (tab_kind[d][w] != KIND_NONE) apb_read_check(d, w * 4);
+    end
+
+    // ring init pulses, one per BASE or SIZE write
+    $display("ring init");
+    for (int d = 0; d < DUTS; d++) begin
+      for (int r = 0; r < 3; r++) begin
+        automatic int inits_before = ring_inits[d][r];
+        if (d == 1 && r == 1) continue;
+        apb_write(d, regs_ring_reg(r, 0), $urandom);
+        apb_write(d, regs_ring_reg(r, 1), $urandom, 4'h2);
+        apb_write(d, regs_ring_reg(r, 3), $urandom);
+        @(posedge clk);
+        checks++;
+        if (ring_inits[d][r] != inits_before + 2)
+          fail($sformatf(
+               "build %0d ring %0d: %0d init pulses", d, r, ring_inits[d][r] - inits_before));
+      end
+      checks++;
+      if (d == 1 && ring_inits[1][1] != 0) fail("small build pulsed ring 1 init");
+      check_outputs(d);
+    end
+
+    // interrupts: set, enable, clear by writing one, event against clear
+    $display("interrupts");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int status_addr = regs_irq_status();
+      apb_write(d, regs_irq_enable(), 32'h0);
+      pulse_irq(d, 24'h0A_5A5A);
+      apb_read_check(d, status_addr);
+      #1;
+      checks++;
+      if (irq[d]) fail("irq high with every source disabled");
+      apb_write(d, regs_irq_enable(), 32'h0000_0002);
+      #1;
+      checks++;
+      if (!irq[d]) fail("irq low with an enabled source set");
+      apb_write(d, status_addr, 32'h0000_0002);
+      apb_read_check(d, status_addr);
+      #1;
+      checks++;
+      if (irq[d]) fail("irq high after its source was cleared");
+      apb_write(d, status_addr, 32'hFFFF_FFFF, 4'h2);
+      apb_read_check(d, status_addr);
+      // the event wins against a same-cycle clear
+      pulse_irq(d, 24'h00_0010);
+      fork
+        apb_write(d, status_addr, 32'h0000_0010);
+        begin
+          @(posedge penable[d]);
+          core_irq_evt[d] = 24'h00_0010;
+          @(posedge clk);
+          #1 core_irq_evt[d] = 24'h0;
+        end
+      join
+      exp_irq[d] |= 24'h00_0010;
+      apb_read_check(d, status_addr);
+      apb_write(d, regs_irq_enable(), 32'h00FF_FFFF);
+      #1;
+      checks++;
+      if (irq[d] !== (|exp_irq[d])) fail("irq level mismatch");
+      apb_write(d, status_addr, 32'hFFFF_FFFF);
+      apb_read_check(d, status_addr);
+      #1;
+      checks++;
+      if (irq[d]) fail("irq high with no status bit set");
+    end
+
+    // every word once more, and the unmapped ones answer with PSLVERR
+    $display("full map");
+    for (int d = 0; d < DUTS; d++) begin
+      for (w = 0; w < WORDS; w++) if (tab_kind[d][w] == KIND_NONE) apb_write(d, w * 4, $urandom);
+      read_all(d);
+      check_outputs(d);
+    end
+
+    // hard reset in mid-traffic
+    $display("reset under traffic");
+    for (int d = 0; d < DUTS; d++) begin
+      for (w = 0; w < WORDS; w++)
+      if (tab_kind[d][w] == KIND_RW || tab_kind[d][w] == KIND_SHADOW) apb_write(d, w * 4, $urandom);
+    end
+    fork
+      begin
+        while (rst_n) begin
+          w = $urandom_range(0, WORDS - 1);
+          if (tab_kind[0][w] == KIND_RW) apb_write(0, w * 4, $urandom);
+          else apb_read_check(0, w * 4);
+        end
+      end
+      begin
+        repeat (37) @(posedge clk);
+        #3 rst_n = 1'b0;
+        pulse_counters(0, 12'hFFF);
+        repeat (3) @(posedge clk);
+      end
+    join
+    for (int d = 0; d < DUTS; d++) begin
+      psel[d] = 0;
+      penable[d] = 0;
+    end
+    model_reset();
+    for (int d = 0; d < DUTS; d++) read_idle_check(d);
+
+    // first access: setup during reset, access in the first cycle after it
+    @(posedge clk);
+    #1;
+    for (int d = 0; d < DUTS; d++) begin
+      psel[d] = 1'b1;
+      penable[d] = 1'b0;
+      pwrite[d] = 1'b1;
+      paddr[d] = regs_ch_addr(0, regs_ofs_agc());
+      pwdata[d] = 32'h0123_4567;
+      pstrb[d] = 4'hF;
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    for (int d = 0; d < DUTS; d++) begin
+      penable[d] = 1'b1;
+      checks++;
+      if (pready[d]) fail("PREADY high in the first cycle after reset");
+    end
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready[0]) break;
+      waits++;
+    end
+    for (int d = 0; d < DUTS; d++) begin
+      checks++;
+      if (waits != 1 || !pready[d] || pslverr[d])
+        fail($sformatf("first access after reset: %0d wait states", waits));
+    end
+    #1;
+    for (int d = 0; d < DUTS; d++) begin
+      psel[d] = 1'b0;
+      penable[d] = 1'b0;
+      model_write(d, regs_ch_addr(0, regs_ofs_agc()) / 4, 32'h0123_4567, 4'hF);
+    end
+    for (int d = 0; d < DUTS; d++) begin
+      read_all(d);
+      check_outputs(d);
+    end
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule

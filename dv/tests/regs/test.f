@@ -1,0 +1,7 @@
++incdir+../../../rtl/include
+../../../rtl/gb_regs.v
+../../../rtl/gb_irq.v
+../../checkers/gb_regs_chk.sv
+../../checkers/gb_irq_chk.sv
+regs_table.c
+tb_regs.sv
