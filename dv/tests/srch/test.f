@@ -1,6 +1,5 @@
 +incdir+../../../rtl/include
-../../../rtl/gb_ram_sp.v
-../../../rtl/gb_code_search.v
+-F ../../../rtl/gb_ttc_large.f
 ../../model/gb_rx_dpi.c
 ../../model/gb_rx_srch.c
 ../../model/gb_rx_fft.c
