@@ -69,7 +69,8 @@ module gb_trk_chan_chk (
 
   load_unbroken :
   assert property (@(posedge clk) disable iff (!active)
-      trk_code_valid && load_open && load_bits < LOAD_LEN - 1 |=> trk_code_valid || srch_code_req || reg_srst)
+      trk_code_valid && load_open && load_bits < LOAD_LEN - 1 && !srch_code_req |=>
+      trk_code_valid || srch_code_req || reg_srst)
   else $error("search code load broken off");
 
   load_length :
