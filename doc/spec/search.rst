@@ -20,40 +20,40 @@ Ports
 
 Per-channel vectors carry channel c in bits ``[c*W +: W]``.
 
-====================== ===== ============ ==================================================
-port                   dir   width        meaning
-====================== ===== ============ ==================================================
-``reg_srch_nlog2``     in    3 per ch     log2 N, 0 to 6 (7 is taken as 6)
-``reg_srch_klog2``     in    2 per ch     log2 K, the fractional steps per chip
-``reg_srch_dwells``    in    4 per ch     verification dwells V
-``reg_srch_accept``    in    4 per ch     crossings needed to accept, out of V
-``reg_srch_passes``    in    8 per ch     passes before the search gives up
-``reg_srch_theta``     in    16 per ch    threshold theta in units of 1/65,536
-``reg_srch_code_start`` in   10 per ch    first local code chip s, 0 to 1,022
-``seq_srch_req``       in    1 per ch     level, the sequencer wants a search
-``seq_abort``          in    1 per ch     level, abort and clear the channel's job
-``trk_chip_valid``     in    1 per ch     one pulse per prompt chip sample
-``trk_chip_i``, ``_q`` in    4 per ch     two's complement code v, level 2v+1
-``trk_chip_index``     in    10 per ch    local code chip index of the sample's chip
-``trk_code_valid``     in    1 per ch     local code bit strobe after a code request
-``trk_code_bit``       in    1 per ch     code bit, 0 is +1 and 1 is -1
-``srch_grant``         out   1 per ch     high while the channel's job runs
-``srch_code_req``      out   1 per ch     one-cycle request for 256 code bits
-``srch_code_start``    out   10           first chip of the request (latched s)
-``srch_slew_valid``    out   1 per ch     one-cycle request to slew the code NCO
-``srch_slew_frac``     out   8            slew size in 1/256 chip, 256/K
-``srch_done``          out   1 per ch     one-cycle end of job
-``srch_found``         out   1            with ``srch_done``, a code phase was accepted
-``srch_target_chip``   out   10           with ``srch_done``, target code chip
-``srch_target_frac``   out   8            with ``srch_done``, target fraction (always 0)
-``srch_peak_metric``   out   32           R_N of the last candidate, zero-extended
-``srch_obs_valid``     out   1            one hypothesis result
-``srch_obs_index``     out   10           ``trk_chip_index`` of the hypothesis' last chip
-``srch_obs_rn``        out   32           R_N, zero-extended
-``srch_obs_amag``      out   16           A, zero-extended
-``srch_obs_hit``       out   1            threshold result
-``srch_abort_ack``     out   1 per ch     abort acknowledge, four-phase
-====================== ===== ============ ==================================================
+======================= === ========= ===============================================
+port                    dir width     meaning
+======================= === ========= ===============================================
+``reg_srch_nlog2``      in  3 per ch  log2 N, 0 to 6 (7 is taken as 6)
+``reg_srch_klog2``      in  2 per ch  log2 K, the fractional steps per chip
+``reg_srch_dwells``     in  4 per ch  verification dwells V
+``reg_srch_accept``     in  4 per ch  crossings needed to accept, out of V
+``reg_srch_passes``     in  8 per ch  passes before the search gives up
+``reg_srch_theta``      in  16 per ch threshold theta in units of 1/65,536
+``reg_srch_code_start`` in  10 per ch first local code chip s, 0 to 1,022
+``seq_srch_req``        in  1 per ch  level, the sequencer wants a search
+``seq_abort``           in  1 per ch  level, abort and clear the channel's job
+``trk_chip_valid``      in  1 per ch  one pulse per prompt chip sample
+``trk_chip_i``, ``_q``  in  4 per ch  two's complement code v, level 2v+1
+``trk_chip_index``      in  10 per ch local code chip index of the sample's chip
+``trk_code_valid``      in  1 per ch  local code bit strobe after a code request
+``trk_code_bit``        in  1 per ch  code bit, 0 is +1 and 1 is -1
+``srch_grant``          out 1 per ch  high while the channel's job runs
+``srch_code_req``       out 1 per ch  one-cycle request for 256 code bits
+``srch_code_start``     out 10        first chip of the request (latched s)
+``srch_slew_valid``     out 1 per ch  one-cycle request to slew the code NCO
+``srch_slew_frac``      out 8         slew size in 1/256 chip, 256/K
+``srch_done``           out 1 per ch  one-cycle end of job
+``srch_found``          out 1         with ``srch_done``, a code phase was accepted
+``srch_target_chip``    out 10        with ``srch_done``, target code chip
+``srch_target_frac``    out 8         with ``srch_done``, target fraction (always 0)
+``srch_peak_metric``    out 32        R_N of the last candidate, zero-extended
+``srch_obs_valid``      out 1         one hypothesis result
+``srch_obs_index``      out 10        ``trk_chip_index`` of the hypothesis' last chip
+``srch_obs_rn``         out 32        R_N, zero-extended
+``srch_obs_amag``       out 16        A, zero-extended
+``srch_obs_hit``        out 1         threshold result
+``srch_abort_ack``      out 1 per ch  abort acknowledge, four-phase
+======================= === ========= ===============================================
 
 ``srch_code_start``, ``srch_slew_frac``, ``srch_found``, ``srch_target_*``,
 ``srch_peak_metric`` and the ``srch_obs_*`` outputs belong to the channel being
