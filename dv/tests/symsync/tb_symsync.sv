@@ -141,7 +141,7 @@ module tb_symsync;
     // single refinement level
     run_case(100, 63, 5, 4, 100 * 120, 20);
 
-    // DR-8, true_edge at a random chip
+    // long symbols, edge at a random chip
     true_edge = $urandom_range(0, 2045);
     run_case(2046, true_edge, 5, 4, 2046 * 90, 8);
     true_edge = $urandom_range(0, 30689);
