@@ -1,3 +1,8 @@
+// Shared frame sync and AOS check. Decoded bits of either channel arrive at
+// most one per cycle and update that channel's context in one cycle: marker
+// search, check and flywheel, polarity, CRC and header capture. Frame bytes
+// are packed into words and written to the channel's frame buffer slot, and
+// a frame is offered to the DMA once its checks are done.
 module gb_frame_sync #(
     parameter NCH = 2
 ) (
@@ -42,4 +47,488 @@ module gb_frame_sync #(
     output wire [NCH-1:0] fsy_evt_drop_fail,
     output wire [NCH-1:0] fsy_abort_ack
 );
+
+  // The shared header carries every unit's widths, most unused here.
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam [31:0] ASM = 32'h1ACF_FC1D;
+  localparam [15:0] CRC_POLY = 16'h1021;
+  localparam [15:0] CRC_INIT = 16'hFFFF;
+  localparam LEN_W = GB_FRAME_LEN_W;
+  localparam [LEN_W-1:0] LEN_MIN = 11'd8;
+  localparam [LEN_W-1:0] LEN_MAX = 11'd1024;
+  localparam BIT_W = 13;
+  localparam ERR_W = 6;
+  localparam ASM_ERR_W = 4;
+  localparam MISS_W = 4;
+  localparam FILL_W = 6;
+  localparam TOL_W = 3;
+  localparam FB_DEPTH = NCH * 512;
+  localparam FB_ADDR_W = (NCH > 1) ? 10 : 9;
+  localparam SLOT_INDEX_W = (NCH > 1) ? 2 : 1;
+
+  localparam [1:0] ST_SEARCH = 2'd0;
+  localparam [1:0] ST_VERIFY = 2'd1;
+  localparam [1:0] ST_LOCK = 2'd2;
+
+  integer chan;
+
+  // input stage
+  reg in_valid_s1;
+  reg [0:0] in_chan_s1;
+  reg in_bit_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s1 <= 1'b0;
+      in_chan_s1  <= 1'b0;
+      in_bit_s1   <= 1'b0;
+    end else begin
+      in_valid_s1 <= vit_bit_valid;
+      in_chan_s1  <= vit_bit_chan;
+      in_bit_s1   <= vit_bit;
+    end
+  end
+
+  // per-channel contexts
+  reg [1:0] ctx_state[0:NCH-1];
+  reg ctx_in_frame[0:NCH-1];
+  reg [FILL_W-1:0] ctx_fill[0:NCH-1];
+  reg [31:0] ctx_shift[0:NCH-1];
+  reg [BIT_W-1:0] ctx_bit[0:NCH-1];
+  reg [LEN_W-1:0] ctx_len[0:NCH-1];
+  reg ctx_polarity[0:NCH-1];
+  reg [MISS_W-1:0] ctx_miss[0:NCH-1];
+  reg [ASM_ERR_W-1:0] ctx_asm_err[0:NCH-1];
+  reg ctx_missed[0:NCH-1];
+  reg [15:0] ctx_crc[0:NCH-1];
+  reg [31:0] ctx_word[0:NCH-1];
+  reg [15:0] ctx_id[0:NCH-1];
+  reg [15:0] ctx_count[0:NCH-1];
+  reg ctx_has_slot[0:NCH-1];
+  reg ctx_slot[0:NCH-1];
+
+  // slots
+  reg [1:0] slot_held[0:NCH-1];
+  reg [1:0] slot_ready[0:NCH-1];
+  reg [NCH-1:0] fill_ptr;
+  reg [NCH-1:0] offer_ptr;
+  reg [31:0] slot_status[0:2*NCH-1];
+  reg [LEN_W-1:0] slot_bytes[0:2*NCH-1];
+
+  wire [NCH-1:0] fsy_restart;
+
+  assign fsy_restart = reg_commit_apply | seq_abort | ~seq_track;
+
+  function [ERR_W-1:0] popcount32;
+    input [31:0] value;
+    integer bit_index;
+    begin
+      popcount32 = {ERR_W{1'b0}};
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        popcount32 = popcount32 + {{(ERR_W - 1) {1'b0}}, value[bit_index]};
+      end
+    end
+  endfunction
+
+  // shared bit update
+  wire [0:0] cur;
+  wire cur_active;
+  wire [1:0] cur_state;
+  wire [31:0] cur_shift_next;
+  wire [ERR_W-1:0] cur_err_zero;
+  wire [ERR_W-1:0] cur_err_one;
+  wire [ERR_W-1:0] cur_err_held;
+  wire [TOL_W-1:0] cur_search_tol;
+  wire [TOL_W-1:0] cur_check_tol;
+  wire [MISS_W-1:0] cur_flywheel;
+  wire [LEN_W-1:0] cur_len_reg;
+  wire [LEN_W-1:0] cur_len_clamped;
+  wire cur_frame_bit;
+  wire [LEN_W+2:0] cur_bit_last;
+  wire cur_frame_last;
+  wire cur_marker_last;
+  wire [9:0] cur_byte;
+  wire [2:0] cur_bit_in_byte;
+  wire [4:0] cur_word_pos;
+  wire cur_crc_feedback;
+  wire [15:0] cur_crc_next;
+  wire [31:0] cur_word_next;
+  wire cur_word_done;
+  wire cur_hdr_ok;
+  wire cur_crc_ok;
+  wire cur_slot_free;
+  wire cur_fill_slot;
+
+  assign cur = in_chan_s1;
+  assign cur_active = in_valid_s1 && !fsy_restart[cur];
+  assign cur_state = ctx_state[cur];
+  assign cur_shift_next = {ctx_shift[cur][30:0], in_bit_s1};
+  assign cur_err_zero = popcount32(cur_shift_next ^ ASM);
+  assign cur_err_one = 6'd32 - cur_err_zero;
+  assign cur_err_held = ctx_polarity[cur] ? cur_err_one : cur_err_zero;
+  assign cur_search_tol = reg_search_tol[cur*TOL_W+:TOL_W];
+  assign cur_check_tol = reg_check_tol[cur*TOL_W+:TOL_W];
+  assign cur_flywheel = reg_flywheel[cur*MISS_W+:MISS_W];
+  assign cur_len_reg = reg_frame_len[cur*LEN_W+:LEN_W];
+  assign cur_len_clamped = (cur_len_reg < LEN_MIN) ? LEN_MIN :
+      (cur_len_reg > LEN_MAX) ? LEN_MAX : cur_len_reg;
+
+  assign cur_frame_bit = in_bit_s1 ^ ctx_polarity[cur];
+  assign cur_bit_last = {ctx_len[cur], 3'b000} - 1'b1;
+  assign cur_frame_last = ctx_in_frame[cur] && ({1'b0, ctx_bit[cur]} == cur_bit_last);
+  assign cur_marker_last = !ctx_in_frame[cur] && (ctx_bit[cur][4:0] == 5'd31);
+  assign cur_byte = ctx_bit[cur][BIT_W-1:3];
+  assign cur_bit_in_byte = ctx_bit[cur][2:0];
+  assign cur_word_pos = {ctx_bit[cur][4:3], 3'd7 - cur_bit_in_byte};
+  assign cur_crc_feedback = ctx_crc[cur][15] ^ cur_frame_bit;
+  assign cur_crc_next = {ctx_crc[cur][14:0], 1'b0} ^ (cur_crc_feedback ? CRC_POLY : 16'h0000);
+  assign cur_word_done = (ctx_bit[cur][4:0] == 5'd31) || cur_frame_last;
+  assign cur_crc_ok = (cur_crc_next == 16'h0000);
+  assign cur_hdr_ok = !reg_aos_check_en[cur] ||
+      ((ctx_id[cur][15:14] == reg_aos_tfvn[cur*2+:2]) && (ctx_id[cur][13:6] == reg_aos_scid[cur*8+:8]));
+  assign cur_fill_slot = fill_ptr[cur];
+  assign cur_slot_free = !slot_held[cur][cur_fill_slot] ||
+      (dma_frame_done && dma_frame_done_chan == cur && dma_frame_done_slot == cur_fill_slot);
+
+  genvar lane_g;
+  generate
+    for (lane_g = 0; lane_g < 32; lane_g = lane_g + 1) begin : g_word
+      assign cur_word_next[lane_g] = (cur_word_pos == lane_g) ? cur_frame_bit : ctx_word[cur][lane_g];
+    end
+  endgenerate
+
+  // marker decisions
+  reg dec_start;
+  reg dec_hit_polarity;
+  reg [ERR_W-1:0] dec_err;
+  reg dec_missed;
+  reg [1:0] dec_state;
+  reg dec_to_search;
+  reg [MISS_W-1:0] dec_miss;
+
+  always @(*) begin
+    dec_start = 1'b0;
+    dec_hit_polarity = ctx_polarity[cur];
+    dec_err = cur_err_held;
+    dec_missed = 1'b0;
+    dec_state = cur_state;
+    dec_to_search = 1'b0;
+    dec_miss = ctx_miss[cur];
+    if (cur_state == ST_SEARCH) begin
+      if (ctx_fill[cur] >= 6'd31) begin
+        if (cur_err_zero <= {3'd0, cur_search_tol}) begin
+          dec_start = 1'b1;
+          dec_hit_polarity = 1'b0;
+          dec_err = cur_err_zero;
+          dec_state = ST_VERIFY;
+        end else if (cur_err_one <= {3'd0, cur_search_tol}) begin
+          dec_start = 1'b1;
+          dec_hit_polarity = 1'b1;
+          dec_err = cur_err_one;
+          dec_state = ST_VERIFY;
+        end
+      end
+    end else if (cur_marker_last) begin
+      if (cur_err_held <= {3'd0, cur_check_tol}) begin
+        dec_start = 1'b1;
+        dec_state = ST_LOCK;
+        dec_miss  = {MISS_W{1'b0}};
+      end else if (cur_state == ST_LOCK && ctx_miss[cur] < cur_flywheel) begin
+        dec_start  = 1'b1;
+        dec_missed = 1'b1;
+        dec_miss   = ctx_miss[cur] + 1'b1;
+      end else begin
+        dec_state = ST_SEARCH;
+        dec_to_search = 1'b1;
+      end
+    end
+  end
+
+  // frame end
+  wire end_frame;
+  wire end_pass;
+  wire end_keep;
+  wire end_drop_slot;
+  wire end_drop_fail;
+  wire [31:0] end_status;
+  wire word_write;
+
+  assign end_frame = cur_active && cur_state != ST_SEARCH && cur_frame_last;
+  assign end_pass = cur_crc_ok && cur_hdr_ok;
+  assign end_drop_slot = end_frame && !ctx_has_slot[cur];
+  assign end_drop_fail = end_frame && ctx_has_slot[cur] && !end_pass && !reg_deliver_failed[cur];
+  assign end_keep = end_frame && ctx_has_slot[cur] && !end_drop_fail;
+  assign end_status = {
+    ctx_count[cur],
+    ctx_id[cur][5:0],
+    1'b0,
+    cur,
+    ctx_asm_err[cur],
+    ctx_missed[cur],
+    ctx_polarity[cur],
+    cur_hdr_ok,
+    cur_crc_ok
+  };
+  assign word_write = cur_active && cur_state != ST_SEARCH && ctx_in_frame[cur] &&
+      ctx_has_slot[cur] && cur_word_done;
+
+  // context update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (chan = 0; chan < NCH; chan = chan + 1) begin
+        ctx_state[chan] <= ST_SEARCH;
+        ctx_in_frame[chan] <= 1'b0;
+        ctx_fill[chan] <= {FILL_W{1'b0}};
+        ctx_shift[chan] <= 32'd0;
+        ctx_bit[chan] <= {BIT_W{1'b0}};
+        ctx_len[chan] <= LEN_MIN;
+        ctx_polarity[chan] <= 1'b0;
+        ctx_miss[chan] <= {MISS_W{1'b0}};
+        ctx_asm_err[chan] <= {ASM_ERR_W{1'b0}};
+        ctx_missed[chan] <= 1'b0;
+        ctx_crc[chan] <= CRC_INIT;
+        ctx_word[chan] <= 32'd0;
+        ctx_id[chan] <= 16'd0;
+        ctx_count[chan] <= 16'd0;
+        ctx_has_slot[chan] <= 1'b0;
+        ctx_slot[chan] <= 1'b0;
+      end
+    end else begin
+      for (chan = 0; chan < NCH; chan = chan + 1) begin
+        if (fsy_restart[chan]) begin
+          ctx_state[chan] <= ST_SEARCH;
+          ctx_in_frame[chan] <= 1'b0;
+          ctx_fill[chan] <= {FILL_W{1'b0}};
+          ctx_shift[chan] <= 32'd0;
+          ctx_bit[chan] <= {BIT_W{1'b0}};
+          ctx_miss[chan] <= {MISS_W{1'b0}};
+          ctx_has_slot[chan] <= 1'b0;
+        end else if (cur_active && cur == chan[0:0]) begin
+          ctx_shift[chan] <= cur_shift_next;
+          if (ctx_fill[chan] != 6'd32) begin
+            ctx_fill[chan] <= ctx_fill[chan] + 1'b1;
+          end
+          if (cur_state != ST_SEARCH && ctx_in_frame[chan]) begin
+            ctx_crc[chan]  <= cur_crc_next;
+            ctx_word[chan] <= cur_word_done ? 32'd0 : cur_word_next;
+            if (cur_byte < 10'd2) begin
+              ctx_id[chan] <= {ctx_id[chan][14:0], cur_frame_bit};
+            end
+            if (cur_byte == 10'd3 || cur_byte == 10'd4) begin
+              ctx_count[chan] <= {ctx_count[chan][14:0], cur_frame_bit};
+            end
+            if (cur_frame_last) begin
+              ctx_in_frame[chan] <= 1'b0;
+              ctx_bit[chan] <= {BIT_W{1'b0}};
+              ctx_has_slot[chan] <= 1'b0;
+            end else begin
+              ctx_bit[chan] <= ctx_bit[chan] + 1'b1;
+            end
+          end else if (cur_state != ST_SEARCH) begin
+            ctx_bit[chan] <= ctx_bit[chan] + 1'b1;
+          end
+          ctx_state[chan] <= dec_state;
+          ctx_miss[chan]  <= dec_miss;
+          if (dec_to_search) begin
+            ctx_fill[chan] <= {FILL_W{1'b0}};
+          end
+          if (dec_start) begin
+            ctx_in_frame[chan] <= 1'b1;
+            ctx_bit[chan] <= {BIT_W{1'b0}};
+            ctx_len[chan] <= cur_len_clamped;
+            ctx_polarity[chan] <= dec_hit_polarity;
+            ctx_asm_err[chan] <= (dec_err > 6'd15) ? 4'd15 : dec_err[ASM_ERR_W-1:0];
+            ctx_missed[chan] <= dec_missed;
+            ctx_crc[chan] <= CRC_INIT;
+            ctx_word[chan] <= 32'd0;
+            ctx_has_slot[chan] <= cur_slot_free;
+            ctx_slot[chan] <= cur_fill_slot;
+          end
+        end
+      end
+    end
+  end
+
+  // slot bookkeeping and events
+  reg [NCH-1:0] evt_frame_ok;
+  reg [NCH-1:0] evt_crc_fail;
+  reg [NCH-1:0] evt_hdr_fail;
+  reg [NCH-1:0] evt_drop_slot;
+  reg [NCH-1:0] evt_drop_lock;
+  reg [NCH-1:0] evt_drop_fail;
+  reg [NCH-1:0] abort_ack;
+  reg offer_valid;
+  reg [0:0] offer_chan;
+  reg offer_slot;
+  reg offer_last;
+  wire offer_accept;
+  reg [0:0] offer_pick;
+  reg offer_pick_valid;
+  reg [NCH-1:0] offer_waiting;
+  // The channel bit of these indices is dropped in the small build.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] keep_index;
+  wire [1:0] offer_index;
+  wire [9:0] wr_addr_full;
+  wire [9:0] dma_addr_used;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign offer_accept = offer_valid && dma_frame_ready;
+  assign keep_index   = {cur, ctx_slot[cur]};
+
+  always @(*) begin
+    for (chan = 0; chan < NCH; chan = chan + 1) begin
+      offer_waiting[chan] = slot_ready[chan][offer_ptr[chan]];
+    end
+    offer_pick = 1'b0;
+    offer_pick_valid = 1'b0;
+    if (NCH > 1 && offer_waiting[NCH-1] && (offer_last == 1'b0 || !offer_waiting[0])) begin
+      offer_pick = 1'b1;
+      offer_pick_valid = 1'b1;
+    end else if (offer_waiting[0]) begin
+      offer_pick = 1'b0;
+      offer_pick_valid = 1'b1;
+    end
+  end
+
+  assign offer_index = {offer_chan, offer_slot};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_frame_ok <= {NCH{1'b0}};
+      evt_crc_fail <= {NCH{1'b0}};
+      evt_hdr_fail <= {NCH{1'b0}};
+      evt_drop_slot <= {NCH{1'b0}};
+      evt_drop_lock <= {NCH{1'b0}};
+      evt_drop_fail <= {NCH{1'b0}};
+      abort_ack <= {NCH{1'b0}};
+      fill_ptr <= {NCH{1'b0}};
+      offer_ptr <= {NCH{1'b0}};
+      offer_valid <= 1'b0;
+      offer_chan <= 1'b0;
+      offer_slot <= 1'b0;
+      offer_last <= 1'b0;
+      for (chan = 0; chan < NCH; chan = chan + 1) begin
+        slot_held[chan]  <= 2'b00;
+        slot_ready[chan] <= 2'b00;
+      end
+      for (chan = 0; chan < 2 * NCH; chan = chan + 1) begin
+        slot_status[chan] <= 32'd0;
+        slot_bytes[chan]  <= {LEN_W{1'b0}};
+      end
+    end else begin
+      abort_ack <= seq_abort;
+      for (chan = 0; chan < NCH; chan = chan + 1) begin
+        evt_frame_ok[chan] <= end_frame && cur == chan[0:0] && end_pass;
+        evt_crc_fail[chan] <= end_frame && cur == chan[0:0] && !cur_crc_ok;
+        evt_hdr_fail[chan] <= end_frame && cur == chan[0:0] && cur_crc_ok && !cur_hdr_ok;
+        evt_drop_slot[chan] <= end_drop_slot && cur == chan[0:0];
+        evt_drop_fail[chan] <= end_drop_fail && cur == chan[0:0];
+        evt_drop_lock[chan] <= fsy_restart[chan] && ctx_state[chan] != ST_SEARCH && ctx_in_frame[chan];
+
+        // slot release, then claims of this cycle
+        if (dma_frame_done && dma_frame_done_chan == chan[0:0]) begin
+          slot_held[chan][dma_frame_done_slot] <= 1'b0;
+        end
+        if (fsy_restart[chan] && ctx_state[chan] != ST_SEARCH && ctx_in_frame[chan] && ctx_has_slot[chan]) begin
+          slot_held[chan][ctx_slot[chan]] <= 1'b0;
+        end else if (end_drop_fail && cur == chan[0:0]) begin
+          slot_held[chan][ctx_slot[chan]] <= 1'b0;
+        end else if (cur_active && cur == chan[0:0] && dec_start && cur_slot_free) begin
+          slot_held[chan][cur_fill_slot] <= 1'b1;
+        end
+        if (end_keep && cur == chan[0:0]) begin
+          slot_ready[chan][ctx_slot[chan]] <= 1'b1;
+          fill_ptr[chan] <= ~fill_ptr[chan];
+        end
+        if (offer_accept && offer_chan == chan[0:0]) begin
+          slot_ready[chan][offer_slot] <= 1'b0;
+          offer_ptr[chan] <= ~offer_ptr[chan];
+        end
+      end
+      if (end_keep) begin
+        slot_status[keep_index[SLOT_INDEX_W-1:0]] <= end_status;
+        slot_bytes[keep_index[SLOT_INDEX_W-1:0]] <= ctx_len[cur];
+      end
+      if (offer_accept) begin
+        offer_valid <= 1'b0;
+      end else if (!offer_valid && offer_pick_valid) begin
+        offer_valid <= 1'b1;
+        offer_chan  <= offer_pick;
+        offer_slot  <= offer_ptr[offer_pick];
+        offer_last  <= offer_pick;
+      end
+    end
+  end
+
+  // frame buffer port, writes first
+  reg wr_valid;
+  reg [FB_ADDR_W-1:0] wr_addr;
+  reg [31:0] wr_data;
+  reg read_s1;
+  wire [FB_ADDR_W-1:0] fb_addr;
+
+  assign wr_addr_full = {cur, ctx_slot[cur], ctx_bit[cur][BIT_W-1:5]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+      wr_addr  <= {FB_ADDR_W{1'b0}};
+      wr_data  <= 32'd0;
+      read_s1  <= 1'b0;
+    end else begin
+      wr_valid <= word_write;
+      if (word_write) begin
+        wr_addr <= wr_addr_full[FB_ADDR_W-1:0];
+        wr_data <= cur_word_next;
+      end
+      read_s1 <= dma_fb_req && !wr_valid;
+    end
+  end
+
+  assign fb_addr = wr_valid ? wr_addr : dma_addr_used[FB_ADDR_W-1:0];
+  assign dma_addr_used = dma_fb_addr;
+
+  gb_ram_sp #(
+      .DEPTH (FB_DEPTH),
+      .WIDTH (32),
+      .ADDR_W(FB_ADDR_W)
+  ) u_frame_buffer (
+      .clk(clk),
+      .ram_cs(wr_valid || dma_fb_req),
+      .ram_we(wr_valid),
+      .ram_addr(fb_addr),
+      .ram_wdata(wr_data),
+      .ram_wmask(32'hFFFF_FFFF),
+      .ram_rdata(fsy_fb_rdata)
+  );
+
+  assign fsy_fb_ack = dma_fb_req && !wr_valid;
+  assign fsy_fb_rvalid = read_s1;
+  assign fsy_bit_ready = 1'b1;
+  assign fsy_frame_valid = offer_valid;
+  assign fsy_frame_chan = offer_chan;
+  assign fsy_frame_slot = offer_slot;
+  assign fsy_frame_bytes = slot_bytes[offer_index[SLOT_INDEX_W-1:0]];
+  assign fsy_frame_status = slot_status[offer_index[SLOT_INDEX_W-1:0]];
+
+  genvar chan_g;
+  generate
+    for (chan_g = 0; chan_g < NCH; chan_g = chan_g + 1) begin : g_status
+      assign fsy_lock[chan_g] = (ctx_state[chan_g] == ST_LOCK);
+      assign fsy_polarity[chan_g] = ctx_polarity[chan_g];
+    end
+  endgenerate
+
+  assign fsy_evt_frame_ok = evt_frame_ok;
+  assign fsy_evt_crc_fail = evt_crc_fail;
+  assign fsy_evt_hdr_fail = evt_hdr_fail;
+  assign fsy_evt_drop_slot = evt_drop_slot;
+  assign fsy_evt_drop_lock = evt_drop_lock;
+  assign fsy_evt_drop_fail = evt_drop_fail;
+  assign fsy_abort_ack = abort_ack;
+
 endmodule
