@@ -1,6 +1,7 @@
 // APB4 register block. Accesses take no wait states once the internal reset has
 // been released; PREADY is held low during reset and for the first cycle after
-// it. Per-channel rate registers are written to a shadow copy and moved to the
+// it. Read data is registered, so a read returns the state at the start of
+// its access cycle. Per-channel rate registers are written to a shadow copy and moved to the
 // active copy by a commit, at the next symbol boundary while the channel
 // tracks and at once in any other state.
 module gb_regs #(
@@ -176,7 +177,6 @@ module gb_regs #(
   reg               ready_q;
   wire              apb_access = psel && penable && ready_q;
   wire              apb_write = apb_access && pwrite;
-  wire              apb_read = apb_access && !pwrite;
   wire [ADDR_W-1:0] word_addr = {paddr[ADDR_W-1:2], 2'b00};
   wire [STRB_W-1:0] strobe = pstrb;
   wire [DATA_W-1:0] byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
@@ -551,8 +551,28 @@ module gb_regs #(
     end
   end
 
+  // Read data and the error flag are taken from the address one cycle ahead,
+  // in the setup phase or a wait state, so that no path runs from PADDR to
+  // PRDATA or PSLVERR through the decoder.
+  reg  [DATA_W-1:0] read_q;
+  reg               error_q;
+  wire              apb_pending = psel && !(penable && ready_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q  <= {DATA_W{1'b0}};
+      error_q <= 1'b0;
+    end else if (apb_pending) begin
+      read_q  <= pwrite ? {DATA_W{1'b0}} : any_rdata;
+      error_q <= !any_hit;
+    end else begin
+      read_q  <= {DATA_W{1'b0}};
+      error_q <= 1'b0;
+    end
+  end
+
   assign pready  = ready_q;
-  assign pslverr = apb_access && !any_hit;
-  assign prdata  = (apb_read && any_hit) ? any_rdata : {DATA_W{1'b0}};
+  assign pslverr = apb_access && error_q;
+  assign prdata  = read_q;
 
 endmodule

@@ -82,7 +82,7 @@ module gb_regs_chk #(
   assert property (@(posedge clk) pslverr |-> access);
 
   a_read_data_in_read_only :
-  assert property (@(posedge clk) (prdata != 32'h0) |-> access && !pwrite);
+  assert property (@(posedge clk) (prdata != 32'h0) |-> psel && penable && !pwrite);
 
   a_error_reads_zero :
   assert property (@(posedge clk) pslverr |-> prdata == 32'h0);
