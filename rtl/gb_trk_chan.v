@@ -280,7 +280,36 @@ module gb_trk_chan (
     end
   end
 
-  wire [6:0] trk_gen_seq = {trk_run_bits, trk_window};
+  wire [5:0] trk_gen_seq = {trk_run_bits, trk_window[2:1]};
+  reg [GB_LFSR_W-1:0] trk_gen_jump1;
+  reg [GB_LFSR_W-1:0] trk_gen_jump2;
+  reg [2:0] trk_gen_window;
+
+  // steps never exceed FAST_STEPS
+  always @(*) begin
+    case (trk_gen_steps)
+      3'd1: begin
+        trk_gen_jump1  = trk_run1[1];
+        trk_gen_jump2  = trk_run2[1];
+        trk_gen_window = trk_gen_seq[2:0];
+      end
+      3'd2: begin
+        trk_gen_jump1  = trk_run1[2];
+        trk_gen_jump2  = trk_run2[2];
+        trk_gen_window = trk_gen_seq[3:1];
+      end
+      3'd3: begin
+        trk_gen_jump1  = trk_run1[3];
+        trk_gen_jump2  = trk_run2[3];
+        trk_gen_window = trk_gen_seq[4:2];
+      end
+      default: begin
+        trk_gen_jump1  = trk_run1[FAST_STEPS];
+        trk_gen_jump2  = trk_run2[FAST_STEPS];
+        trk_gen_window = trk_gen_seq[5:3];
+      end
+    endcase
+  end
   wire [GB_CHIP_W:0] trk_gen_landing = {1'b0, trk_gen_index} + {8'd0, trk_gen_steps};
 
   always @(posedge clk or negedge rst_n) begin
@@ -297,15 +326,15 @@ module gb_trk_chan (
       trk_window <= 3'd0;
       trk_gen_fill <= 2'd0;
     end else if (trk_gen_steps != 3'd0) begin
-      trk_window <= trk_gen_seq[trk_gen_steps+:3];
+      trk_window <= trk_gen_window;
       if (!trk_gen_filled) trk_gen_fill <= trk_gen_fill + 2'd1;
       if (trk_gen_landing == {1'b0, CODE_LEN[GB_CHIP_W-1:0]}) begin
         trk_gen1 <= reg_g1_init;
         trk_gen2 <= reg_g2_init;
         trk_gen_index <= {GB_CHIP_W{1'b0}};
       end else begin
-        trk_gen1 <= trk_run1[trk_gen_steps];
-        trk_gen2 <= trk_run2[trk_gen_steps];
+        trk_gen1 <= trk_gen_jump1;
+        trk_gen2 <= trk_gen_jump2;
         trk_gen_index <= trk_gen_landing[GB_CHIP_W-1:0];
       end
     end
@@ -667,6 +696,29 @@ module gb_trk_chan (
   wire [GB_CHIP_W-1:0] trk_load_gap = trk_load_start - trk_load_index;
   wire [2:0] trk_load_steps = (trk_load_gap < 10'd4) ? trk_load_gap[2:0] : 3'd4;
   wire trk_load_output = !trk_load_seek && (trk_load_left != {LOAD_W{1'b0}});
+  reg [GB_LFSR_W-1:0] trk_load_jump1;
+  reg [GB_LFSR_W-1:0] trk_load_jump2;
+
+  always @(*) begin
+    case (trk_load_steps)
+      3'd1: begin
+        trk_load_jump1 = trk_seek1[1];
+        trk_load_jump2 = trk_seek2[1];
+      end
+      3'd2: begin
+        trk_load_jump1 = trk_seek1[2];
+        trk_load_jump2 = trk_seek2[2];
+      end
+      3'd3: begin
+        trk_load_jump1 = trk_seek1[3];
+        trk_load_jump2 = trk_seek2[3];
+      end
+      default: begin
+        trk_load_jump1 = trk_seek1[FAST_STEPS];
+        trk_load_jump2 = trk_seek2[FAST_STEPS];
+      end
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -699,8 +751,8 @@ module gb_trk_chan (
       trk_code_valid_q <= 1'b0;
       if (trk_load_steps == 3'd0) trk_load_seek <= 1'b0;
       else begin
-        trk_load1 <= trk_seek1[trk_load_steps];
-        trk_load2 <= trk_seek2[trk_load_steps];
+        trk_load1 <= trk_load_jump1;
+        trk_load2 <= trk_load_jump2;
         trk_load_index <= trk_load_index + {7'd0, trk_load_steps};
       end
     end else begin
