@@ -299,7 +299,11 @@ code phase:
 
 which is ``reg_spacing`` samples at the nominal chip rate. δ must be less than
 one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
-reset value 13 gives 0.487 chip.
+reset value 13 gives 0.487 chip. δ is registered, so it follows a change of
+either register one cycle later. The early and late strobes of the first
+three cycles after a reset, and of the three cycles after a change of δ, are
+not defined (one extra strobe can appear), so the model should not predict
+them.
 
 Take the code phase as one extended number ``Φ = (1023E + n) + f/2^32``
 (without the modulo of E). The grids' chip numbers are ``floor(Φ + δ)``
@@ -317,6 +321,13 @@ index plus two. A chip that starts in a slew cycle or while the generator
 catches up is despread with code bit 0. A slew of d chips forward takes
 about d/4 cycles, and a slew backward by b chips about (1023 - b)/4 cycles.
 The search never needs this generator, and in tracking there are no slews.
+After a reset the generator starts from the initial states at chip 0 and has
+to go once round the code before it is aligned, so chips that start in the
+first 300 cycles are despread with code bit 0 as well. A soft reset loads
+``reg_g1_init`` and ``reg_g2_init``, and a hard reset loads all ones. Taps and
+initial states should be changed only while the channel is held in soft
+reset, because the running generator takes new initial states only at its
+next reload.
 
 Chip codes and despreading
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,6 +383,10 @@ and then ``trk_code_valid`` is high for exactly 256 consecutive cycles with
 The first bit appears no later than 260 cycles after the request. A request
 during a load restarts the load. Between loads ``trk_code_valid`` is low.
 
+The correlator sums and the chip in progress on each grid start from 0 and
+index 0 after a reset, so the first chip of each grid and the first dump are
+partial.
+
 Limits and checks
 ~~~~~~~~~~~~~~~~~
 
@@ -379,3 +394,21 @@ The rate must stay below one chip per sample, which any 32-bit word does.
 δ must stay below one chip, and the checker flags a larger value. Every
 pipeline in these units has a fixed latency, so no unit ever stalls or
 drops a chip.
+
+The bound checkers also flag a Doppler word write from a unit that is not the
+owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
+request while the previous dump still waits for its late chip, a search code
+load that is broken off or starts late, a chip dump that does not follow its
+strobe by four cycles, and a gain change inside an AGC window.
+
+Logic size
+~~~~~~~~~~
+
+Per channel, the DDC has two 10 by 10 signed multipliers (the mixer) and two
+copies of the 256-entry, 9-bit quarter-wave table (4,608 bits of constant
+logic). The CIC and half-band use adders only, and the half-band computes one
+tap per cycle with shift-and-add constants. The AGC has no multiplier: it
+compares each dump with seven multiples of the step (42 comparators of 17
+bits). The tracking channel has one 5 by 32 multiplier for δ, which only
+changes with the registers, and two generators that step up to four chips per
+cycle.
