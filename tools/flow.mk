@@ -1,0 +1,18 @@
+# Tool commands of the flow. The Makefile uses only the variables below.
+
+# simulator: one test, shell variables list, top and seed set by the caller
+SIM ?= poppy
+SIM_TEST = $(SIM) sim -F $$list --top $$top --seed $$seed -initreg random:$$seed
+
+# lint, run on each build with shell variables list and top set by the caller
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -F $$list --top-module $$top
+LINT_SLANG = $(SLANG) -Irtl/include -F $$list --top $$top
+
+# elaboration check by synthesis: latches, loops, undriven and multiply driven nets
+SYNTH ?= gatesyn
+SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches -F $$list --top $$top
+
+# synthesis of one build, see tools/synth.sh
+SYNTH_RUN = tools/synth.sh
