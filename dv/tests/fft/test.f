@@ -2,6 +2,7 @@
 -F ../../../rtl/gb_ttc_large.f
 ../../model/gb_rx_dpi.c
 ../../model/gb_rx_fft.c
+../../model/gb_rx_srch.c
 ../../model/gb_rx_stim.c
 ../../model/gb_rx_code.c
 tb_fft.sv
