@@ -1,0 +1,129 @@
+Design review
+=============
+
+The architecture was reviewed once before design work, by reviewers who had
+only the requirements and the plan. They worked concrete cases through the
+plan and reported the faults below, each with a case that fails. The plan was
+fixed before any RTL was written. The last column names the test or run that
+covers each finding. A finding whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Large build, channel 1 in weak search at SF 2,046 and channel 0 in
+       FREQ_ACQ with no signal. Every FLL job holds all four FFT banks for about
+       half a million cycles and channel 0 asks again at once, so no weak-search
+       bit is ever stored. A weak job and an FLL request in the same cycle let the
+       capture overwrite a stored bit.
+     - High
+     - A weak-search job is one bit's store and its transforms, asked for at a
+       bit start and owning its buffer to the end. After any FLL job a waiting
+       weak search gets one whole bit first. Skipped bits still count for the
+       drift shift.
+     - ``fft_arb`` (both requesters, same-cycle requests). The check that the
+       weak-search accumulators never see FLL data is not yet covered, because
+       the weak search is not built.
+   * - DR-2
+     - A weak channel (SF 30,690, chip SNR -30 dB) fades. The squaring FLL never
+       locks at that level, so the channel stays in FREQ_ACQ and issues FFT jobs
+       back to back.
+     - High
+     - FREQ_ACQ has an update limit, then goes to WEAK_SEARCH if enabled or to
+       HOLDOFF with a status bit and an interrupt. Loss of lock returns to the
+       path that last succeeded or to a selected one.
+     - ``chan_seq``. Loss of lock after a weak-search acquisition is not yet
+       covered.
+   * - DR-3
+     - Channel 0 is at sample 9,000 of a 16,384-sample capture when its soft
+       reset stops the stream, so the grant never ends. Dropping the job instead
+       lets the peak search write a stale Doppler word later. Viterbi, frame sync
+       and loop contexts survive and splice old and new data.
+     - High
+     - Every shared unit takes an abort. It stops the channel's memory
+       accesses, discards results in flight without writes, clears the
+       channel's context, frees its partial frame (counted) and acknowledges.
+       The channel leaves reset only after every acknowledgement.
+     - Unit tests with aborts (``fft``, ``fft_arb``, ``freq_acq``, ``srch``,
+       ``loop``, ``frame_sync``, ``chan_seq``) and ``top_soft_reset_large``,
+       which is a known issue until the chain is complete.
+   * - DR-4
+     - ``rst_n`` is asserted after an AW and 6 of its 16 W beats. After reset the
+       first new beats complete the orphaned burst, later bursts shift and stale
+       B responses are credited to new records.
+     - High
+     - The interface states that ``rst_n`` must also reset the AXI interconnect.
+       The DMA has a stop request and an idle status to quiesce it first.
+     - ``top_hard_reset_large``, a known issue until the DMA is built. The
+       register side of the stop request and idle status is covered by
+       ``regs``.
+   * - DR-5
+     - The slaved receive channel fades and searches. Its NCO is slewed by a
+       quarter chip every pass and by up to 511 chips at handoff, and the
+       transmitted code jumps with it.
+     - High
+     - Slave only while the channel is in TRACK with code lock, freewheel
+       otherwise, and re-align with a bounded rate offset. Measurement records
+       say whether the return link was slaved.
+     - Not yet covered, because the return link is not built.
+   * - DR-6
+     - With SF counted per information bit, SF 12 gives 6-chip coded symbols and
+       a single-dwell Pd near 53 % at N = 32.
+     - Medium
+     - SF counts chips per channel symbol, and 256 kbps is the modulated symbol
+       rate. The specification states both rates. The Viterbi decoder is still
+       sized for 256 kbit/s decoded per channel.
+     - No test is needed beyond the rate tests. The decision is recorded in the
+       specification.
+   * - DR-7
+     - The transform that holds the signal is the one most likely to take an
+       extra block-floating-point step, so its power arrives 6 dB low in exactly
+       its strongest bits.
+     - Medium
+     - Weak-search jobs use one fixed scaling schedule for every transform.
+     - ``fft`` in fixed-schedule mode. The accumulator check against the model
+       is not yet covered.
+   * - DR-8
+     - At SF 30,690, slots of 1,918 chips leave the dump edge up to 6.25 % off,
+       about 0.55 dB lost on symbols with a transition.
+     - Medium
+     - The histogram is repeated inside the winning slot until a slot is one
+       chip.
+     - ``symsync`` at SF 30,690 and 2,046.
+   * - DR-9
+     - N = 32 needs 31 reads and 31 writes of the chain memory per 26-cycle chip,
+       and N = 64 needs 63 of each. One entry per cycle cannot keep up.
+     - High
+     - Several entries move per cycle, and entries of a row are updated in
+       descending segment order.
+     - ``srch`` (time-shared against direct aggregate at every N).
+   * - DR-10
+     - At N = 2, Z_1 reaches 7.4 M, over 22 bits, and an exact magnitude table
+       for levels such as (1, 3) does not exist.
+     - Low
+     - Store a quarter of the squared magnitude, which is exact. The
+       specification lists the rounded magnitude table, and widths follow the
+       worst case.
+     - ``srch`` with full-scale inputs.
+   * - DR-11
+     - Single-dwell Pd is 0.959 at -18 dB and K = 4. Requiring both of two
+       verification dwells gives 0.88, too low to pass 400 trials with
+       confidence.
+     - Medium
+     - Acceptance defaults to 2 of 3 and K to 4. The model's noise scaling is
+       written into the specification.
+     - The detection target test and a -19 dB margin run are not yet covered.
+   * - DR-12
+     - A commit of N or K during CODE_SEARCH takes effect at once, and the next
+       256 chips mix two segment lengths in the chain.
+     - Medium
+     - The search latches N, K, theta and its verification settings at job
+       start.
+     - ``srch`` (commit during a pass). The register side of the commit is
+       covered by ``regs``.

@@ -1,0 +1,311 @@
+Goatsbeard-TTC interface
+========================
+
+Goatsbeard-TTC is a spread-spectrum TT&C transponder baseband. It comes in two
+builds that share one core (``gb_ttc_core``). The large build
+(``gb_ttc_large``) has two receive channels and the weak-signal search. The
+small build (``gb_ttc_small``) has one channel and only the N-segment search.
+Everything runs on one clock, the 81.92 MHz ADC sample clock. Software controls
+the block over APB4, and the block writes frames and measurement records to
+memory over an AXI4 write master.
+
+Ports
+-----
+
+Both tops have the ports below. ``adc1_data`` exists in the large build only.
+
+=============== ===== ===== ======================================================
+Port            Dir   Width Description
+=============== ===== ===== ======================================================
+``clk``         in    1     81.92 MHz sample clock
+``rst_n``       in    1     Asynchronous reset, active low
+``adc0_data``   in    10    Channel 0 ADC samples, two's complement, one per clock
+``adc1_data``   in    10    Channel 1 ADC samples (large build only)
+``dac_i``       out   12    Return-link I samples, one per clock
+``dac_q``       out   12    Return-link Q samples, one per clock
+``meas_trig``   in    1     External measurement pulse, asynchronous
+``irq``         out   1     Interrupt, a level
+``psel``        in    1     APB4 select
+``penable``     in    1     APB4 enable
+``pwrite``      in    1     APB4 write
+``paddr``       in    12    APB4 byte address
+``pwdata``      in    32    APB4 write data
+``pstrb``       in    4     APB4 byte strobes
+``pprot``       in    3     APB4 protection, ignored
+``prdata``      out   32    APB4 read data
+``pready``      out   1     APB4 ready
+``pslverr``     out   1     APB4 error
+``awid``        out   4     AXI4 write address ID
+``awaddr``      out   32    AXI4 write address
+``awlen``       out   8     AXI4 burst length, at most 16 beats
+``awsize``      out   3     AXI4 beat size, 4 bytes
+``awburst``     out   2     AXI4 burst type, INCR
+``awlock``      out   1     AXI4 lock, 0
+``awcache``     out   4     AXI4 cache attributes
+``awprot``      out   3     AXI4 protection
+``awvalid``     out   1     AXI4 write address valid
+``awready``     in    1     AXI4 write address ready
+``wdata``       out   32    AXI4 write data
+``wstrb``       out   4     AXI4 write strobes
+``wlast``       out   1     AXI4 last beat
+``wvalid``      out   1     AXI4 write data valid
+``wready``      in    1     AXI4 write data ready
+``bid``         in    4     AXI4 response ID
+``bresp``       in    2     AXI4 write response
+``bvalid``      in    1     AXI4 response valid
+``bready``      out   1     AXI4 response ready
+=============== ===== ===== ======================================================
+
+Bursts never cross a 4 KB boundary. The AXI master has no read channels.
+
+Clock and reset
+---------------
+
+``rst_n`` is asserted asynchronously in every flop and released through a
+two-flop reset synchronizer, so the design leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises. ``meas_trig`` enters through a two-flop
+synchronizer as well.
+
+A hard reset returns every register to its reset value, clears the event
+counters, the interrupt status and every channel and shared unit, and drops
+any frame or record in flight. While the internal reset is asserted, and in the
+first clock cycle after it is released, ``pready`` is low. An APB transfer whose
+access phase falls in that cycle therefore takes one wait state and then
+completes normally. The AXI master drives no valid signal during reset.
+
+A channel soft reset is requested by setting ``CH_CTRL.SRST`` and is held for
+as long as software keeps the bit set. It clears that channel's datapath and
+sequencer, aborts its jobs in the shared units and releases its claims on them.
+The registers, the counters, the other channel and the shared units keep
+running. The channel leaves soft reset only after every shared unit has
+acknowledged its abort. ``CH_STATUS.SRST_ACK`` shows that all acknowledgements
+are in, and the channel's ``SRST_DONE`` interrupt is raised when it rises.
+
+APB transfers
+-------------
+
+The register block is an APB4 slave with a 12-bit byte address and 32-bit
+data. Once reset is over, every transfer takes no wait states. Address bits
+[1:0] and ``pprot`` are ignored. ``pstrb`` selects the byte lanes of a write,
+and a lane whose strobe is low keeps its old value.
+
+Read data is taken from the register state at the start of the access cycle.
+A write takes effect at the end of the access cycle, so a read that follows it
+sees the new value.
+
+An access to an address that holds no register completes with ``pslverr``
+high. A read there returns zero and a write there changes nothing. The small
+build has no channel 1 block and no ring 1, and their addresses are unmapped
+there. A write to a read-only register is ignored without an error.
+
+Register map
+------------
+
+Access types are RW (read and write), RO (read only), W1C (write 1 to clear)
+and W1P (write 1 to pulse, reads 0). Bits outside a register's mask read as
+zero and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+========= ================ ====== ============= ===============================
+Offset    Name             Access Reset         Contents
+========= ================ ====== ============= ===============================
+0x000     ``ID``           RO     0x47425454    Block identifier
+0x004     ``BUILD``        RO     see below     Build options and revision
+0x008     ``IF_FCW``       RW     0x4A800000    IF carrier frequency word
+0x00C     ``CODE_FCW``     RW     0x09973333    Nominal code rate word
+0x010     ``IRQ_STATUS``   W1C    0x00000000    Interrupt status, bits [23:0]
+0x014     ``IRQ_ENABLE``   RW     0x00000000    Interrupt enable, bits [23:0]
+0x020     ``DMA_CTRL``     RW     0x00000000    [0] ENABLE, [1] STOP
+0x024     ``DMA_STATUS``   RO     --            [0] IDLE, [6:4] HALT per ring
+0x040+16r ``RING_BASE``    RW     0x00000000    Ring r base address
+0x044+16r ``RING_SIZE``    RW     0x00000000    Ring r size
+0x048+16r ``RING_WPTR``    RO     0x00000000    Ring r write pointer, from the DMA
+0x04C+16r ``RING_RPTR``    RW     0x00000000    Ring r read pointer, from software
+0x070+4r  ``RING_DROP``    RO     0x00000000    Ring r drop counter
+========= ================ ====== ============= ===============================
+
+``BUILD`` holds the channel count in bits [1:0], the weak-search option in bit 4
+and the revision (1) in bits [15:8]. It reads 0x00000112 in the large build and
+0x00000101 in the small build.
+
+Ring 0 takes channel 0's frames, ring 1 channel 1's frames and ring 2 the
+measurement records. A write to ``RING_BASE`` or ``RING_SIZE`` pulses the ring's
+initialization, whatever the strobes. The record format and the meaning of the
+pointers are given in the back-end specification.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel c's block starts at 0x100 + 0x100·c. The offsets below are relative to
+it. Shadowed registers are described in the next section.
+
+====== ================== ====== ========== ========== ========================
+Offset Name               Access Reset      Mask       Notes
+====== ================== ====== ========== ========== ========================
+0x00   ``CH_CTRL``        RW     0x00000000 0x000000F3 [0] ENABLE, [1] SRST,
+                                                       [2] COMMIT (W1P),
+                                                       [5:4] ACQ_SEL,
+                                                       [6] WEAK_FALLBACK,
+                                                       [7] DELIVER_FAILED
+0x04   ``CH_STATUS``      RO     --         --         From the channel, with
+                                                       COMMIT_PENDING in bit 8
+0x08   ``CH_SF``          RW sh  0x0000000C 0x00007FFF Spreading factor
+0x0C   ``CH_SRCH``        RW sh  0x00082325 0x00FFFF37 Search settings
+0x10   ``CH_THETA``       RW sh  0x00004CCD 0x0000FFFF Search threshold
+0x14   ``CH_SRCH_CODE``   RW sh  0x00000000 0x000003FF Search start chip
+0x18   ``CH_CODE_TAPS``   RW     0x03A60204 0x03FF03FF Gold code taps
+0x1C   ``CH_CODE_INIT``   RW     0x03FF03FF 0x03FF03FF Gold code initial states
+0x20   ``CH_FLL``         RW sh  0x280830C0 0xFFFFF1FF FLL settings
+0x24   ``CH_LOOP0``       RW sh  0x30440240 0xFFFFFFFF Loop gains
+0x28   ``CH_LOOP1``       RW sh  0x08440880 0x1FFFFFFF Loop gains
+0x2C   ``CH_LOOP2``       RW sh  0x73C85B6C 0xFFFFFFFF Aiding and lock detectors
+0x30   ``CH_AGC``         RW     0x01000008 0x0FFF0F3F AGC settings
+0x34   ``CH_TRK``         RW sh  0x0000000D 0x03FF001F Correlator spacing, dump
+0x38   ``CH_LIMITS``      RW     0x10104010 0xFFFFFFFF Sequencer limits
+0x3C   ``CH_FRAME``       RW sh  0x00320400 0x00F777FF Frame length, tolerances
+0x40   ``CH_AOS``         RW sh  0x00000001 0x0001FF03 AOS header check
+0x44   ``CH_DOPPLER``     RO     --         --         Doppler word
+0x48   ``CH_CODE_RATE``   RO     --         --         Code rate word
+0x4C   ``CH_CODE_PHASE``  RO     --         --         Code phase
+0x50   ``CH_SRCH_RESULT`` RO     --         --         Last search result
+0x58   ``CH_AGC_GAIN``    RO     --         --         AGC gain
+0x60   ``CNT_FRAMES``     RO     0x00000000 --         Frames delivered
+0x64   ``CNT_CRC_FAIL``   RO     0x00000000 --         Frames with a CRC error
+0x68   ``CNT_HDR_FAIL``   RO     0x00000000 --         Frames with a header error
+0x6C   ``CNT_DROP_SLOT``  RO     0x00000000 --         Frames dropped, no slot
+0x70   ``CNT_DROP_LOCK``  RO     0x00000000 --         Frames dropped on lock loss
+0x74   ``CNT_DROP_FAIL``  RO     0x00000000 --         Failed frames dropped
+====== ================== ====== ========== ========== ========================
+
+The fields of the configuration registers are defined in the unit
+specifications and in ``sw/gb_ttc_regs.h``. ``CH_CTRL`` bit 3 reads zero. The
+small build stores ``ACQ_SEL`` and ``WEAK_FALLBACK`` as written, but it has no
+weak search, so software must not select it there.
+
+The counters and ring drop counters are 32 bits wide and wrap. They are
+cleared only by a hard reset, so they survive a channel soft reset.
+
+Shadowed registers and commit
+-----------------------------
+
+The rate registers marked "sh" have two copies. A write goes to the shadow
+copy, and a read returns the shadow copy. The channel runs on the active copy,
+which changes only on a commit. This lets software change SF, the search and
+loop settings and the frame settings together, at a symbol boundary.
+
+A write of 1 to ``CH_CTRL.COMMIT`` (with strobe 0 set) sets the channel's
+commit-pending flag at the end of the access cycle. ``CH_STATUS.COMMIT_PENDING``
+shows the flag. The register block ORs the flag into bit 8 of the status word,
+and the channel keeps its own bit 8 at zero. The copy takes place at the end of
+the first later cycle in which the flag is set and either the channel's
+sequencer is not in TRACK or ``sym_boundary`` of the channel is high. In that
+cycle the flag clears, and in the next cycle the new active values appear on
+the channel's configuration outputs, together with a one-cycle
+``reg_commit_apply`` pulse. So a commit outside TRACK takes effect two cycles
+after its access cycle, and a commit in TRACK takes effect one cycle after the
+next symbol boundary.
+
+For example, software in TRACK writes ``CH_SF`` and ``CH_FRAME`` and then sets
+``COMMIT``. ``CH_STATUS`` reads with bit 8 set until the next symbol boundary,
+and the symbol sync, node sync and frame sync restart on the new rate from the
+cycle of the apply pulse.
+
+A shadow write whose access cycle is the cycle of the copy reaches only the
+shadow. The active copy takes the old shadow value, and the new one waits for
+the next commit. A ``COMMIT`` write in the cycle of a copy leaves the flag set,
+so a second copy follows.
+
+``CH_CODE_TAPS``, ``CH_CODE_INIT``, ``CH_AGC`` and ``CH_LIMITS`` and the global
+registers have one copy and take effect at the end of the access cycle.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` has one bit per source. A bit is set by its event and cleared by
+writing 1 to it. ``irq`` is high while any bit of ``IRQ_STATUS`` AND
+``IRQ_ENABLE`` is set. Channel c's sources are at bit 8·c + n.
+
+===== ======================= ================================================
+Bit   Source                  Event
+===== ======================= ================================================
+n = 0 ``FRAME``               A frame record of the channel has been written
+n = 1 ``TRACK``               The channel entered TRACK
+n = 2 ``LOCK_LOSS``           The channel lost lock
+n = 3 ``SEARCH_FAIL``         A search ended without acceptance
+n = 4 ``HOLDOFF``             The channel entered HOLDOFF
+n = 5 ``DROP``                A frame of the channel was dropped
+n = 6 ``RING_ERROR``          An AXI error response halted the channel's ring
+n = 7 ``SRST_DONE``           Every abort of a soft reset is acknowledged
+16    ``MEAS``                A measurement record has been written
+17    ``MEAS_RING_ERROR``     An AXI error response halted the measurement ring
+18    ``MEAS_DROP``           A measurement was dropped
+19    ``DMA_IDLE``            The DMA became idle after a stop request
+===== ======================= ================================================
+
+Bits 8 to 15 never set in the small build, and bits 20 to 23 never set.
+
+DMA quiesce and hard reset
+--------------------------
+
+AXI has no way to cancel a burst. A hard reset in the middle of a burst leaves
+the interconnect or memory owed write beats, and the first beats after reset
+would complete the old burst. So ``rst_n`` must also reset the AXI
+interconnect, and software must quiesce the DMA before a planned reset:
+
+#. Set ``DMA_CTRL.STOP``.
+#. Wait until ``DMA_STATUS.IDLE`` reads 1, or until the ``DMA_IDLE``
+   interrupt. The DMA then has no burst and no response outstanding.
+#. Assert ``rst_n`` for the block and the interconnect together.
+
+A ring that receives an error response halts and shows it in its bit of
+``DMA_STATUS.HALT``. How a halted ring is restarted is given in the back-end
+specification.
+
+Collisions
+----------
+
+The table lists every case where two requests can meet on one resource, and
+the outcome.
+
+=========================================== =====================================
+Case                                        Outcome
+=========================================== =====================================
+Both channels request the FFT engine in the Round robin, channel 0 first after
+same cycle                                  reset. After any FLL job, a waiting
+                                            weak-search job gets one whole bit
+                                            first.
+Both channels request the code search       Round robin over whole searches.
+A measurement trigger and an FFT request    Independent. The trigger latches every
+in the same cycle                           channel in one cycle, whatever the
+                                            FFT engine does.
+A commit while a search runs                The search latches N, K, theta and
+                                            its verification settings at job
+                                            start, so the new values apply from
+                                            the next job.
+A W1C write and an event on the same        The event wins and the bit stays set.
+interrupt bit in one cycle
+A counter read and a counter event in       The read returns the count before the
+the access cycle                            event.
+A write to a read-only register or counter  Ignored, the hardware update goes on.
+A shadow write and a commit copy in one     The copy takes the old shadow value.
+cycle
+A ``COMMIT`` write and a commit copy in     The flag stays set and a second copy
+one cycle                                   follows.
+=========================================== =====================================
+
+Unit specifications
+-------------------
+
+.. include:: spec/frontend.rst
+
+.. include:: spec/tracking.rst
+
+.. include:: spec/fft.rst
+
+.. include:: spec/search.rst
+
+.. include:: spec/backend.rst
+
+.. include:: spec/stimulus.rst
