@@ -337,6 +337,52 @@ module tb_srch;
     repeat (3) @(posedge clk);
   endtask
 
+  // abort mid-pass: acknowledge, silence, then a clean job
+  task automatic abort_job(input int c, input int after_chips);
+    int waited;
+    reg_srch_nlog2[c*3 +: 3] <= 3'd5;
+    reg_srch_klog2[c*2 +: 2] <= 2'd2;
+    reg_srch_dwells[c*4 +: 4] <= 4'd1;
+    reg_srch_accept[c*4 +: 4] <= 4'd1;
+    reg_srch_passes[c*8 +: 8] <= 8'd1;
+    reg_srch_theta[c*16 +: 16] <= 16'd16384;
+    reg_srch_code_start[c*10 +: 10] <= 10'd5;
+    job_klog2 = 2;
+    job_start = 5;
+    @(posedge clk);
+    served = c;
+    model_active = 0;
+    done_seen = 0;
+    code_reqs = 0;
+    seq_srch_req[c] <= 1'b1;
+    waited = 0;
+    while (srch_grant[c] !== 1'b1) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100) $fatal(1, "no search grant for channel %0d", c);
+    end
+    gb_srchm_start(5, 2, 1, 1, 1, 16384, 5, TAPS, INIT);
+    repeat (after_chips * 27) @(posedge clk);
+    seq_abort[c] <= 1'b1;
+    seq_srch_req[c] <= 1'b0;
+    @(posedge clk);
+    model_active = 0;
+    code_left = 0;
+    code_wait_chip = 0;
+    @(posedge clk);
+    for (int k = 0; k < 40; k++) begin
+      if (srch_abort_ack[c] !== 1'b1) fail($sformatf("abort acknowledge low %0d cycles into the abort", k + 1));
+      if (srch_grant[c] === 1'b1 && k > 0) fail("grant held during abort");
+      @(posedge clk);
+    end
+    seq_abort[c] <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (srch_abort_ack[c] !== 1'b0) fail("abort acknowledge still high after the abort fell");
+    if (done_seen) fail("done after abort");
+    jobs++;
+    $display("job %0d ch %0d aborted after %0d chips, errors %0d", jobs, c, after_chips, errors);
+  endtask
+
   // choose a code start that puts the planted phase near the start of the scan
   function automatic int start_for(input int c, input int lead);
     int rx;
@@ -397,6 +443,12 @@ module tb_srch;
     set_source(1, MODE_RANDOM, 0.0, 0.0, 0, 0, 12, 0);
     run_job(1, 3, 2, 1, 1, 1, 30000, 200, 600, 5);
     run_job(1, 5, 1, 1, 1, 1, 30000, 201, 0, 0);
+
+    // abort in the middle of a scan, then the same channel searches cleanly
+    set_source(0, MODE_PLANT, 15.0, 0.0, 256 * 21, 0, 12, 0);
+    abort_job(0, 400);
+    run_job(0, 5, 2, 1, 1, 1, 19661, start_for(0, 60), 0, 0);
+    if (!job_result_found) fail("full-scale code not found after an abort");
 
     // planted code phase with noise and data: detection and handoff
     found_count = 0;
