@@ -1,0 +1,457 @@
+// DMA test: ring records against a reference of the ring rules, AXI slave with stalls and errors
+module tb_dma;
+
+  localparam longint WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic reg_dma_enable = 1'b0;
+  logic reg_dma_stop = 1'b0;
+  logic [95:0] reg_ring_base = '0;
+  logic [95:0] reg_ring_size = '0;
+  logic [95:0] reg_ring_rptr = '0;
+  logic [2:0] reg_ring_init = '0;
+  logic [95:0] dma_ring_wptr;
+  logic [2:0] dma_ring_halted;
+  logic dma_idle;
+  logic [2:0] dma_evt_record;
+  logic [2:0] dma_evt_drop;
+  logic [2:0] dma_evt_error;
+  logic fsy_frame_valid = 1'b0;
+  logic [0:0] fsy_frame_chan = '0;
+  logic fsy_frame_slot = 1'b0;
+  logic [10:0] fsy_frame_bytes = '0;
+  logic [31:0] fsy_frame_status = '0;
+  logic dma_frame_ready;
+  logic dma_frame_done;
+  logic [0:0] dma_frame_done_chan;
+  logic dma_frame_done_slot;
+  logic dma_fb_req;
+  logic [9:0] dma_fb_addr;
+  logic fsy_fb_ack;
+  logic fsy_fb_rvalid = 1'b0;
+  logic [31:0] fsy_fb_rdata = '0;
+  logic meas_rec_valid = 1'b0;
+  logic [255:0] meas_rec_data = '0;
+  logic dma_meas_ready;
+  logic [3:0] awid;
+  logic [31:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready = 1'b0;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready = 1'b0;
+  logic [3:0] bid = '0;
+  logic [1:0] bresp = '0;
+  logic bvalid = 1'b0;
+  logic bready;
+
+  always #5 clk = ~clk;
+
+  gb_dma #(.NCH(2)) dut (.*);
+
+  longint cycle = 0;
+  int errors = 0;
+  logic [31:0] rng = 32'h1234_5678;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rng   <= {rng[30:0], rng[31] ^ rng[21] ^ rng[1] ^ rng[0]};
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+  end
+
+  function automatic logic [31:0] payload_word(int frame_id, int word);
+    return {16'(frame_id), 16'(word)} ^ 32'h5A5A_0000;
+  endfunction
+
+  // frame buffer: slot contents follow the frame placed in it
+  int slot_frame[2][2];
+  assign fsy_fb_ack = dma_fb_req && rng[3:2] != 2'b00;
+  always @(posedge clk) begin
+    fsy_fb_rvalid <= fsy_fb_ack;
+    if (fsy_fb_ack)
+      fsy_fb_rdata <= payload_word(
+          slot_frame[dma_fb_addr[9]][dma_fb_addr[8]], int'(dma_fb_addr[7:0])
+      );
+  end
+
+  // AXI slave: byte memory, random ready, B after a random delay, error window
+  logic [7:0] mem[longint];
+  logic [31:0] aw_q_addr[$];
+  int aw_q_len[$];
+  logic [1:0] b_q_resp[$];
+  int b_q_delay[$];
+  logic [31:0] err_lo = 32'hFFFF_FFFF;
+  logic [31:0] err_hi = 32'h0;
+  logic [1:0] err_resp = 2'b10;
+  int stall_aw = 0;
+  int stall_w = 0;
+  int aw_seen = 0;
+  int b_sent = 0;
+  logic [31:0] w_addr;
+  int w_beats_left = 0;
+  logic [1:0] w_resp;
+
+  always @(posedge clk) begin
+    if (stall_aw > 0) stall_aw <= stall_aw - 1;
+    else if (rng[9:0] == 10'd5) stall_aw <= 300;
+    if (stall_w > 0) stall_w <= stall_w - 1;
+    else if (rng[19:10] == 10'd7) stall_w <= 200;
+    awready <= stall_aw == 0 && rng[5];
+    wready  <= stall_w == 0 && rng[6];
+    if (awvalid && awready) begin
+      aw_q_addr.push_back(awaddr);
+      aw_q_len.push_back(int'(awlen) + 1);
+      aw_seen++;
+    end
+    if (w_beats_left == 0 && aw_q_addr.size() > 0) begin
+      w_addr = aw_q_addr.pop_front();
+      w_beats_left = aw_q_len.pop_front();
+      w_resp = (w_addr >= err_lo && w_addr <= err_hi) ? err_resp : 2'b00;
+    end
+    if (wvalid && wready) begin
+      if (w_beats_left == 0) begin
+        $error("W beat without an accepted AW");
+        errors++;
+      end else begin
+        for (int b = 0; b < 4; b++) mem[longint'(w_addr)+b] = wdata[8*b+:8];
+        w_addr += 4;
+        w_beats_left--;
+        if ((w_beats_left == 0) != wlast) begin
+          $error("WLAST misplaced");
+          errors++;
+        end
+        if (w_beats_left == 0) begin
+          b_q_resp.push_back(w_resp);
+          b_q_delay.push_back(int'(rng[7:0] == 8'd1 ? 400 : rng[12:10]));
+        end
+      end
+    end
+    bvalid <= 1'b0;
+    if (b_q_resp.size() > 0) begin
+      if (b_q_delay[0] > 0) b_q_delay[0]--;
+      else begin
+        bvalid <= 1'b1;
+        bresp  <= b_q_resp.pop_front();
+        void'(b_q_delay.pop_front());
+        b_sent++;
+      end
+    end
+  end
+
+  // reference of the ring rules
+  typedef struct {
+    int ring;
+    bit write;
+    logic [31:0] start;
+    logic [31:0] end_ptr;
+    int bytes;
+    int frame_id;
+    int seq;
+    logic [31:0] status;
+  } rec_t;
+  rec_t outcome_q[3][$];
+  logic [31:0] burst_addr_q[$];
+  int burst_len_q[$];
+  logic [31:0] ref_iptr[3] = '{32'd0, 32'd0, 32'd0};
+  int ref_seq[3] = '{0, 0, 0};
+  bit ref_halted[3];
+  int frames_sent = 0;
+  int meas_sent = 0;
+  int records[3];
+  int drops[3];
+  int halts[3];
+
+  function automatic logic [31:0] ring_field(logic [95:0] v, int r);
+    return v[r*32+:32];
+  endfunction
+
+  function automatic void reference_take(int ring, int bytes, int frame_id, logic [31:0] status);
+    rec_t rec;
+    logic [31:0] size;
+    logic [31:0] base;
+    longint free;
+    int total;
+    size  = ring_field(reg_ring_size, ring);
+    base  = ring_field(reg_ring_base, ring);
+    free  = longint'(ring_field(reg_ring_rptr, ring)) - longint'(ref_iptr[ring]) - 4;
+    total = 8 + 4 * ((bytes + 3) / 4);
+    if (free < 0) free += size;
+    rec.ring = ring;
+    rec.bytes = bytes;
+    rec.frame_id = frame_id;
+    rec.status = status;
+    rec.write = !ref_halted[ring] && size >= 8 && longint'(total) <= free;
+    rec.start = ref_iptr[ring];
+    rec.seq = ref_seq[ring];
+    if (rec.write) begin
+      logic [31:0] off;
+      int left;
+      off  = ref_iptr[ring];
+      left = total / 4;
+      while (left > 0) begin
+        logic [31:0] addr;
+        int len;
+        int page;
+        int to_end;
+        addr = base + off;
+        len = left < 16 ? left : 16;
+        page = (4096 - int'(addr[11:0])) / 4;
+        to_end = int'((size - off) / 4);
+        if (page < len) len = page;
+        if (to_end < len) len = to_end;
+        if (len <= 0) begin
+          $fatal(1, "reference burst of no length at offset %08h", off);
+        end
+        burst_addr_q.push_back(addr);
+        burst_len_q.push_back(len);
+        off += 4 * len;
+        if (off == size) off = 0;
+        left -= len;
+      end
+      ref_iptr[ring] = off;
+      ref_seq[ring]  = (ref_seq[ring] + 1) % 256;
+    end
+    rec.end_ptr = ref_iptr[ring];
+    outcome_q[ring].push_back(rec);
+  endfunction
+
+  // sources
+  bit traffic = 0;
+  int meas_id = 1000;
+  int free_slot[2];
+
+  always @(posedge clk) begin
+    if (fsy_frame_valid && dma_frame_ready) begin
+      slot_frame[fsy_frame_chan][fsy_frame_slot] = frames_sent;
+      reference_take(int'(fsy_frame_chan), int'(fsy_frame_bytes), frames_sent, fsy_frame_status);
+      frames_sent++;
+      fsy_frame_valid <= 1'b0;
+    end else if (!fsy_frame_valid && traffic && rng[4:3] == 2'b11) begin
+      fsy_frame_valid  <= 1'b1;
+      fsy_frame_chan   <= rng[8];
+      fsy_frame_slot   <= rng[9];
+      fsy_frame_bytes  <= 11'(8 + (rng[17:8] % 300));
+      fsy_frame_status <= rng ^ 32'hC0DE_0000;
+    end
+    if (meas_rec_valid && dma_meas_ready) begin
+      reference_take(2, 32, meas_id, 32'd0);
+      meas_id++;
+      meas_rec_valid <= 1'b0;
+    end else if (!meas_rec_valid && traffic && rng[15:11] == 5'd3) begin
+      meas_rec_valid <= 1'b1;
+      for (int i = 0; i < 8; i++) meas_rec_data[i*32+:32] <= payload_word(meas_id, i);
+    end
+  end
+
+  // burst addresses in order
+  always @(posedge clk) begin
+    if (awvalid && awready) begin
+      if (burst_addr_q.size() == 0) begin
+        $error("burst at %08h not expected", awaddr);
+        errors++;
+      end else begin
+        logic [31:0] a;
+        int l;
+        a = burst_addr_q.pop_front();
+        l = burst_len_q.pop_front();
+        if (a !== awaddr || l != int'(awlen) + 1) begin
+          $error("burst %08h len %0d, expected %08h len %0d", awaddr, int'(awlen) + 1, a, l);
+          errors++;
+        end
+      end
+      if (awsize != 3'd2 || awburst != 2'd1 || awid != 4'd0 || awcache != 4'b0011 || awprot != 3'b000) begin
+        $error("fixed AW fields wrong");
+        errors++;
+      end
+    end
+  end
+
+  // record completion, pointer and memory contents
+  always @(posedge clk) begin
+    for (int r = 0; r < 3; r++) begin
+      if (dma_evt_error[r]) halts[r]++;
+      if (dma_evt_record[r] || dma_evt_drop[r]) begin
+        rec_t rec;
+        if (outcome_q[r].size() == 0) begin
+          $error("ring %0d: completion without a record", r);
+          errors++;
+        end else begin
+          // Drops at intake can overtake records still waiting for their B responses.
+          int pick;
+          pick = 0;
+          if (!ref_halted[r] && !dma_ring_halted[r]) begin
+            pick = -1;
+            for (int i = 0; i < outcome_q[r].size() && pick < 0; i++) begin
+              if (outcome_q[r][i].write == dma_evt_record[r]) pick = i;
+            end
+          end
+          if (pick < 0) begin
+            $error("ring %0d: %s with no such record expected", r,
+                   dma_evt_record[r] ? "record" : "drop");
+            errors++;
+          end else begin
+            rec = outcome_q[r][pick];
+            outcome_q[r].delete(pick);
+            if (dma_evt_record[r]) begin
+              records[r]++;
+              if (!rec.write) begin
+                $error("ring %0d: record written, reference drops it", r);
+                errors++;
+              end
+              if (ring_field(dma_ring_wptr, r) !== rec.end_ptr) begin
+                $error("ring %0d: wptr %08h, expected %08h", r, ring_field(dma_ring_wptr, r),
+                       rec.end_ptr);
+                errors++;
+              end
+              check_memory(rec);
+            end else begin
+              drops[r]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_memory(rec_t rec);
+    logic [31:0] size;
+    logic [31:0] base;
+    int words;
+    size  = ring_field(reg_ring_size, rec.ring);
+    base  = ring_field(reg_ring_base, rec.ring);
+    words = 2 + (rec.bytes + 3) / 4;
+    for (int w = 0; w < words; w++) begin
+      logic [31:0] expected;
+      logic [31:0] got;
+      logic [31:0] off;
+      off = (rec.start + 4 * w) % size;
+      if (w == 0) expected = {8'(rec.seq), 6'd0, 2'(rec.ring), 16'(rec.bytes)};
+      else if (w == 1) expected = rec.status;
+      else expected = payload_word(rec.frame_id, w - 2);
+      for (int b = 0; b < 4; b++)
+      got[8*b+:8] = mem.exists(longint'(base + off) + b) ? mem[longint'(base+off)+b] : 8'hXX;
+      if (got !== expected) begin
+        $error("ring %0d record %0d word %0d: %08h, expected %08h", rec.ring, rec.frame_id, w, got,
+               expected);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    do
+      @(posedge clk);
+    while (!(dma_idle && b_q_resp.size() == 0 && !fsy_frame_valid && !meas_rec_valid));
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic consume_all();
+    for (int r = 0; r < 3; r++) reg_ring_rptr[r*32+:32] = ring_field(dma_ring_wptr, r);
+  endtask
+
+  task automatic ring_init(int r);
+    @(posedge clk);
+    reg_ring_init[r] <= 1'b1;
+    ref_iptr[r] = 0;
+    ref_seq[r] = 0;
+    ref_halted[r] = 0;
+    reg_ring_rptr[r*32+:32] = 0;
+    @(posedge clk);
+    reg_ring_init[r] <= 1'b0;
+  endtask
+
+  initial begin
+    reg_ring_base = {32'h3000_0FE0, 32'h2000_0000, 32'h1000_0F00};
+    reg_ring_size = {32'h0000_0200, 32'h0000_0800, 32'h0000_0400};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    reg_dma_enable <= 1'b1;
+
+    // traffic with rings filling and wrapping, software reading now and then
+    for (int round = 0; round < 12; round++) begin
+      traffic = 1;
+      repeat (3000) @(posedge clk);
+      traffic = 0;
+      wait_idle();
+      if (round % 3 != 2) consume_all();
+    end
+    $display("traffic: records %0d %0d %0d, drops %0d %0d %0d", records[0], records[1], records[2],
+             drops[0], drops[1], drops[2]);
+    if (drops[0] == 0 || records[0] < 10 || records[2] == 0) begin
+      $error("traffic did not fill and wrap the rings");
+      errors++;
+    end
+
+    // SLVERR then DECERR halt ring 1, the others carry on
+    consume_all();
+    for (int kind = 0; kind < 2; kind++) begin
+      err_lo   = 32'h2000_0000;
+      err_hi   = 32'h2000_07FF;
+      err_resp = kind == 0 ? 2'b10 : 2'b11;
+      traffic  = 1;
+      repeat (200) @(posedge clk);
+      while (!dma_ring_halted[1]) @(posedge clk);
+      ref_halted[1] = 1;
+      repeat (2000) @(posedge clk);
+      traffic = 0;
+      wait_idle();
+      err_lo = 32'hFFFF_FFFF;
+      err_hi = 32'h0;
+      if (!dma_ring_halted[1] || halts[1] != kind + 1) begin
+        $error("ring 1 not halted once by error response %0d", kind);
+        errors++;
+      end
+      if (ring_field(dma_ring_wptr, 0) == 0 && records[0] == 0) begin
+        $error("ring 0 stopped by ring 1's error");
+        errors++;
+      end
+      ring_init(1);
+      consume_all();
+    end
+
+    // stop: bursts finish, no new record, idle stays
+    traffic = 1;
+    repeat (1500) @(posedge clk);
+    reg_dma_stop <= 1'b1;
+    do @(posedge clk); while (!dma_idle);
+    begin
+      int aw_at_idle;
+      aw_at_idle = aw_seen;
+      repeat (2000) @(posedge clk);
+      if (aw_seen != aw_at_idle || !dma_idle) begin
+        $error("DMA issued a burst while stopped");
+        errors++;
+      end
+      if (b_q_resp.size() != 0 || w_beats_left != 0) begin
+        $error("idle with writes outstanding");
+        errors++;
+      end
+    end
+    reg_dma_stop <= 1'b0;
+    repeat (1000) @(posedge clk);
+    traffic = 0;
+    wait_idle();
+    for (int r = 0; r < 3; r++) begin
+      if (outcome_q[r].size() != 0) begin
+        $error("ring %0d: %0d records never completed", r, outcome_q[r].size());
+        errors++;
+      end
+    end
+    $display("total: frames %0d, measurements %0d, records %0d %0d %0d, drops %0d %0d %0d",
+             frames_sent, meas_id - 1000, records[0], records[1], records[2], drops[0], drops[1],
+             drops[2]);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule
