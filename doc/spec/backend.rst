@@ -136,7 +136,9 @@ growth sum, window and step counters, pending traceback and undelivered
 decoded bits are all discarded, ``vit_node_lock[c]`` is cleared and the
 pairing returns to the first symbol that arrives afterwards. A step or
 traceback of that channel that is in progress is finished without writing
-anything back. During an abort the channel's symbols are ignored. The
+anything back. A bit already presented on ``vit_bit`` stays there until it is
+taken, because a valid output is never withdrawn. During an abort the
+channel's symbols are ignored. The
 decoder acknowledges with ``vit_abort_ack[c]`` once nothing of the channel
 is in flight, and holds it until ``seq_abort[c]`` falls.
 
@@ -421,8 +423,11 @@ For example a 40-byte record at offset 0x3FF8 of a 16 KB ring at base
 
 Up to 4 bursts are outstanding, counted from the AW handshake to the B
 response. A burst's W beats are sent only after its AW handshake, in burst
-order. The next record may start as soon as every W beat of the current one
-has been sent, so its bursts can overlap the current record's B responses.
+order. The next record may start as soon as every burst of the current one
+has been issued on AW and every word has been fetched, so its bursts can
+overlap the current record's W beats and B responses. Because a drop is
+decided when a record is taken, a drop pulse can come before the record pulse
+of an earlier record of the same ring that is still waiting for B responses.
 
 Record sources
 ~~~~~~~~~~~~~~
