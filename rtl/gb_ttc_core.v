@@ -48,7 +48,10 @@ module gb_ttc_core #(
 
   // reset and trigger synchronizers
   wire core_rst_n;
+  // verilator lint_off UNUSEDSIGNAL
+  // The measurement unit that takes the trigger is not built yet.
   wire core_meas_trig;
+  // verilator lint_on UNUSEDSIGNAL
 
   gb_rst_sync u_rst_sync (
       .clk(clk),
@@ -66,6 +69,8 @@ module gb_ttc_core #(
   );
 
   // register outputs
+  // Register words are 32 bits wide, and each unit takes only its fields.
+  // verilator lint_off UNUSEDSIGNAL
   wire [31:0] reg_if_fcw;
   wire [31:0] reg_code_fcw;
   wire [NCH*8-1:0] reg_ch_ctrl;
@@ -94,6 +99,7 @@ module gb_ttc_core #(
   wire [IRQ_W-1:0] reg_irq_enable;
   wire [IRQ_W-1:0] reg_irq_clear;
   wire [IRQ_W-1:0] irq_status;
+  // verilator lint_on UNUSEDSIGNAL
 
   // per-channel unit outputs
   wire [NCH*18-1:0] ddc_early_i;
@@ -109,7 +115,10 @@ module gb_ttc_core #(
   wire [NCH*16-1:0] ddc_fq_i;
   wire [NCH*16-1:0] ddc_fq_q;
   wire [NCH*32-1:0] ddc_doppler_fcw;
+  // verilator lint_off UNUSEDSIGNAL
+  // Doppler phase and code epoch feed the measurement unit, not built yet.
   wire [NCH*64-1:0] ddc_dop_phase;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire [NCH-1:0] agc_early_valid;
   wire [NCH-1:0] agc_prompt_valid;
@@ -143,7 +152,10 @@ module gb_ttc_core #(
   wire [NCH*24-1:0] trk_late_q;
   wire [NCH*10-1:0] trk_code_chip;
   wire [NCH*32-1:0] trk_code_frac;
+  // verilator lint_off UNUSEDSIGNAL
+  // The code epoch feeds the measurement unit, not built yet.
   wire [NCH*32-1:0] trk_code_epoch;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire [NCH-1:0] sym_boundary;
   wire [NCH-1:0] sym_valid;
@@ -154,7 +166,10 @@ module gb_ttc_core #(
   wire [NCH*2-1:0] seq_dop_owner;
   wire [NCH-1:0] seq_fll_req;
   wire [NCH-1:0] seq_srch_req;
+  // verilator lint_off UNUSEDSIGNAL
+  // The weak-signal search is not built yet.
   wire [NCH-1:0] seq_weak_req;
+  // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] seq_abort;
   wire [NCH-1:0] seq_chan_clear;
   wire [NCH-1:0] seq_slew_valid;
@@ -182,8 +197,11 @@ module gb_ttc_core #(
 
   wire fft_fll_grant;
   wire [0:0] fft_grant_chan;
+  // verilator lint_off UNUSEDSIGNAL
+  // Weak-search grant waits for that unit; busy is for debug probes only.
   wire fft_weak_grant;
   wire fft_busy;
+  // verilator lint_on UNUSEDSIGNAL
   wire fft_wr_ready;
   wire fft_done;
   wire [4:0] fft_exponent;
@@ -206,7 +224,10 @@ module gb_ttc_core #(
   wire [31:0] fqa_dop_delta;
   wire [NCH-1:0] fqa_upd_valid;
   wire fqa_upd_in_bound;
+  // verilator lint_off UNUSEDSIGNAL
+  // The estimate is not mapped to a register.
   wire [31:0] fqa_upd_estimate;
+  // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] fqa_abort_ack;
 
   wire [NCH-1:0] srch_grant;
@@ -218,12 +239,15 @@ module gb_ttc_core #(
   wire srch_found;
   wire [9:0] srch_target_chip;
   wire [7:0] srch_target_frac;
+  // verilator lint_off UNUSEDSIGNAL
+  // Peak metric and observation port serve the unit tests only.
   wire [31:0] srch_peak_metric;
   wire srch_obs_valid;
   wire [9:0] srch_obs_index;
   wire [31:0] srch_obs_rn;
   wire [15:0] srch_obs_amag;
   wire srch_obs_hit;
+  // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] srch_abort_ack;
 
   wire vit_bit_valid;
@@ -263,7 +287,10 @@ module gb_ttc_core #(
   wire dma_frame_done_slot;
   wire dma_fb_req;
   wire [9:0] dma_fb_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // The measurement unit is not built yet.
   wire dma_meas_ready;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Units that land later: the weak-signal search, the measurement latch
   // and the return link. Their inputs are tied off here.
@@ -376,6 +403,7 @@ module gb_ttc_core #(
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
+      // verilator lint_off UNUSEDSIGNAL
       wire [7:0] ctrl = reg_ch_ctrl[ch*8+:8];
       wire [31:0] sf_word = reg_ch_sf[ch*32+:32];
       wire [31:0] taps_word = reg_ch_code_taps[ch*32+:32];
@@ -388,6 +416,7 @@ module gb_ttc_core #(
                                                    : loop_dop_word[ch*32+:32];
       reg [31:0] srch_result;
       reg srst_ack_s1;
+      // verilator lint_on UNUSEDSIGNAL
 
       gb_ddc u_ddc (
           .clk(clk),
@@ -666,10 +695,12 @@ module gb_ttc_core #(
 
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_fields
+      // verilator lint_off UNUSEDSIGNAL
       wire [31:0] srch_word = reg_ch_srch[ch*32+:32];
       wire [31:0] fll_word = reg_ch_fll[ch*32+:32];
       wire [31:0] frame_word = reg_ch_frame[ch*32+:32];
       wire [31:0] aos_word = reg_ch_aos[ch*32+:32];
+      // verilator lint_on UNUSEDSIGNAL
 
       assign core_srch_nlog2[ch*3+:3] = srch_word[SRCH_NLOG2_LSB+:GB_NLOG2_W];
       assign core_srch_klog2[ch*2+:2] = srch_word[SRCH_KLOG2_LSB+:GB_KLOG2_W];

@@ -1,5 +1,8 @@
 // Goatsbeard-TTC shared widths and constants
 
+// Every unit includes the whole header and uses only some of its names.
+// verilator lint_off UNUSEDPARAM
+
 // sample path
 localparam GB_ADC_W = 10;
 localparam GB_NCO_W = 32;
@@ -65,3 +68,5 @@ localparam GB_RING_MAX = 3;
 // APB
 localparam GB_APB_ADDR_W = 12;
 localparam GB_APB_DATA_W = 32;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,5 +1,8 @@
 // Goatsbeard-TTC register map
 
+// Every unit includes the whole header and uses only some of its names.
+// verilator lint_off UNUSEDPARAM
+
 // global block
 localparam REG_ID = 12'h000;
 localparam REG_BUILD = 12'h004;
@@ -214,3 +217,5 @@ localparam AOS_TFVN_LSB = 0;
 localparam AOS_SCID_LSB = 8;
 localparam AOS_SCID_W = 8;
 localparam AOS_CHECK_EN = 16;
+
+// verilator lint_on UNUSEDPARAM
