@@ -7,7 +7,7 @@ SIM_TEST = $(SIM) sim -F $$list --top $$top --seed $$seed -initreg random:$$seed
 # lint, run on each build with shell variables list and top set by the caller
 VERILATOR ?= verilator
 SLANG ?= slang
-LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -F $$list --top-module $$top
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Irtl/include -F $$list --top-module $$top
 LINT_SLANG = $(SLANG) -Irtl/include -F $$list --top $$top
 
 # elaboration check by synthesis: latches, loops, undriven and multiply driven nets
