@@ -67,8 +67,6 @@ module gb_chan_seq #(
   localparam OWN_W = GB_DOP_OWN_W;
   localparam CHIP_W = GB_CHIP_W;
   localparam SLEW_FRAC_W = GB_SLEW_FRAC_W;
-  localparam PHASE_W = CHIP_W + SLEW_FRAC_W;
-  localparam DIFF_W = PHASE_W + 1;
   localparam SLEW_CHIPS_W = 11;
   localparam DOP_W = GB_DOP_W;
   localparam COUNT_W = LIMIT_W + 1;
@@ -76,9 +74,9 @@ module gb_chan_seq #(
   localparam TICK_MAX = (WEAK_TICK_LOG2 > TICK_LOG2) ? WEAK_TICK_LOG2 : TICK_LOG2;
   localparam TIMER_W = TICK_MAX + COUNT_W;
 
-  // code phase wrap, in 1/256 chip
-  localparam [DIFF_W-1:0] CODE_PERIOD = GB_CODE_LEN * 256;
-  localparam [DIFF_W-1:0] HALF_PERIOD = GB_CODE_LEN * 128;
+  // code wrap in chips
+  localparam [SLEW_CHIPS_W-1:0] CODE_CHIPS = GB_CODE_LEN;
+  localparam [SLEW_CHIPS_W-1:0] HALF_CODE = GB_CODE_LEN / 2;
 
   // job groups
   localparam GROUP_W = 3;
@@ -166,20 +164,28 @@ module gb_chan_seq #(
   end
 
   // handoff slew
-  reg [PHASE_W-1:0] target_phase;
+  // The NCO already sits at the fraction the search passes found, so the
+  // handoff moves whole chips only. The target fraction is added as an offset
+  // from there (0 from the N-segment search).
+  reg [CHIP_W-1:0] target_chip;
+  reg [SLEW_FRAC_W-1:0] target_frac;
   always @(*) begin
-    if (state_q == GB_SEQ_WEAK_SEARCH) target_phase = {weak_target_chip, weak_target_frac};
-    else target_phase = {srch_target_chip, srch_target_frac};
+    if (state_q == GB_SEQ_WEAK_SEARCH) begin
+      target_chip = weak_target_chip;
+      target_frac = weak_target_frac;
+    end else begin
+      target_chip = srch_target_chip;
+      target_frac = srch_target_frac;
+    end
   end
-  wire [PHASE_W-1:0] current_phase = {trk_code_chip, trk_code_frac[31:24]};
-  wire [DIFF_W-1:0] phase_diff = {1'b0, target_phase} - {1'b0, current_phase};
-  wire diff_high = ~phase_diff[DIFF_W-1] & (phase_diff > HALF_PERIOD);
-  wire diff_low = phase_diff[DIFF_W-1] & ((-phase_diff) > HALF_PERIOD);
-  reg [DIFF_W-1:0] slew_diff;
+  wire [SLEW_CHIPS_W-1:0] chip_diff = {1'b0, target_chip} - {1'b0, trk_code_chip};
+  wire chip_diff_high = ~chip_diff[SLEW_CHIPS_W-1] & (chip_diff > HALF_CODE);
+  wire chip_diff_low = chip_diff[SLEW_CHIPS_W-1] & ((-chip_diff) > HALF_CODE);
+  reg [SLEW_CHIPS_W-1:0] slew_chips;
   always @(*) begin
-    if (diff_high) slew_diff = phase_diff - CODE_PERIOD;
-    else if (diff_low) slew_diff = phase_diff + CODE_PERIOD;
-    else slew_diff = phase_diff;
+    if (chip_diff_high) slew_chips = chip_diff - CODE_CHIPS;
+    else if (chip_diff_low) slew_chips = chip_diff + CODE_CHIPS;
+    else slew_chips = chip_diff;
   end
 
   // transition decision
@@ -408,8 +414,8 @@ module gb_chan_seq #(
       if (!reg_srst) begin
         if (handoff) begin
           slew_valid_q <= 1'b1;
-          slew_chips_q <= slew_diff[DIFF_W-1:SLEW_FRAC_W];
-          slew_frac_q  <= slew_diff[SLEW_FRAC_W-1:0];
+          slew_chips_q <= slew_chips;
+          slew_frac_q  <= target_frac;
         end else if (active && (state_q == GB_SEQ_CODE_SEARCH) && srch_slew_valid) begin
           slew_valid_q <= 1'b1;
           slew_chips_q <= {SLEW_CHIPS_W{1'b0}};
@@ -423,8 +429,8 @@ module gb_chan_seq #(
     end
   end
 
-  // grants and the low fraction are not needed here
-  wire unused_grants = srch_grant | weak_grant | (|trk_code_frac[23:0]);
+  // grants and the fraction are not needed here
+  wire unused_grants = srch_grant | weak_grant | (|trk_code_frac);
 
   reg [OWN_W-1:0] owner;
   always @(*) begin

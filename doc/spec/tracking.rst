@@ -562,14 +562,23 @@ Code search and handoff
 ``srch_slew_valid`` in CODE_SEARCH is passed on one cycle later as a slew of
 0 chips and ``srch_slew_frac``/256 chip.
 
-At ``srch_done`` with ``srch_found``, the target phase and the current phase
-(``trk_code_chip``, ``trk_code_frac[31:24]``) of the same cycle are taken in
-1/256 chip, ``d = (target_chip*256 + target_frac) - (chip*256 + frac)``. If
-``d > 130,944`` then 261,888 is subtracted, and if ``d < -130,944`` it is
-added, so the slew is the nearest equivalent within ±511.5 chips. The slew is
-sent one cycle after ``srch_done`` as ``seq_slew_chips = d >>> 8`` (signed)
-and ``seq_slew_frac = d & 255``. If ``srch_done`` and ``srch_slew_valid``
-meet, only the handoff slew is sent.
+At ``srch_done`` with ``srch_found``, the handoff moves the code NCO by whole
+chips only. The passes have already slewed the NCO to the fractional phase of
+the accepted hypothesis, and ``srch_target_chip`` is the chip index that the
+prompt NCO holds in the ``srch_done`` cycle (the search asserts ``srch_done``
+a few cycles after the chip boundary it refers to, well before the next one).
+Slewing to the target fraction as well would move the NCO back by the delay
+of the chip sample path, because the NCO has run on past that boundary by
+then. So the sequencer takes ``d = srch_target_chip - trk_code_chip`` of that
+cycle, subtracts 1,023 if ``d > 511`` and adds 1,023 if ``d < -511``, and
+sends ``seq_slew_chips = d`` (-511 to +511) one cycle after ``srch_done``.
+``seq_slew_frac`` carries ``srch_target_frac``, which the N-segment search
+always reports as 0, so the fractional phase is left alone. If ``srch_done``
+and ``srch_slew_valid`` meet, only the handoff slew is sent.
+
+For example, with the NCO at chip 880 and 67/256 in the ``srch_done`` cycle
+and a target of chip 258, ``d = -622`` becomes +401 chips, and the NCO moves
+to chip 258 and keeps its 67/256.
 
 A failed search raises ``seq_evt_search_fail``, sets ``seq_search_fail`` and
 counts. When the count of failed searches reaches LIMIT_SEARCHES (0 counts as
@@ -579,7 +588,9 @@ sticky ``seq_search_fail`` is cleared on entry to PULL_IN and by the channel
 clear.
 
 The weak search works the same way through ``weak_grant``, ``weak_done``,
-``weak_found`` and ``weak_target_*``. On success ``seq_dop_set_valid`` and
+``weak_found`` and ``weak_target_*``, with the chips taken from
+``weak_target_chip`` and ``weak_target_frac`` sent as ``seq_slew_frac``, an
+offset from the NCO's fractional phase. On success ``seq_dop_set_valid`` and
 ``seq_dop_set_word = weak_dop_word`` are sent with the slew, one cycle after
 ``weak_done``.
 

@@ -101,7 +101,7 @@ module gb_chan_seq_chk (
   a_slew_range :
   assert property (@(posedge clk) disable iff (!rst_n) seq_slew_valid |-> ($signed(
       seq_slew_chips
-  ) >= -512) && ($signed(
+  ) >= -511) && ($signed(
       seq_slew_chips
   ) <= 511))
   else $error("slew outside half a code period");

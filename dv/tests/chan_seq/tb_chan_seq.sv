@@ -210,7 +210,6 @@ module tb_chan_seq;
   task automatic search_done(logic found, logic [9:0] chip, logic [7:0] frac,
                              output int expect_diff);
     int n = 0;
-    int target, current, d;
     while (!seq_srch_req && n < 100) begin
       step();
       n++;
@@ -229,16 +228,19 @@ module tb_chan_seq;
     srch_found = found;
     srch_target_chip = chip;
     srch_target_frac = frac;
-    target = chip * 256 + frac;
-    current = trk_code_chip * 256 + trk_code_frac[31:24];
-    d = target - current;
-    if (d > 130944) d -= 261888;
-    if (d < -130944) d += 261888;
-    expect_diff = d;
+    expect_diff = handoff_slew(chip, frac);
     step();
     srch_done  = 1'b0;
     srch_grant = 1'b0;
   endtask
+
+  // whole chips to the target, nearest way round, plus the target fraction
+  function automatic int handoff_slew(logic [9:0] chip, logic [7:0] frac);
+    int d = int'(chip) - int'(trk_code_chip);
+    if (d > 511) d -= 1023;
+    if (d < -511) d += 1023;
+    return d * 256 + int'(frac);
+  endfunction
 
   task automatic check_slew(int expect_diff);
     int got;
@@ -369,9 +371,7 @@ module tb_chan_seq;
     weak_target_chip = 10'd300;
     weak_target_frac = 8'd17;
     weak_dop_word = 32'hFFF0_1234;
-    d = (300 * 256 + 17) - (trk_code_chip * 256 + trk_code_frac[31:24]);
-    if (d > 130944) d -= 261888;
-    if (d < -130944) d += 261888;
+    d = handoff_slew(10'd300, 8'd17);
     step();
     weak_done = 1'b0;
     check_slew(d);
