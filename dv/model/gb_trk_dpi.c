@@ -1,0 +1,65 @@
+/* DPI entry points for the top-level tracking and sequencer tests */
+#include <stdlib.h>
+#include "gb_model_back.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void *gb_trk_sym_new(int hist_log2);
+int gb_trk_sym_step(void *handle, int restart, int sf, int chip_valid, int chip_value);
+int gb_trk_symbol(int seed, int index);
+
+#ifdef __cplusplus
+}
+#endif
+
+typedef struct {
+    gbm_sym_t sym;
+    int hist_log2;
+    int started;
+} trk_sym_t;
+
+void *gb_trk_sym_new(int hist_log2)
+{
+    trk_sym_t *t = (trk_sym_t *)calloc(1, sizeof(trk_sym_t));
+    t->hist_log2 = hist_log2;
+    return t;
+}
+
+/* One cycle of symbol sync. Bit 8 of the result is a boundary after this
+ * chip, bit 9 a sent symbol with its soft value in bits 2:0. */
+int gb_trk_sym_step(void *handle, int restart, int sf, int chip_valid, int chip_value)
+{
+    trk_sym_t *t = (trk_sym_t *)handle;
+    long before;
+    int out;
+    int result = 0;
+
+    if (restart || !t->started) {
+        gbm_sym_restart(&t->sym, sf, t->hist_log2);
+        t->started = 1;
+        if (restart)
+            return 0;
+    }
+    if (!chip_valid)
+        return 0;
+    before = t->sym.boundaries;
+    out = gbm_sym_chip(&t->sym, chip_value);
+    if (t->sym.boundaries != before)
+        result |= 0x100;
+    if (out >= 0)
+        result |= 0x200 | out;
+    return result;
+}
+
+/* seeded data symbols, +1 or -1, from a splitmix64 hash of seed and index */
+int gb_trk_symbol(int seed, int index)
+{
+    unsigned long long z = ((unsigned long long)(unsigned)seed << 32) + (unsigned)index;
+    z += 0x9E3779B97F4A7C15ULL;
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+    z ^= z >> 31;
+    return (z >> 63) ? -1 : 1;
+}
