@@ -62,3 +62,54 @@ test:
 
 clean:
 	rm -rf build
+
+# Acquisition target measurements. The trials are split into shards that run
+# side by side, and the figures are gathered from every shard's TRIAL lines.
+TARGET_OUT ?= build/target
+TARGET_SHARDS ?= 6
+FLL_TRIALS ?= 96
+PD_TRIALS ?= 400
+
+# shell variables name, top, tag, trials and extra set by the caller
+define run_shards
+mkdir -p $(TARGET_OUT); rm -f $(TARGET_OUT)/$${tag}_*.log; \
+list=dv/tests/$$name/test.f; seed=1; \
+per=$$(( (trials + $(TARGET_SHARDS) - 1) / $(TARGET_SHARDS) )); shard=0; first=0; \
+while [ $$first -lt $$trials ]; do \
+  count=$$per; [ $$((first + count)) -gt $$trials ] && count=$$((trials - first)); \
+  ( $(SIM_TEST) +full=1 +first=$$first +trials=$$count $$extra > $(TARGET_OUT)/$${tag}_$$shard.log 2>&1 ) & \
+  first=$$((first + count)); shard=$$((shard + 1)); \
+done; wait
+endef
+
+.PHONY: target-fll target-pd
+
+target-fll:
+	@name=target_fll; top=tb_target_fll; tag=fll; trials=$(FLL_TRIALS); extra=""; \
+	echo "frequency lock: $$trials trials at -10 dB chip SNR in $(TARGET_SHARDS) shards"; \
+	$(run_shards); \
+	cat $(TARGET_OUT)/fll_*.log | awk -v want=$$trials ' \
+	  /^TRIAL fll/ { n++; for (i = 3; i < NF; i++) v[$$i] = $$(i + 1); \
+	    if ($$NF == "PASS") { ok++; if (v["lock_update"] + 0 > worst) worst = v["lock_update"] + 0 } } \
+	  /watchdog|Error|ERROR|FATAL|Fatal/ { bad++ } \
+	  END { printf "FLL: %d of %d trials held inside +-156 Hz, latest entry at update %d (required: every trial within 40 updates)\n", ok, n, worst; \
+	        if (n != want) printf "FLL: %d trials reported, %d expected\n", n, want; \
+	        if (n != want || ok != n || bad > 0) { print "FLL target MISSED"; exit 1 } print "FLL target met" }'
+
+target-pd:
+	@name=target_pd; top=tb_target_pd; trials=$(PD_TRIALS); status=0; \
+	for snr in -18 -19; do \
+	  tag=pd$${snr#-}; extra="+snr=$$snr"; \
+	  echo "detection: $$trials trials at $$snr dB chip SNR in $(TARGET_SHARDS) shards"; \
+	  $(run_shards); \
+	  cat $(TARGET_OUT)/$${tag}_*.log | awk -v want=$$trials -v snr=$$snr ' \
+	    /^TRIAL pd/ { n++; if ($$NF == "DETECT") hit++ } \
+	    /^SUMMARY pd/ { for (i = 3; i < NF; i++) v[$$i] = $$(i + 1); cells += v["cells"]; fa += v["false_hits"] } \
+	    /watchdog|Error|ERROR|FATAL|Fatal/ { bad++ } \
+	    END { pd = n ? hit / n : 0; pfa = cells ? fa / cells : 1; \
+	          printf "%s dB: detection %d of %d = %.4f (required >= 0.85), false alarm %d of %d cells = %.2e (required <= 2.5e-5)\n", snr, hit, n, pd, fa, cells, pfa; \
+	          if (n != want || bad > 0) { printf "%s dB: %d trials reported, %d expected, or a run failed\n", snr, n, want; exit 1 } \
+	          if (snr == -18 && (pd < 0.85 || pfa > 2.5e-5)) { print "detection target MISSED"; exit 1 } \
+	          if (snr == -18) print "detection target met"; else print "margin run, reported only" }' || status=1; \
+	done; \
+	exit $$status
