@@ -32,11 +32,12 @@ module gb_ram_sp #(
   // macro shape
   localparam MACRO_W = (WIDTH > 32) ? 64 : (WIDTH > 16) ? 32 : (WIDTH > 8) ? 16 : 8;
   localparam MACRO_D =
-      (MACRO_W == 64) ? ((DEPTH >= 2048) ? 2048 : (DEPTH >= 1024) ? 1024 : (DEPTH >= 512) ? 512 : 256) :
+      (MACRO_W == 64) ? ((DEPTH >= 2048) ? 2048 : (DEPTH >= 1024) ? 1024 : (DEPTH >= 512) ? 512 :
+                         (DEPTH > 64) ? 256 : 64) :
       (MACRO_W == 32) ? ((DEPTH >= 1024) ? 1024 : (DEPTH >= 512) ? 512 : 256) :
       ((DEPTH >= 4096) ? 4096 : (DEPTH >= 1024) ? 1024 : (DEPTH >= 512) ? 512 : 256);
   localparam MACRO_A = (MACRO_D == 4096) ? 12 : (MACRO_D == 2048) ? 11 :
-                       (MACRO_D == 1024) ? 10 : (MACRO_D == 512) ? 9 : 8;
+                       (MACRO_D == 1024) ? 10 : (MACRO_D == 512) ? 9 : (MACRO_D == 64) ? 6 : 8;
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam ROW_W = (ROWS > 1) ? ((ADDR_W > MACRO_A) ? ADDR_W - MACRO_A : 1) : 1;
@@ -168,6 +169,26 @@ module gb_ram_sp #(
             );
           end else if (MACRO_W == 64 && MACRO_D == 512) begin : g_512x64
             RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (
+                .A_CLK      (clk),
+                .A_MEN      (macro_men),
+                .A_WEN      (macro_wen),
+                .A_REN      (macro_ren),
+                .A_ADDR     (macro_addr),
+                .A_DIN      (macro_din),
+                .A_DLY      (1'b1),
+                .A_DOUT     (macro_dout),
+                .A_BM       (macro_bm),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_A{1'b0}}),
+                .A_BIST_DIN ({MACRO_W{1'b0}}),
+                .A_BIST_BM  ({MACRO_W{1'b0}})
+            );
+          end else if (MACRO_W == 64 && MACRO_D == 64) begin : g_64x64
+            RM_IHPSG13_1P_64x64_c2_bm_bist u_sram (
                 .A_CLK      (clk),
                 .A_MEN      (macro_men),
                 .A_WEN      (macro_wen),
