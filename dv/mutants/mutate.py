@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Draw, apply and run one-line RTL mutants (deliberate test bugs)."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in a seeded order on each drawn line.
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge_to_gt", r">=", ">"),
+    ("gt_to_ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?!=)", ""),
+    ("drop_invert", r"~(?![&|^])", ""),
+    ("band_to_bor", r"(?<![&])&(?![&])", "|"),
+    ("bor_to_band", r"(?<![|])\|(?![|])", "&"),
+    ("xor_to_xnor", r"\^(?!~)", "~^"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\bif\b|\bcase\b|state|_valid|_ready|_req|_grant|_ack|_done|_busy|_lock|_en\b|==|!=|&&|\|\|"
+)
+
+
+def unit_of(path, units=None):
+    name = os.path.basename(path)[:-2]
+    if units:
+        matches = [unit for unit in units if name == unit or name.startswith(unit + "_")]
+        if matches:
+            return max(matches, key=len)
+    return name
+
+
+def random_source(seed):
+    path = os.path.join(ROOT, "build", "mutants", "random-source.bin")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    rng = random.Random(seed)
+    with open(path, "wb") as handle:
+        handle.write(bytes(rng.getrandbits(8) for _ in range(1 << 20)))
+    return path
+
+
+def range_spans(code):
+    """Spans of part-selects such as [W-1:0], which hold widths, not logic."""
+    return [(m.start(), m.end()) for m in re.finditer(r"\[[^\[\]]*:[^\[\]]*\]", code)]
+
+
+def valid_matches(code, pattern):
+    spans = range_spans(code)
+    return [m for m in re.finditer(pattern, code)
+            if not any(start <= m.start() < end for start, end in spans)]
+
+
+SKIP_START = re.compile(
+    r"^(input|output|inout|wire|reg|integer|genvar|localparam|parameter|function|task|for\b|"
+    r"end|begin|else\s*$|case|default|`|\$|//)")
+
+
+def candidate_lines(files):
+    control, data = [], []
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.read().split("\n")
+        in_header = True
+        reset_indent = None
+        for number, text in enumerate(lines, 1):
+            stripped = text.strip()
+            indent = len(text) - len(text.lstrip())
+            if in_header:
+                if stripped.startswith(");"):
+                    in_header = False
+                continue
+
+            # reset branches only load reset values
+            if reset_indent is not None:
+                if indent <= reset_indent and stripped.startswith("end"):
+                    reset_indent = None
+                continue
+            if re.match(r"^if \(!rst_n\)", stripped):
+                reset_indent = indent
+                continue
+
+            if not stripped or SKIP_START.match(stripped):
+                continue
+            code = stripped.split("//")[0]
+            if not any(valid_matches(code, pattern) for _, pattern, _ in OPERATORS):
+                continue
+            entry = (path, number, text)
+            (control if CONTROL_WORDS.search(code) else data).append(entry)
+    return control, data
+
+
+def mutate_line(text, rng):
+    code, sep, comment = text.partition("//")
+    order = list(OPERATORS)
+    rng.shuffle(order)
+    for name, pattern, replacement in order:
+        matches = valid_matches(code, pattern)
+        if not matches:
+            continue
+        hit = matches[rng.randrange(len(matches))]
+        new_code = code[:hit.start()] + replacement + code[hit.end():]
+        return name, new_code + sep + comment
+    return None, None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        rows = [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({key: row[key] for key in FIELDS})
+
+
+def load_test_map():
+    mapping = {}
+    with open(os.path.join(ROOT, "dv", "mutants", "unit_tests.txt")) as handle:
+        for line in handle:
+            line = line.split("#")[0].strip()
+            if line:
+                unit, test = line.split()
+                mapping[unit] = test
+    return mapping
+
+
+def cmd_draw(args):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    test_map = load_test_map()
+    files = sorted("rtl/" + name for name in os.listdir(os.path.join(ROOT, "rtl"))
+                   if name.endswith(".v") and unit_of(name, test_map) in test_map)
+    control, data = candidate_lines(files)
+    control = [entry for entry in control if (entry[0], entry[1]) not in taken]
+    data = [entry for entry in data if (entry[0], entry[1]) not in taken]
+
+    # shuf draws the lines once, from a fixed seed
+    def draw(entries, count, tag):
+        listing = "\n".join("%s:%d" % (path, number) for path, number, _ in entries) + "\n"
+        seed_file = random_source(args.seed)
+        picked = subprocess.run(
+            ["shuf", "-n", str(count), "--random-source=" + seed_file],
+            input=listing, capture_output=True, text=True, check=True).stdout.split()
+        lookup = {"%s:%d" % (path, number): text for path, number, text in entries}
+        return [(item.rsplit(":", 1)[0], int(item.rsplit(":", 1)[1]), lookup[item], tag)
+                for item in picked]
+
+    chosen = draw(control, args.control, "control") + draw(data, args.data, "data")
+    rng = random.Random(args.seed)
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for path, number, text, kind in chosen:
+        operator, new = mutate_line(text, rng)
+        if operator is None:
+            continue
+        rows.append({"id": "M%02d" % next_id, "file": path, "line": str(number), "kind": kind,
+                     "operator": operator, "old": text.strip(), "new": new.strip(),
+                     "test": test_map[unit_of(path, test_map)]})
+        next_id += 1
+    write_table(rows)
+    print("table has %d rows" % len(rows))
+
+
+def run_one(row, args):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    test_dir = os.path.join(work, "dv", "tests", row["test"])
+    build = subprocess.run(args.build_cmd.format(test=row["test"], dir=test_dir).split(),
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return "no-build"
+    try:
+        sim = subprocess.run(args.sim_cmd.format(test=row["test"], dir=test_dir).split(),
+                             cwd=work, capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    passed = sim.returncode == 0 and "TEST PASSED" in sim.stdout
+    return "survived" if passed else "killed"
+
+
+def cmd_run(args):
+    rows = read_table()
+    if not rows:
+        print("mutant table is empty")
+        return 1
+    waived = {}
+    waiver_path = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+    if os.path.exists(waiver_path):
+        for line in open(waiver_path):
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.strip().split(None, 1)
+                waived[ident] = reason
+    test_map = load_test_map()
+    active = [row for row in rows
+              if not args.units or unit_of(row["file"], test_map) in args.units]
+    failures = 0
+    print("%-5s %-28s %-8s %-14s %s" % ("id", "file", "kind", "result", "test"))
+    for row in active:
+        result = run_one(row, args)
+        if result == "survived" and row["id"] in waived:
+            result = "waived"
+        if result in ("survived", "timeout", "no-build", "line-gone"):
+            failures += 1
+        print("%-5s %-28s %-8s %-14s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
+                                            row["kind"], result, row["test"]))
+    print("%d of %d mutants not killed" % (failures, len(active)))
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw = sub.add_parser("draw")
+    draw.add_argument("--control", type=int, default=15)
+    draw.add_argument("--data", type=int, default=15)
+    draw.add_argument("--seed", type=int, default=7)
+    run = sub.add_parser("run")
+    run.add_argument("--build-cmd", required=True)
+    run.add_argument("--sim-cmd", required=True)
+    run.add_argument("--timeout", type=int, default=600)
+    run.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    return cmd_draw(args) if args.command == "draw" else cmd_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
