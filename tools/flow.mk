@@ -16,3 +16,7 @@ SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches -F $$list --top $$top
 
 # synthesis of one build, see tools/synth.sh
 SYNTH_RUN = tools/synth.sh
+
+# mutant runs: build check and run of one test, {dir} and {test} filled in by the script
+MUTANT_BUILD = $(SIM) sim -F {dir}/test.f --top tb_{test} --lint-only
+MUTANT_SIM = $(SIM) sim -F {dir}/test.f --top tb_{test} --seed 1 -initreg random:1
