@@ -170,6 +170,7 @@ module gb_trk_sym_probe (
   bit valid_after = 1'b0;
   int soft_next = 0;
   int soft_after = 0;
+  bit restarting = 1'b0;
 
   initial begin
     id = sym_probes;
@@ -217,9 +218,14 @@ module gb_trk_sym_probe (
       end
 
       // model step for this cycle's chip
+      // a restart held over many cycles is the same as one, so the model is
+      // called only on its first cycle and on chips
       restart = reg_srst || reg_commit_apply || !(seq_state == 3'd4 || seq_state == 3'd5);
-      result = gb_trk_sym_step(model, int'(restart), int'(reg_sf), int'(trk_desp_valid),
-                               int'($signed(trk_desp_i)));
+      result = 0;
+      if ((restart && (!restarting || reg_commit_apply)) || (!restart && trk_desp_valid === 1'b1))
+        result = gb_trk_sym_step(model, int'(restart), int'(reg_sf), int'(trk_desp_valid),
+                                 int'($signed(trk_desp_i)));
+      restarting = restart;
       valid_after = valid_next;
       soft_after = soft_next;
       boundary_next = result[8];
