@@ -20,7 +20,7 @@ module tb_target_fll;
   localparam int UPDATE_LIMIT = 40;
   localparam int HOLD_UPDATES = 3;
   localparam longint UPDATE_CYCLES_MAX = 700_000;
-  localparam longint TRIAL_CYCLES_MAX = UPDATE_CYCLES_MAX * longint'(UPDATE_LIMIT + HOLD_UPDATES + 1);
+  localparam longint TRIAL_CYCLES_MAX = UPDATE_CYCLES_MAX * (longint'(UPDATE_LIMIT) + longint'(HOLD_UPDATES) + 1);
 
   // run settings
   int seed = 1;
