@@ -221,9 +221,9 @@ module tb_dma_model;
 
   // frame sync side: two slots per channel and the frame buffer port
   logic [31:0] fb[1024];
-  bit slot_busy[NCH][2];
-  bit slot_taken[NCH][2];
-  int slot_len[NCH][2];
+  int given[NCH][2];
+  int taken[NCH][2];
+  int returned[NCH][2];
 
   always @(posedge clk) begin
     fsy_fb_rvalid <= 1'b0;
@@ -238,14 +238,14 @@ module tb_dma_model;
   // reads are held off in about one cycle in eight, as by frame sync writes
   assign fsy_fb_ack = dma_fb_req && (ack_lfsr[2:0] != 3'b000);
 
+  // each count has one writer: the offers give and take, the monitor returns
   always @(posedge clk) begin
     if (rst_n && dma_frame_done) begin
-      if (!slot_taken[dma_frame_done_chan][dma_frame_done_slot]) begin
+      if (returned[dma_frame_done_chan][dma_frame_done_slot] >= taken[dma_frame_done_chan][dma_frame_done_slot]) begin
         errors++;
         $error("channel %0d slot %0d returned but never taken", dma_frame_done_chan, dma_frame_done_slot);
       end
-      slot_taken[dma_frame_done_chan][dma_frame_done_slot] = 1'b0;
-      slot_busy[dma_frame_done_chan][dma_frame_done_slot] = 1'b0;
+      returned[dma_frame_done_chan][dma_frame_done_slot] <= returned[dma_frame_done_chan][dma_frame_done_slot] + 1;
     end
   end
 
@@ -256,9 +256,10 @@ module tb_dma_model;
         $display("ring %0d: %0d accepted, %0d records, %0d drops of %0d, %0d bursts and %0d words waiting", r,
                  accepted[r], seen_records[r], seen_drops[r], exp_drops[r], exp_aw_addr[r].size(),
                  exp_word[r].size());
-      $display("frame valid %0b ready %0b, meas valid %0b ready %0b, idle %0b, slots %0b%0b %0b%0b", fsy_frame_valid,
-               dma_frame_ready, meas_rec_valid, dma_meas_ready, dma_idle, slot_busy[0][0], slot_busy[0][1],
-               slot_busy[1][0], slot_busy[1][1]);
+      $display("frame valid %0b ready %0b, meas valid %0b ready %0b, idle %0b, slots given %0d %0d %0d %0d returned %0d %0d %0d %0d",
+               fsy_frame_valid, dma_frame_ready, meas_rec_valid, dma_meas_ready, dma_idle, given[0][0],
+               given[0][1], given[1][0], given[1][1], returned[0][0], returned[0][1], returned[1][0],
+               returned[1][1]);
       $fatal(1, "watchdog: test did not finish");
     end
   end
@@ -268,9 +269,9 @@ module tb_dma_model;
     bit s;
     logic [31:0] status;
     logic [31:0] payload[$];
-    while (slot_busy[c][0] && slot_busy[c][1]) @(posedge clk);
-    s = slot_busy[c][0] ? 1'b1 : 1'b0;
-    slot_busy[c][s] = 1'b1;
+    while (given[c][0] != returned[c][0] && given[c][1] != returned[c][1]) @(posedge clk);
+    s = given[c][0] != returned[c][0] ? 1'b1 : 1'b0;
+    given[c][s]++;
     status = rnd();
     for (int w = 0; w < 256; w++) fb[{1'(c), s, 8'(w)}] = 32'h0;
     for (int w = 0; w < (len + 3) / 4; w++) begin
@@ -287,7 +288,7 @@ module tb_dma_model;
     fsy_frame_status <= status;
     @(posedge clk);
     while (!dma_frame_ready) @(posedge clk);
-    slot_taken[c][s] = 1'b1;
+    taken[c][s]++;
     record_taken(c, len, status, payload);
     fsy_frame_valid <= 1'b0;
   endtask
@@ -454,8 +455,9 @@ module tb_dma_model;
     end
     for (int c = 0; c < NCH; c++)
       for (int s = 0; s < 2; s++) begin
-        slot_busy[c][s] = 0;
-        slot_taken[c][s] = 0;
+        given[c][s] = 0;
+        taken[c][s] = 0;
+        returned[c][s] = 0;
       end
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
