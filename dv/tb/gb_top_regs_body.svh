@@ -1,0 +1,662 @@
+// Register test of either build, included after gb_top_env.svh and gb_trk_common.svh
+
+localparam int K_RW = 0;
+localparam int K_RO = 1;
+localparam int K_W1C = 2;
+localparam int K_CTRL = 3;
+
+// Expected values come from the software register header. The loop registers
+// are written out here because the testbench package holds no reset for them.
+localparam logic [31:0] LOOP0_RST = 32'h3044_0240;
+localparam logic [31:0] LOOP1_RST = 32'h0844_0880;
+localparam logic [31:0] LOOP2_RST = 32'h73C8_5B6C;
+localparam logic [31:0] LOOP1_MASK = 32'h1FFF_FFFF;
+localparam logic [31:0] IRQ_MASK = 32'h00FF_FFFF;
+localparam logic [31:0] RING_MASK = 32'hFFFF_FFFC;
+localparam logic [31:0] BUILD_VALUE = NCH == 2 ? 32'h0000_0112 : 32'h0000_0101;
+localparam logic [31:0] CTRL_MASK = 32'h0000_00F3;
+localparam logic [31:0] CTRL_ENABLE = 32'h1 << CH_CTRL_ENABLE;
+localparam logic [31:0] CTRL_SRST = 32'h1 << CH_CTRL_SRST;
+localparam logic [31:0] CTRL_COMMIT = 32'h1 << CH_CTRL_COMMIT;
+localparam logic [31:0] PENDING = 32'h1 << CH_STATUS_COMMIT_PENDING;
+localparam logic [31:0] SRST_ACK = 32'h1 << CH_STATUS_SRST_ACK;
+localparam logic [31:0] SYM_LOCK = 32'h1 << CH_STATUS_SYM_LOCK;
+
+// One symbol at SF 12 and the nominal code rate, plus room for the reads.
+localparam int SYMBOL_CYCLES = 321;
+
+typedef struct {
+  logic [11:0] addr;
+  string name;
+  int kind;
+  logic [31:0] reset;
+  logic [31:0] mask;   // bits that hold state
+  logic [31:0] known;  // bits whose reset value is given
+} reg_t;
+
+reg_t regs[$];
+bit mapped[1024];
+
+function automatic void add(logic [11:0] addr, string name, int kind, logic [31:0] reset, logic [31:0] mask,
+                            logic [31:0] known);
+  reg_t r;
+  r.addr = addr;
+  r.name = name;
+  r.kind = kind;
+  r.reset = reset;
+  r.mask = mask;
+  r.known = known;
+  regs.push_back(r);
+  mapped[addr[11:2]] = 1'b1;
+endfunction
+
+function automatic bit has_ring(int ring);
+  return ring != 1 || NCH == 2;
+endfunction
+
+function automatic void build_map();
+  add(REG_ID, "ID", K_RO, REG_ID_VALUE, '1, '1);
+  add(REG_BUILD, "BUILD", K_RO, BUILD_VALUE, '1, '1);
+  add(REG_IF_FCW, "IF_FCW", K_RW, REG_IF_FCW_RST, '1, '1);
+  add(REG_CODE_FCW, "CODE_FCW", K_RW, REG_CODE_FCW_RST, '1, '1);
+  add(REG_IRQ_STATUS, "IRQ_STATUS", K_W1C, 0, IRQ_MASK, '1);
+  add(REG_IRQ_ENABLE, "IRQ_ENABLE", K_RW, 0, IRQ_MASK, '1);
+  add(REG_DMA_CTRL, "DMA_CTRL", K_RW, 0, 32'h3, '1);
+  add(REG_DMA_STATUS, "DMA_STATUS", K_RO, 0, 32'h71, 32'h70);
+  for (int r = 0; r < 3; r++) begin
+    if (!has_ring(r)) continue;
+    add(ring_reg(r, REG_RING_BASE), $sformatf("RING_BASE%0d", r), K_RW, 0, RING_MASK, RING_MASK);
+    add(ring_reg(r, REG_RING_SIZE), $sformatf("RING_SIZE%0d", r), K_RW, 0, RING_MASK, RING_MASK);
+    add(ring_reg(r, REG_RING_WPTR), $sformatf("RING_WPTR%0d", r), K_RO, 0, '1, '1);
+    add(ring_reg(r, REG_RING_RPTR), $sformatf("RING_RPTR%0d", r), K_RW, 0, RING_MASK, RING_MASK);
+    add(REG_RING_DROP0 + 12'(4 * r), $sformatf("RING_DROP%0d", r), K_RO, 0, '1, '1);
+  end
+  for (int c = 0; c < NCH; c++) begin
+    add(ch_reg(c, REG_CH_CTRL), $sformatf("CH%0d_CTRL", c), K_CTRL, 0, CTRL_MASK, '1);
+    add(ch_reg(c, REG_CH_STATUS), $sformatf("CH%0d_STATUS", c), K_RO, 0, '1, 32'h107);
+    add(ch_reg(c, REG_CH_SF), $sformatf("CH%0d_SF", c), K_RW, REG_CH_SF_RST, REG_CH_SF_MASK, '1);
+    add(ch_reg(c, REG_CH_SRCH), $sformatf("CH%0d_SRCH", c), K_RW, REG_CH_SRCH_RST, REG_CH_SRCH_MASK, '1);
+    add(ch_reg(c, REG_CH_THETA), $sformatf("CH%0d_THETA", c), K_RW, REG_CH_THETA_RST, REG_CH_THETA_MASK, '1);
+    add(ch_reg(c, REG_CH_SRCH_CODE), $sformatf("CH%0d_SRCH_CODE", c), K_RW, REG_CH_SRCH_CODE_RST,
+        REG_CH_SRCH_CODE_MASK, '1);
+    add(ch_reg(c, REG_CH_CODE_TAPS), $sformatf("CH%0d_CODE_TAPS", c), K_RW, REG_CH_CODE_TAPS_RST,
+        REG_CH_CODE_TAPS_MASK, '1);
+    add(ch_reg(c, REG_CH_CODE_INIT), $sformatf("CH%0d_CODE_INIT", c), K_RW, REG_CH_CODE_INIT_RST,
+        REG_CH_CODE_INIT_MASK, '1);
+    add(ch_reg(c, REG_CH_FLL), $sformatf("CH%0d_FLL", c), K_RW, REG_CH_FLL_RST, REG_CH_FLL_MASK, '1);
+    add(ch_reg(c, REG_CH_LOOP0), $sformatf("CH%0d_LOOP0", c), K_RW, LOOP0_RST, '1, '1);
+    add(ch_reg(c, REG_CH_LOOP1), $sformatf("CH%0d_LOOP1", c), K_RW, LOOP1_RST, LOOP1_MASK, '1);
+    add(ch_reg(c, REG_CH_LOOP2), $sformatf("CH%0d_LOOP2", c), K_RW, LOOP2_RST, '1, '1);
+    add(ch_reg(c, REG_CH_AGC), $sformatf("CH%0d_AGC", c), K_RW, REG_CH_AGC_RST, REG_CH_AGC_MASK, '1);
+    add(ch_reg(c, REG_CH_TRK), $sformatf("CH%0d_TRK", c), K_RW, REG_CH_TRK_RST, REG_CH_TRK_MASK, '1);
+    add(ch_reg(c, REG_CH_LIMITS), $sformatf("CH%0d_LIMITS", c), K_RW, REG_CH_LIMITS_RST, REG_CH_LIMITS_MASK, '1);
+    add(ch_reg(c, REG_CH_FRAME), $sformatf("CH%0d_FRAME", c), K_RW, REG_CH_FRAME_RST, REG_CH_FRAME_MASK, '1);
+    add(ch_reg(c, REG_CH_AOS), $sformatf("CH%0d_AOS", c), K_RW, REG_CH_AOS_RST, REG_CH_AOS_MASK, '1);
+    add(ch_reg(c, REG_CH_DOPPLER), $sformatf("CH%0d_DOPPLER", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_CODE_RATE), $sformatf("CH%0d_CODE_RATE", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_CODE_PHASE), $sformatf("CH%0d_CODE_PHASE", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_SRCH_RESULT), $sformatf("CH%0d_SRCH_RESULT", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_AGC_GAIN), $sformatf("CH%0d_AGC_GAIN", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_CNT_FRAMES), $sformatf("CH%0d_CNT_FRAMES", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_CRC_FAIL), $sformatf("CH%0d_CNT_CRC_FAIL", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_HDR_FAIL), $sformatf("CH%0d_CNT_HDR_FAIL", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_DROP_SLOT), $sformatf("CH%0d_CNT_DROP_SLOT", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_DROP_LOCK), $sformatf("CH%0d_CNT_DROP_LOCK", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_DROP_FAIL), $sformatf("CH%0d_CNT_DROP_FAIL", c), K_RO, 0, '1, '1);
+  end
+endfunction
+
+// PREADY stays low in reset and in the first cycle after the synchronizer lets go
+bit reset_seen = 1'b0;
+int unsigned since_release = 0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b0) reset_seen <= 1'b1;
+  if (reset_seen && (rst_n !== 1'b1 || since_release < 3) && apb.pready !== 1'b0)
+    fail($sformatf("PREADY %b %0d cycles after the reset release (rst_n %b)", apb.pready, since_release, rst_n));
+  if (rst_n !== 1'b1) since_release <= 0;
+  else if (since_release < 1000) since_release <= since_release + 1;
+end
+
+// one transfer starting at the next rising edge, with its wait states counted
+task automatic bus(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb, output logic [31:0] rdata,
+                   output bit slverr, output int waits, input logic [2:0] prot = 3'b000);
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= write;
+  apb.paddr <= addr;
+  apb.pwdata <= write ? wdata : 32'h0;
+  apb.pstrb <= write ? strb : 4'h0;
+  apb.pprot <= prot;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  waits = -1;
+  do begin
+    @(posedge clk);
+    waits++;
+  end while (apb.pready !== 1'b1 && waits < 2000);
+  if (waits >= 2000) fail($sformatf("no PREADY at 0x%03h", addr));
+  rdata = apb.prdata;
+  slverr = apb.pslverr === 1'b1;
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b0;
+  apb.pprot <= 3'b000;
+endtask
+
+task automatic rd(logic [11:0] addr, output logic [31:0] data);
+  bit slverr;
+  int waits;
+  bus(1'b0, addr, 0, 0, data, slverr, waits);
+  if (slverr) fail($sformatf("PSLVERR on a read of 0x%03h", addr));
+  if (waits != 0) fail($sformatf("%0d wait states on a read of 0x%03h", waits, addr));
+endtask
+
+task automatic wr(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  logic [31:0] unused;
+  bit slverr;
+  int waits;
+  bus(1'b1, addr, data, strb, unused, slverr, waits);
+  if (slverr) fail($sformatf("PSLVERR on a write of 0x%03h", addr));
+  if (waits != 0) fail($sformatf("%0d wait states on a write of 0x%03h", waits, addr));
+endtask
+
+task automatic expect_reg(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string what);
+  logic [31:0] data;
+  rd(addr, data);
+  if ((data & mask) !== (expected & mask))
+    fail($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h under 0x%08h", what, addr, data, expected, mask));
+endtask
+
+function automatic int find_reg(logic [11:0] addr);
+  foreach (regs[i]) if (regs[i].addr == addr) return i;
+  return -1;
+endfunction
+
+// every register at its reset value, apart from the listed addresses
+task automatic check_reset_values(string when, logic [11:0] skip = 12'hFFF);
+  foreach (regs[i]) begin
+    if (regs[i].addr == skip) continue;
+    expect_reg(regs[i].addr, regs[i].reset, regs[i].known, $sformatf("%s, %s", when, regs[i].name));
+  end
+endtask
+
+task automatic wait_srst_ack(int ch, bit level, int unsigned limit = 20000);
+  logic [31:0] status;
+  longint unsigned start = cycle;
+  do rd(ch_reg(ch, REG_CH_STATUS), status); while (status[CH_STATUS_SRST_ACK] !== level && cycle - start < limit);
+  if (status[CH_STATUS_SRST_ACK] !== level)
+    fail($sformatf("channel %0d: SRST_ACK not %0d within %0d cycles", ch, level, limit));
+endtask
+
+// reset values, access types and masks
+task automatic check_access();
+  logic [31:0] data;
+  foreach (regs[i]) begin
+    reg_t r = regs[i];
+    case (r.kind)
+      K_RW: begin
+        wr(r.addr, 32'hFFFF_FFFF);
+        expect_reg(r.addr, r.mask, r.known, {r.name, " after all ones"});
+        wr(r.addr, 32'h0);
+        expect_reg(r.addr, 32'h0, r.known, {r.name, " after all zeros"});
+        wr(r.addr, r.reset);
+        expect_reg(r.addr, r.reset, '1, {r.name, " restored"});
+      end
+      K_RO: begin
+        rd(r.addr, data);
+        wr(r.addr, 32'hFFFF_FFFF);
+        if (r.known != 0) expect_reg(r.addr, r.reset, r.known, {r.name, " after a write of all ones"});
+        wr(r.addr, 32'h0);
+        if (r.known != 0) expect_reg(r.addr, r.reset, r.known, {r.name, " after a write of all zeros"});
+      end
+      K_W1C: begin
+        wr(r.addr, 32'hFFFF_FFFF);
+        expect_reg(r.addr, 32'h0, '1, {r.name, " after all ones"});
+        wr(r.addr, 32'h0);
+        expect_reg(r.addr, 32'h0, '1, {r.name, " after all zeros"});
+      end
+      K_CTRL: begin
+        wr(r.addr, 32'hFFFF_FFFF);
+        expect_reg(r.addr, r.mask, '1, {r.name, " after all ones (COMMIT reads 0)"});
+        wr(r.addr, 32'h0);
+        expect_reg(r.addr, 32'h0, '1, {r.name, " after all zeros"});
+        wait_srst_ack(int'((r.addr - REG_CH_BASE0) / REG_CH_STRIDE), 1'b0);
+      end
+    endcase
+  end
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  check_reset_values("after the access sweep");
+endtask
+
+// byte lanes on a plain register, a masked one, a shadowed one and CH_CTRL
+task automatic check_lanes();
+  logic [11:0] addrs[4] = '{REG_IF_FCW, ch_reg(0, REG_CH_AGC), ch_reg(0, REG_CH_FRAME), ch_reg(0, REG_CH_LIMITS)};
+  logic [31:0] masks[4] = '{32'hFFFF_FFFF, REG_CH_AGC_MASK, REG_CH_FRAME_MASK, REG_CH_LIMITS_MASK};
+  logic [31:0] expected;
+  for (int i = 0; i < 4; i++) begin
+    wr(addrs[i], 32'h0);
+    expected = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      wr(addrs[i], 32'hFFFF_FFFF, 4'(1 << lane));
+      expected |= masks[i] & (32'hFF << (8 * lane));
+      expect_reg(addrs[i], expected, '1, $sformatf("lane %0d write", lane));
+    end
+    wr(addrs[i], 32'h0, 4'h0);
+    expect_reg(addrs[i], masks[i], '1, "write with no strobes");
+    wr(addrs[i], 32'h0, 4'b0101);
+    expect_reg(addrs[i], masks[i] & 32'hFF00_FF00, '1, "lanes 0 and 2 cleared");
+    wr(addrs[i], regs[find_reg(addrs[i])].reset);
+  end
+  wr(ch_reg(0, REG_CH_CTRL), 32'hFFFF_FFFF, 4'b1110);
+  expect_reg(ch_reg(0, REG_CH_CTRL), CTRL_MASK & 32'hFFFF_FF00, '1, "CH_CTRL with lane 0 off");
+  wr(ch_reg(0, REG_CH_CTRL), 32'h0);
+endtask
+
+// the whole 4 KB window: PSLVERR and zero data exactly where no register is
+task automatic check_decode();
+  logic [31:0] data;
+  bit slverr;
+  int waits;
+  for (int w = 0; w < 1024; w++) begin
+    bus(1'b0, 12'(4 * w), 0, 0, data, slverr, waits);
+    if (slverr !== !mapped[w]) fail($sformatf("read of 0x%03h: PSLVERR %0d, register %s", 4 * w, slverr,
+                                              mapped[w] ? "present" : "absent"));
+    if (!mapped[w] && data !== 32'h0) fail($sformatf("read of unmapped 0x%03h returned 0x%08h", 4 * w, data));
+  end
+  for (int w = 0; w < 1024; w++) begin
+    if (mapped[w]) continue;
+    bus(1'b1, 12'(4 * w), 32'hFFFF_FFFF, 4'hF, data, slverr, waits);
+    if (!slverr) fail($sformatf("write of unmapped 0x%03h completed without PSLVERR", 4 * w));
+    if (waits != 0) fail($sformatf("%0d wait states on a write of unmapped 0x%03h", waits, 4 * w));
+  end
+  check_reset_values("after writes to every unmapped address");
+
+  // low address bits and PPROT play no part
+  for (int b = 1; b < 4; b++) expect_reg(REG_ID | 12'(b), REG_ID_VALUE, '1, "ID with low address bits set");
+  bus(1'b1, REG_IF_FCW | 12'h3, 32'h1234_5678, 4'hF, data, slverr, waits, 3'b111);
+  if (slverr) fail("PSLVERR on a write with PPROT 7 and address bits 1:0 set");
+  bus(1'b0, REG_IF_FCW, 0, 0, data, slverr, waits, 3'b111);
+  if (slverr || data !== 32'h1234_5678) fail($sformatf("IF_FCW read 0x%08h with PPROT 7", data));
+  wr(REG_IF_FCW, REG_IF_FCW_RST);
+endtask
+
+// interrupt status, enable mask and the irq level
+task automatic check_irq_level(bit expected, string what);
+  @(negedge clk);
+  if (irq !== expected) fail($sformatf("irq %b, expected %b, %s", irq, expected, what));
+endtask
+
+task automatic check_interrupts();
+  logic [31:0] done0 = 32'(irq_bit(0, IRQ_SRST_DONE));
+  logic [31:0] dma_idle = 32'h1 << IRQ_DMA_IDLE;
+  logic [31:0] data;
+
+  // enable mask and level on channel 0's SRST_DONE, while SRST is held
+  wr(REG_IRQ_ENABLE, 32'h0);
+  wr(ch_reg(0, REG_CH_CTRL), CTRL_SRST);
+  wait_srst_ack(0, 1'b1);
+  expect_reg(REG_IRQ_STATUS, done0, '1, "SRST_DONE of channel 0");
+  check_irq_level(1'b0, "SRST_DONE set but not enabled");
+  wr(REG_IRQ_ENABLE, done0);
+  check_irq_level(1'b1, "SRST_DONE set and enabled");
+  wr(REG_IRQ_ENABLE, IRQ_MASK & ~done0);
+  check_irq_level(1'b0, "every source but SRST_DONE enabled");
+  wr(REG_IRQ_ENABLE, IRQ_MASK);
+  check_irq_level(1'b1, "every source enabled");
+  wr(REG_IRQ_STATUS, IRQ_MASK & ~done0);
+  expect_reg(REG_IRQ_STATUS, done0, '1, "W1C of the other bits");
+  wr(REG_IRQ_STATUS, 32'h0);
+  expect_reg(REG_IRQ_STATUS, done0, '1, "write of zero");
+  wr(REG_IRQ_STATUS, done0, 4'b1110);
+  expect_reg(REG_IRQ_STATUS, done0, '1, "W1C with its lane off");
+  check_irq_level(1'b1, "after the W1C with its lane off");
+  wr(REG_IRQ_STATUS, done0, 4'b0001);
+  check_irq_level(1'b0, "SRST_DONE cleared");
+  expect_reg(REG_IRQ_STATUS, 0, '1, "SRST_DONE cleared");
+  repeat (50) @(posedge clk);
+  expect_reg(REG_IRQ_STATUS, 0, '1, "SRST_DONE cleared while SRST is still held");
+  wr(ch_reg(0, REG_CH_CTRL), 32'h0);
+  wait_srst_ack(0, 1'b0);
+  expect_reg(REG_IRQ_STATUS, 0, '1, "after the release of SRST");
+
+  // SRST_DONE of every channel lands on its own bit
+  for (int c = 0; c < NCH; c++) begin
+    wr(ch_reg(c, REG_CH_CTRL), CTRL_SRST);
+    wait_srst_ack(c, 1'b1);
+    expect_reg(REG_IRQ_STATUS, 32'(irq_bit(c, IRQ_SRST_DONE)), '1, $sformatf("SRST_DONE of channel %0d", c));
+    wr(ch_reg(c, REG_CH_CTRL), 32'h0);
+    wait_srst_ack(c, 1'b0);
+    wr(REG_IRQ_STATUS, IRQ_MASK);
+  end
+
+  // A stop while the DMA is already idle is logged only, because it is not
+  // clear that the DMA then "becomes" idle.
+  wr(REG_DMA_CTRL, 32'h1 << DMA_CTRL_ENABLE);
+  wr(REG_DMA_CTRL, 32'h3);
+  repeat (20) @(posedge clk);
+  expect_reg(REG_DMA_STATUS, 32'h1, 32'h1, "DMA_STATUS.IDLE after a stop");
+  rd(REG_IRQ_STATUS, data);
+  $display("stop of an idle DMA: IRQ_STATUS 0x%06h", data[23:0]);
+  wr(REG_DMA_CTRL, 32'h0);
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  wr(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// stop the DMA while it is busy, then wait for DMA_IDLE
+task automatic check_dma_stop();
+  logic [31:0] status;
+  logic [31:0] data;
+  longint unsigned start = cycle;
+  wr(REG_IRQ_STATUS, 32'h1 << IRQ_DMA_IDLE);
+  do rd(REG_DMA_STATUS, status); while (status[DMA_STATUS_IDLE] && cycle - start < 400000);
+  if (status[DMA_STATUS_IDLE]) begin
+    fail("DMA never seen busy in 400,000 cycles of TRACK, so DMA_IDLE after a stop is untested");
+    return;
+  end
+  wr(REG_DMA_CTRL, 32'h3);
+  start = cycle;
+  do rd(REG_DMA_STATUS, status); while (!status[DMA_STATUS_IDLE] && cycle - start < 20000);
+  if (!status[DMA_STATUS_IDLE]) fail("DMA_STATUS.IDLE not set within 20,000 cycles of a stop");
+  rd(REG_IRQ_STATUS, data);
+  if (!data[IRQ_DMA_IDLE]) fail("no DMA_IDLE interrupt after a stop of the busy DMA");
+  wr(REG_IRQ_STATUS, 32'h1 << IRQ_DMA_IDLE);
+  dma_start();
+endtask
+
+// One soft reset of idle channel 0 with a single transfer k cycles after the
+// SRST write. The IRQ_STATUS afterwards is returned.
+task automatic srst_trial(int k, bit write, output bit seen, output bit after);
+  logic [31:0] data;
+  bit slverr;
+  int waits;
+  logic [31:0] done = 32'(irq_bit(0, IRQ_SRST_DONE));
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  wr(ch_reg(0, REG_CH_CTRL), CTRL_SRST);
+  repeat (k) @(posedge clk);
+  bus(write, REG_IRQ_STATUS, done, 4'hF, data, slverr, waits);
+  seen = data[IRQ_SRST_DONE];
+  wait_srst_ack(0, 1'b1);
+  rd(REG_IRQ_STATUS, data);
+  after = data[IRQ_SRST_DONE];
+  wr(ch_reg(0, REG_CH_CTRL), 32'h0);
+  wait_srst_ack(0, 1'b0);
+endtask
+
+// A W1C write in the cycle of the event must leave the bit set. Reads find
+// the event cycle first: a read sees the bit from the cycle after it.
+task automatic check_w1c_collision();
+  bit seen;
+  bit after;
+  bit seen_again;
+  int first = -1;
+  for (int k = 0; k < 400 && first < 0; k++) begin
+    srst_trial(k, 1'b0, seen, after);
+    if (seen) first = k;
+  end
+  if (first < 1) begin
+    fail($sformatf("SRST_DONE event cycle not found by reads (first read offset %0d)", first));
+    return;
+  end
+  srst_trial(first - 1, 1'b0, seen, after);
+  srst_trial(first, 1'b0, seen_again, after);
+  if (seen || !seen_again) begin
+    fail("SRST_DONE timing not repeatable, so the W1C collision could not be placed");
+    return;
+  end
+  $display("SRST_DONE first seen by a read issued %0d cycles after the SRST write", first);
+
+  srst_trial(first - 2, 1'b1, seen, after);
+  if (!after) fail("W1C one cycle before the SRST_DONE event left the bit clear");
+  srst_trial(first - 1, 1'b1, seen, after);
+  if (!after) fail("W1C in the cycle of the SRST_DONE event cleared the bit, the event must win");
+  srst_trial(first, 1'b1, seen, after);
+  if (after) fail("W1C one cycle after the SRST_DONE event left the bit set");
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+endtask
+
+// commit outside TRACK applies at once, so the flag is never seen set
+task automatic check_commit_idle();
+  wr(ch_reg(0, REG_CH_SF), 32'd24);
+  expect_reg(ch_reg(0, REG_CH_SF), 32'd24, '1, "shadow SF read back");
+  expect_reg(ch_reg(0, REG_CH_STATUS), 0, PENDING, "COMMIT_PENDING before any commit");
+  wr(ch_reg(0, REG_CH_CTRL), CTRL_COMMIT);
+  expect_reg(ch_reg(0, REG_CH_STATUS), 0, PENDING, "COMMIT_PENDING just after a commit outside TRACK");
+  expect_reg(ch_reg(0, REG_CH_CTRL), 0, '1, "CH_CTRL after a COMMIT write");
+  expect_reg(ch_reg(0, REG_CH_SF), 32'd24, '1, "shadow SF after the commit");
+  wr(ch_reg(0, REG_CH_SF), REG_CH_SF_RST);
+  wr(ch_reg(0, REG_CH_CTRL), CTRL_COMMIT);
+endtask
+
+// In TRACK the flag is set until the next symbol boundary. A read three
+// cycles after the COMMIT write can miss it when a boundary falls in between,
+// so a few tries are allowed.
+task automatic check_commit_track(int ch);
+  logic [31:0] status;
+  longint unsigned start;
+  int set_seen = 0;
+  for (int t = 0; t < 6; t++) begin
+    repeat (37 * t) @(posedge clk);
+    wr(ch_reg(ch, REG_CH_CTRL), CTRL_ENABLE | CTRL_COMMIT);
+    start = cycle;
+    rd(ch_reg(ch, REG_CH_STATUS), status);
+    if (status[CH_STATUS_COMMIT_PENDING]) set_seen++;
+    while (status[CH_STATUS_COMMIT_PENDING] && cycle - start < 4 * SYMBOL_CYCLES) rd(ch_reg(ch, REG_CH_STATUS), status);
+    if (status[CH_STATUS_COMMIT_PENDING])
+      fail($sformatf("channel %0d: COMMIT_PENDING still set %0d cycles after a commit in TRACK", ch, cycle - start));
+    else if (cycle - start > SYMBOL_CYCLES + 8)
+      fail($sformatf("channel %0d: COMMIT_PENDING cleared %0d cycles after a commit, more than a symbol", ch,
+                     cycle - start));
+    if (int'(status[2:0]) != ST_TRACK) fail($sformatf("channel %0d left TRACK on a commit of unchanged values", ch));
+  end
+  if (set_seen < 4) fail($sformatf("channel %0d: COMMIT_PENDING seen set after %0d of 6 commits in TRACK", ch, set_seen));
+
+  // COMMIT needs strobe 0
+  wr(ch_reg(ch, REG_CH_CTRL), CTRL_COMMIT, 4'b1110);
+  for (int i = 0; i < 4; i++) expect_reg(ch_reg(ch, REG_CH_STATUS), 0, PENDING, "COMMIT written with lane 0 off");
+  expect_reg(ch_reg(ch, REG_CH_CTRL), CTRL_ENABLE, '1, "CH_CTRL after a write with lane 0 off");
+endtask
+
+// a shadow write alone must not reach the running channel
+task automatic check_shadow_track(int ch);
+  logic [31:0] status;
+  logic [31:0] irq_seen;
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  if (!status[CH_STATUS_SYM_LOCK]) begin
+    repeat (50 * SYMBOL_CYCLES) @(posedge clk);
+    rd(ch_reg(ch, REG_CH_STATUS), status);
+  end
+  if (!status[CH_STATUS_SYM_LOCK]) fail($sformatf("channel %0d in TRACK without symbol lock", ch));
+  wr(ch_reg(ch, REG_CH_SF), 32'd37);
+  wr(ch_reg(ch, REG_CH_TRK), REG_CH_TRK_RST | (32'd5 << TRK_DUMP_LEN_LSB));
+  repeat (60 * SYMBOL_CYCLES) @(posedge clk);
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  if (int'(status[2:0]) != ST_TRACK || !status[CH_STATUS_SYM_LOCK] || status[CH_STATUS_COMMIT_PENDING])
+    fail($sformatf("channel %0d status 0x%04h after uncommitted shadow writes of SF 37", ch, status[13:0]));
+  rd(REG_IRQ_STATUS, irq_seen);
+  if (irq_seen[8*ch+IRQ_LOCK_LOSS]) fail($sformatf("channel %0d lost lock after uncommitted shadow writes", ch));
+  expect_reg(ch_reg(ch, REG_CH_SF), 32'd37, '1, "shadow SF in TRACK");
+  wr(ch_reg(ch, REG_CH_SF), 32'd12);
+  wr(ch_reg(ch, REG_CH_TRK), REG_CH_TRK_RST);
+endtask
+
+// Release SRST and start the next transfer in the very next cycle, a
+// CH_THETA write of the same channel, which must take no wait state.
+task automatic release_then_access(int ch, logic [31:0] ctrl, logic [31:0] theta);
+  int waits = 0;
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b1;
+  apb.paddr <= ch_reg(ch, REG_CH_CTRL);
+  apb.pwdata <= ctrl;
+  apb.pstrb <= 4'hF;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  do @(posedge clk); while (apb.pready !== 1'b1);
+  apb.penable <= 1'b0;
+  apb.paddr <= ch_reg(ch, REG_CH_THETA);
+  apb.pwdata <= theta;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  @(posedge clk);
+  while (apb.pready !== 1'b1 && waits < 100) begin
+    waits++;
+    @(posedge clk);
+  end
+  if (apb.pslverr === 1'b1) fail("PSLVERR on the access right after the soft reset");
+  if (waits != 0) fail($sformatf("%0d wait states on the access right after the soft reset", waits));
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b0;
+  expect_reg(ch_reg(ch, REG_CH_THETA), theta, '1, "CH_THETA written right after the soft reset");
+endtask
+
+// soft reset of one channel while the other keeps running
+localparam logic [7:0] KEPT_REGS[6] = '{REG_CH_SF, REG_CH_THETA, REG_CH_FLL, REG_CH_LIMITS, REG_CH_TRK, REG_CH_AGC};
+
+task automatic soft_reset_alone(int ch);
+  logic [31:0] kept[6];
+  logic [31:0] counts_before[6];
+  logic [31:0] data;
+  logic [31:0] status;
+  logic [31:0] other_before;
+  logic [31:0] irq_seen;
+  int other = 1 - ch;
+
+  wr(ch_reg(ch, REG_CH_THETA), REG_CH_THETA_RST + 32'(ch + 3));
+  foreach (KEPT_REGS[i]) rd(ch_reg(ch, KEPT_REGS[i]), kept[i]);
+  for (int i = 0; i < 6; i++) rd(ch_reg(ch, REG_CH_CNT_FRAMES + 8'(4 * i)), counts_before[i]);
+  if (NCH == 2) rd(ch_reg(other, REG_CH_STATUS), other_before);
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  $display("cycle %0d: soft reset of channel %0d in state %0d", cycle, ch, status[2:0]);
+  if (int'(status[2:0]) == ST_IDLE) fail($sformatf("channel %0d idle before its soft reset", ch));
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+
+  wr(ch_reg(ch, REG_CH_CTRL), CTRL_ENABLE | CTRL_SRST);
+  wait_srst_ack(ch, 1'b1, 600000);
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  if (int'(status[2:0]) != ST_IDLE) fail($sformatf("channel %0d in state %0d during its soft reset", ch, status[2:0]));
+  rd(REG_IRQ_STATUS, irq_seen);
+  if (!irq_seen[8*ch+IRQ_SRST_DONE]) fail($sformatf("no SRST_DONE of channel %0d", ch));
+  if (NCH == 2 && irq_seen[8*other+IRQ_SRST_DONE]) fail($sformatf("SRST_DONE of channel %0d as well", other));
+  repeat (3000) @(posedge clk);
+
+  foreach (KEPT_REGS[i])
+    expect_reg(ch_reg(ch, KEPT_REGS[i]), kept[i], '1, $sformatf("channel %0d register kept in soft reset", ch));
+  for (int i = 0; i < 6; i++) begin
+    rd(ch_reg(ch, REG_CH_CNT_FRAMES + 8'(4 * i)), data);
+    if (data < counts_before[i]) fail($sformatf("channel %0d counter 0x%02h went from %0d to %0d in soft reset", ch,
+                                                REG_CH_CNT_FRAMES + 4 * i, counts_before[i], data));
+  end
+  if (NCH == 2) begin
+    rd(ch_reg(other, REG_CH_STATUS), status);
+    if (int'(status[2:0]) == ST_IDLE || status[CH_STATUS_SRST_ACK])
+      fail($sformatf("channel %0d status 0x%04h during the other's soft reset", other, status[13:0]));
+    if (int'(other_before[2:0]) == ST_TRACK && int'(status[2:0]) != ST_TRACK)
+      fail($sformatf("channel %0d left TRACK during the other's soft reset", other));
+  end
+
+  release_then_access(ch, CTRL_ENABLE, REG_CH_THETA_RST + 32'(ch + 5));
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  if (status[CH_STATUS_SRST_ACK]) fail($sformatf("channel %0d: SRST_ACK still set after the release", ch));
+  repeat (20000) @(posedge clk);
+  rd(ch_reg(ch, REG_CH_STATUS), status);
+  if (int'(status[2:0]) == ST_IDLE) fail($sformatf("channel %0d did not restart after its soft reset", ch));
+endtask
+
+// Hard reset in the access phase of a write: the transfer is held through
+// the reset and must complete one cycle after the first cycle after release.
+task automatic hard_reset_in_transfer(logic [31:0] value);
+  int edges = 0;
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b1;
+  apb.paddr <= REG_IF_FCW;
+  apb.pwdata <= value;
+  apb.pstrb <= 4'hF;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  #3 rst_n = 1'b0;
+  repeat (12) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+  do begin
+    @(posedge clk);
+    edges++;
+  end while (apb.pready !== 1'b1 && edges < 100);
+  if (edges != 4) fail($sformatf("held write completed on edge %0d after the reset release, edge 4 expected", edges));
+  if (apb.pslverr === 1'b1) fail("PSLVERR on the write held through reset");
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b0;
+endtask
+
+task automatic start_traffic();
+  track_config(0, 12);
+  if (NCH == 2) track_config(1, 12);
+  ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0400, -1);
+  if (NCH == 2) ring_setup(RING_CH1, 32'h8000_1000, 32'h0000_0400, -1);
+  dma_start();
+  channel_start(0);
+  if (NCH == 2) channel_start(1);
+endtask
+
+task automatic run_register_test();
+  logic [31:0] data;
+  bit slverr;
+  int waits;
+  bit reached;
+
+  build_map();
+  source[0] = make_track_source(301, 0.0, 1200.0, 0.0, 450.2, 12, 3, 512, 3001);
+  source[1] = make_track_source(311, 0.0, -300.0, 0.0, 87.9, 12, 6, 512, 3011);
+  source_on[0] = 1'b1;
+  source_on[1] = NCH == 2;
+
+  // first access after a hard reset takes exactly one wait state
+  hard_reset();
+  bus(1'b0, REG_ID, 0, 0, data, slverr, waits);
+  if (data !== REG_ID_VALUE || slverr || waits != 1)
+    fail($sformatf("first read after reset: 0x%08h, PSLVERR %0d, %0d wait states (1 expected)", data, slverr, waits));
+  check_reset_values("after reset");
+
+  check_decode();
+  check_access();
+  check_lanes();
+  check_interrupts();
+  check_w1c_collision();
+  check_commit_idle();
+  check_reset_values("after the idle checks");
+
+  // shadow and commit with channel 0 in TRACK
+  start_traffic();
+  wait_state(0, ST_TRACK, 6000000, reached);
+  if (!reached) fail("channel 0 did not reach TRACK, so the commit in TRACK is untested");
+  else begin
+    check_shadow_track(0);
+    check_commit_track(0);
+    check_dma_stop();
+  end
+
+  // soft resets in mid-traffic, each channel alone
+  soft_reset_alone(0);
+  if (NCH == 2) soft_reset_alone(1);
+
+  // hard reset in the middle of a write with the chain running
+  wr(REG_IRQ_ENABLE, IRQ_MASK);
+  repeat (5000) @(posedge clk);
+  hard_reset_in_transfer(32'h5A5A_0001);
+  expect_reg(REG_IF_FCW, 32'h5A5A_0001, '1, "IF_FCW written by the transfer held through reset");
+  check_reset_values("after the hard reset in mid-traffic", REG_IF_FCW);
+  wr(REG_IF_FCW, REG_IF_FCW_RST);
+
+  // bits that never set
+  rd(REG_IRQ_STATUS, data);
+  if (data[31:20] != 0 || (NCH == 1 && data[15:8] != 0))
+    fail($sformatf("IRQ_STATUS 0x%08h has a bit set that never sets in this build", data));
+  finish_test();
+endtask
