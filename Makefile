@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 300
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants clean
 
 all: lint elab test
 
@@ -59,6 +59,13 @@ test:
 	done; \
 	echo; echo "summary"; printf "$$rows" | awk '{ n[$$2]++ } END { for (r in n) printf "  %-12s %d\n", r, n[r] }'; \
 	exit $$status
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
+# MUTANT_UNITS limits the run to the listed units; empty runs every row.
+MUTANT_UNITS ?=
+
+mutants:
+	@python3 dv/mutants/mutate.py run --build-cmd "$(MUTANT_BUILD)" --sim-cmd "$(MUTANT_SIM)" $(MUTANT_UNITS)
 
 clean:
 	rm -rf build
