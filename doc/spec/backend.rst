@@ -276,7 +276,10 @@ Frame outcomes
 ~~~~~~~~~~~~~~
 
 Each channel has two slots of 1,024 bytes. A frame takes the channel's next
-slot when it starts. Slots are used alternately and freed in order. If the
+slot when it starts, and the slot after it becomes the next one. Offered
+frames therefore use the slots alternately, and the DMA frees them in order.
+A frame that is dropped or cut short gives its slot back at once, and that
+slot becomes the next one again, so the following frame reuses it. If the
 next slot is still held, the whole frame runs without storing. A slot freed
 by ``dma_frame_done`` in the same cycle as a frame start is available to it.
 

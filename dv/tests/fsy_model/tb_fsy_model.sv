@@ -459,7 +459,8 @@ module tb_fsy_model;
       next_slot[c] = 0;
       has_slot[c] = 0;
     end
-    slot_reuse = $test$plusargs("slot_reuse");
+    // a dropped or cut frame hands its slot to the next frame
+    slot_reuse = 1;
     configure(0, 64, 64, 2, 3, 2, 1, 8'h5A, 1, 0, 3);
     configure(1, 37, 37, 0, 0, 0, 0, 8'hC3, 1, 1, 5);
     seq_track = '1;
@@ -553,7 +554,7 @@ module tb_fsy_model;
                exp_frame[c].size());
       end
     end
-    $display("%0d offered frames in a slot other than the alternating one", slot_errors);
+    $display("%0d offered frames in a slot other than the one the slot rule gives", slot_errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
