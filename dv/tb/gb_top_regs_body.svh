@@ -350,9 +350,9 @@ task automatic check_dma_stop();
   logic [31:0] data;
   longint unsigned start = cycle;
   wr(REG_IRQ_STATUS, 32'h1 << IRQ_DMA_IDLE);
-  do rd(REG_DMA_STATUS, status); while (status[DMA_STATUS_IDLE] && cycle - start < 400000);
+  do rd(REG_DMA_STATUS, status); while (status[DMA_STATUS_IDLE] && cycle - start < 1500000);
   if (status[DMA_STATUS_IDLE]) begin
-    fail("DMA never seen busy in 400,000 cycles of TRACK, so DMA_IDLE after a stop is untested");
+    fail("DMA never seen busy in 1,500,000 cycles of TRACK, so DMA_IDLE after a stop is untested");
     return;
   end
   wr(REG_DMA_CTRL, 32'h3);
@@ -438,6 +438,8 @@ task automatic check_commit_track(int ch);
   int set_seen = 0;
   for (int t = 0; t < 6; t++) begin
     repeat (37 * t) @(posedge clk);
+    rd(ch_reg(ch, REG_CH_STATUS), status);
+    $display("cycle %0d: channel %0d status 0x%04h before commit %0d", cycle, ch, status[13:0], t);
     wr(ch_reg(ch, REG_CH_CTRL), CTRL_ENABLE | CTRL_COMMIT);
     start = cycle;
     rd(ch_reg(ch, REG_CH_STATUS), status);
@@ -448,7 +450,8 @@ task automatic check_commit_track(int ch);
     else if (cycle - start > SYMBOL_CYCLES + 8)
       fail($sformatf("channel %0d: COMMIT_PENDING cleared %0d cycles after a commit, more than a symbol", ch,
                      cycle - start));
-    if (int'(status[2:0]) != ST_TRACK) fail($sformatf("channel %0d left TRACK on a commit of unchanged values", ch));
+    if (int'(status[2:0]) != ST_TRACK)
+      fail($sformatf("channel %0d status 0x%04h after commit %0d of unchanged values, TRACK left", ch, status[13:0], t));
   end
   if (set_seen < 4) fail($sformatf("channel %0d: COMMIT_PENDING seen set after %0d of 6 commits in TRACK", ch, set_seen));
 
@@ -595,14 +598,17 @@ task automatic hard_reset_in_transfer(logic [31:0] value);
   apb.pwrite <= 1'b0;
 endtask
 
+// frames from the model on every channel, so the DMA has records to write
+localparam int FRAME_LEN = 16;
+int link[2];
+
 task automatic start_traffic();
-  track_config(0, 12);
-  if (NCH == 2) track_config(1, 12);
-  ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0400, -1);
-  if (NCH == 2) ring_setup(RING_CH1, 32'h8000_1000, 32'h0000_0400, -1);
+  for (int c = 0; c < NCH; c++) begin
+    channel_config(c, 12, FRAME_LEN, c + 5);
+    ring_setup(c, 32'h8000_0000 + 32'(c) * 32'h1000, 32'h0000_0400, link[c]);
+  end
   dma_start();
-  channel_start(0);
-  if (NCH == 2) channel_start(1);
+  for (int c = 0; c < NCH; c++) channel_start(c);
 endtask
 
 task automatic run_register_test();
@@ -612,8 +618,12 @@ task automatic run_register_test();
   bit reached;
 
   build_map();
-  source[0] = make_track_source(301, 0.0, 1200.0, 0.0, 450.2, 12, 3, 512, 3001);
-  source[1] = make_track_source(311, 0.0, -300.0, 0.0, 87.9, 12, 6, 512, 3011);
+  for (int c = 0; c < 2; c++) begin
+    link[c] = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, c + 5, 11 + c, 100);
+    gbm_link_frames(link[c], 60);
+  end
+  source[0] = make_source(link[0], 21, 3.0, 2500.0, 400.25, 12, 5);
+  source[1] = make_source(link[1], 22, 3.0, -1800.0, 97.5, 12, 9);
   source_on[0] = 1'b1;
   source_on[1] = NCH == 2;
 
