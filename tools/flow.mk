@@ -4,6 +4,9 @@
 SIM ?= poppy
 SIM_TEST = $(SIM) sim -F $$list --top $$top --seed $$seed -initreg random:$$seed
 
+# the same as a template for the test runner, which fills in {list}, {top} and {seed}
+SIM_TEST_CMD = $(SIM) sim -F {list} --top {top} --seed {seed} -initreg random:{seed}
+
 # lint, run on each build with shell variables list and top set by the caller
 VERILATOR ?= verilator
 SLANG ?= slang
