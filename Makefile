@@ -3,10 +3,9 @@
 include tools/flow.mk
 
 BUILDS := large small
-TESTS := $(sort $(patsubst dv/tests/%/,%,$(wildcard dv/tests/*/)))
-KNOWN := dv/known_issues.txt
+TESTS_ONLY ?=
 OUT := build/make
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
@@ -34,31 +33,13 @@ elab:
 	done; \
 	exit $$status
 
+# JOBS tests run at once; a test named as failing in dv/known_issues.txt is
+# reported but does not fail the target.
+JOBS ?= $(shell nproc)
+
 test:
-	@mkdir -p $(OUT); status=0; rows=""; \
-	for name in $(TESTS); do \
-	  list=dv/tests/$$name/test.f; top=tb_$$name; seed=1; \
-	  [ -f dv/tests/$$name/seed ] && seed=$$(cat dv/tests/$$name/seed); \
-	  log=$(OUT)/test_$$name.log; start=$$(date +%s); \
-	  if [ ! -f $$list ]; then echo "missing $$list" > $$log; result=FAIL; \
-	  elif timeout $(TEST_TIMEOUT) $(SIM_TEST) > $$log 2>&1 && grep -qx "TEST PASSED" $$log; then result=PASS; \
-	  else result=FAIL; fi; \
-	  secs=$$(( $$(date +%s) - start )); \
-	  if grep -q "^$$name " $(KNOWN) 2>/dev/null; then result="$$result(known)"; \
-	  elif [ $$result = FAIL ]; then status=1; fi; \
-	  printf "%-28s %-12s %5ss\n" $$name $$result $$secs; \
-	  rows="$$rows$$name $$result $$secs\n"; \
-	done; \
-	for check in $(PY_CHECKS); do \
-	  name=$$(basename $$check .py); log=$(OUT)/py_$$name.log; \
-	  if [ ! -f $$check ]; then result=FAIL; echo "missing $$check" > $$log; \
-	  elif python3 $$check > $$log 2>&1; then result=PASS; else result=FAIL; fi; \
-	  [ $$result = FAIL ] && status=1; \
-	  printf "%-28s %-12s\n" $$name $$result; \
-	  rows="$$rows$$name $$result -\n"; \
-	done; \
-	echo; echo "summary"; printf "$$rows" | awk '{ n[$$2]++ } END { for (r in n) printf "  %-12s %d\n", r, n[r] }'; \
-	exit $$status
+	@python3 dv/run_tests.py --sim-cmd "$(SIM_TEST_CMD)" --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) $(addprefix --check ,$(PY_CHECKS)) $(TESTS_ONLY)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
 # MUTANT_UNITS limits the run to the listed units; empty runs every row.

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Run every test folder of dv/tests in parallel and print a summary."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+
+
+def known_failures(path):
+    names = {}
+    if not os.path.exists(path):
+        return names
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split(None, 2)
+            if len(fields) >= 2 and fields[0] == "failing":
+                names[fields[1]] = fields[2].strip() if len(fields) > 2 else ""
+    return names
+
+
+def run_test(name, args):
+    folder = os.path.join("dv", "tests", name)
+    listing = os.path.join(folder, "test.f")
+    seed = "1"
+    seed_file = os.path.join(ROOT, folder, "seed")
+    if os.path.exists(seed_file):
+        seed = open(seed_file).read().strip()
+    log_path = os.path.join(ROOT, args.out, "test_%s.log" % name)
+    start = time.time()
+    if not os.path.exists(os.path.join(ROOT, listing)):
+        with open(log_path, "w") as log:
+            log.write("missing %s\n" % listing)
+        return name, "FAIL", 0
+    command = args.sim_cmd.format(list=listing, top="tb_" + name, seed=seed)
+    with open(log_path, "w") as log:
+        try:
+            done = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=args.timeout)
+            code = done.returncode
+        except subprocess.TimeoutExpired:
+            log.write("\nwall-clock time-out after %d s\n" % args.timeout)
+            code = -1
+    with open(log_path) as log:
+        passed = code == 0 and any(line.strip() == "TEST PASSED" for line in log)
+    return name, "PASS" if passed else "FAIL", int(time.time() - start)
+
+
+def run_check(path, args):
+    name = os.path.splitext(os.path.basename(path))[0]
+    log_path = os.path.join(ROOT, args.out, "py_%s.log" % name)
+    start = time.time()
+    if not os.path.exists(os.path.join(ROOT, path)):
+        return name, "FAIL", 0
+    with open(log_path, "w") as log:
+        code = subprocess.run([sys.executable, path], cwd=ROOT, stdout=log,
+                              stderr=subprocess.STDOUT).returncode
+    return name, "PASS" if code == 0 else "FAIL", int(time.time() - start)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--out", default="build/make")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--check", action="append", default=[])
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+
+    os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
+    tests = args.tests or sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "tests"))
+                                 if os.path.isdir(os.path.join(ROOT, "dv", "tests", name)))
+    known = known_failures(os.path.join(ROOT, args.known))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda name: run_test(name, args), tests))
+        results += list(pool.map(lambda path: run_check(path, args), args.check))
+
+    status = 0
+    counts = {}
+    for name, result, seconds in results:
+        if name in known:
+            result += "(known)"
+        elif result == "FAIL":
+            status = 1
+        counts[result] = counts.get(result, 0) + 1
+        print("%-28s %-12s %5d s" % (name, result, seconds))
+    stale = sorted(name for name, result, _ in results if name in known and result == "PASS")
+    print()
+    for result in sorted(counts):
+        print("  %-12s %d" % (result, counts[result]))
+    for name in stale:
+        print("  %s passes but is listed as failing in %s" % (name, args.known))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
