@@ -190,14 +190,24 @@ def run_one(row, args):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+    for name in os.listdir(ROOT):
+        if name in ("build", ".git"):
+            continue
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, name))
+        else:
+            shutil.copy(source, work)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+
+    # a line that moved is found by its text, nearest to where it was drawn
+    drawn = int(row["line"])
+    places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return "line-gone"
+    number = min(places, key=lambda place: abs(place - drawn))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(target, "w") as handle:
