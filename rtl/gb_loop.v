@@ -54,6 +54,10 @@ module gb_loop #(
   localparam LOCK_W = LOOP2_LOCK_FIELD_W;
   localparam COUNT_W = 8;
   localparam STEP_W = 5;
+  localparam LEN_W = 6;
+  localparam SHIFT_W = 7;
+  localparam [SHIFT_W-1:0] NORM_BITS = 7'd23;
+  localparam [SHIFT_W-1:0] CODE_NORM_BITS = 7'd26;
 
   // engine steps
   localparam [STEP_W-1:0] STEP_DUMP_END = 5'd12;
@@ -162,6 +166,8 @@ module gb_loop #(
   reg signed [PROD_W-1:0] cross_a_q;
   reg signed [PROD_W-1:0] cross_q;
   reg signed [PROD_W-1:0] dot_a_q;
+  reg [SHIFT_W-1:0] norm_shift_q;
+  reg [SHIFT_W-1:0] code_shift_q;
   reg signed [OP_W-1:0] e_code_q;
   reg signed [OP_W-1:0] e_pll_q;
   reg signed [OP_W-1:0] e_fll_q;
@@ -350,16 +356,30 @@ module gb_loop #(
   wire signed [SUM_W-1:0] job_sn = sum_sn_q[job_ch_q];
   wire signed [SUM_W-1:0] job_sc = sum_sc_q[job_ch_q];
   wire signed [SUM_W-1:0] job_sx = sum_sx_q[job_ch_q];
+  // We scale the errors by the prompt power, so one set of gains holds for
+  // every dump length and signal level. The shift brings SP just below
+  // 2^(23 - ERR_SHIFT), and is taken one step early to keep the leading-one
+  // encoder off the error path.
+  reg [LEN_W-1:0] sp_len;
+  integer k;
+  always @(*) begin
+    sp_len = {LEN_W{1'b0}};
+    for (k = 0; k < SUM_W - 1; k = k + 1) if (job_sp[k]) sp_len = k[LEN_W-1:0] + 1'b1;
+  end
+  wire [SHIFT_W-1:0] norm_sum = {1'b0, sp_len} + {{(SHIFT_W - LOOP1_ERR_SHIFT_W) {1'b0}}, err_shift};
+  wire [SHIFT_W-1:0] norm_shift = (norm_sum > NORM_BITS) ? norm_sum - NORM_BITS : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] code_shift = (norm_sum > CODE_NORM_BITS) ? norm_sum - CODE_NORM_BITS : {SHIFT_W{1'b0}};
+
   wire signed [SUM_W-1:0] code_diff = job_se - job_sl;
   wire signed [WIDE_W-1:0] code_err_wide = $signed(
       {{(WIDE_W - SUM_W) {code_diff[SUM_W-1]}}, code_diff}
-  ) >>> err_shift;
+  ) >>> code_shift_q;
   wire signed [WIDE_W-1:0] pll_err_wide = $signed(
       {{(WIDE_W - SUM_W) {job_sc[SUM_W-1]}}, job_sc}
-  ) >>> err_shift;
+  ) >>> norm_shift_q;
   wire signed [WIDE_W-1:0] fll_err_wide = $signed(
       {{(WIDE_W - SUM_W) {job_sx[SUM_W-1]}}, job_sx}
-  ) >>> err_shift;
+  ) >>> norm_shift_q;
   wire signed [TEST_W-1:0] sp_test = {{(TEST_W - SUM_W) {job_sp[SUM_W-1]}}, job_sp};
   wire signed [TEST_W-1:0] sn_test = {{(TEST_W - SUM_W) {job_sn[SUM_W-1]}}, job_sn};
   wire signed [TEST_W-1:0] el_test = {{(TEST_W - SUM_W) {job_se[SUM_W-1]}}, job_se} + {{(TEST_W - SUM_W) {job_sl[SUM_W-1]}}, job_sl};
@@ -403,6 +423,8 @@ module gb_loop #(
       cross_a_q <= {PROD_W{1'b0}};
       cross_q <= {PROD_W{1'b0}};
       dot_a_q <= {PROD_W{1'b0}};
+      norm_shift_q <= {SHIFT_W{1'b0}};
+      code_shift_q <= {SHIFT_W{1'b0}};
       e_code_q <= {OP_W{1'b0}};
       e_pll_q <= {OP_W{1'b0}};
       e_fll_q <= {OP_W{1'b0}};
@@ -455,6 +477,10 @@ module gb_loop #(
           5'd9: cross_a_q <= prod_q;
           5'd10: cross_q <= cross_a_q - prod_q;
           5'd11: dot_a_q <= prod_q;
+          STEP_DUMP_END: begin
+            norm_shift_q <= norm_shift;
+            code_shift_q <= code_shift;
+          end
           STEP_ERR: begin
             e_code_q <= sat16(code_err_wide);
             e_pll_q <= sat16(pll_err_wide);

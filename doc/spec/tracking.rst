@@ -278,7 +278,7 @@ Registers
      - 28:24
      - ``ERR_SHIFT``
      - 8
-     - right shift of the interval sums
+     - extra right shift of the errors, after scaling by the prompt power
    * - LOOP2
      - 15:0
      - ``AID_RATIO``
@@ -351,12 +351,29 @@ Per interval
 
 The dump that is the ``2^DUMPS_LOG2``-th since the channel became active or
 since the last interval end ends an interval. After its sums have been
-added, the errors are
+added, the errors are scaled by the prompt power of the interval, so that a
+set of gains gives the same loop bandwidths at every spreading factor and
+signal level. Let ``b`` be the bit length of ``SP`` (0 for ``SP = 0``, and
+``floor(log2(SP)) + 1`` otherwise), and
 
-* ``e_code = sat_16((SE - SL) >>> ERR_SHIFT)``
-* ``e_pll = sat_16(SC >>> ERR_SHIFT)``
-* ``e_fll = sat_16(SX >>> ERR_SHIFT)`` in PULL_IN, and in TRACK when
+* ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
+* ``s_c = max(0, b + ERR_SHIFT - 26)`` for the code error
+
+The errors are then
+
+* ``e_code = sat_16((SE - SL) >>> s_c)``
+* ``e_pll = sat_16(SC >>> s)``
+* ``e_fll = sat_16(SX >>> s)`` in PULL_IN, and in TRACK when
   ``FLL_TRACK`` is set, otherwise 0.
+
+With ``ERR_SHIFT = 8`` the scaled prompt power ``SP >>> s`` lies in
+16,384 .. 32,767, so a phase error of φ radians gives ``e_pll`` of about
+16,384·φ to 32,768·φ. The code error is taken three bits finer because a
+carrier-aided DLL needs a far smaller gain than the PLL, and the coarser
+scale would leave it below one LSB of the gain field. For example, an
+interval with ``SP = 1,000,000`` (``b = 20``) and ``SC = 50,000`` gives
+``s = 5`` and ``e_pll = 1,562``, whatever the dump length was. An interval
+with ``SP = 0`` (no signal at all) is not scaled.
 
 The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
 fraction bits of a Doppler word LSB) and the code filter keeps none:
