@@ -116,6 +116,48 @@ module gb_dma #(
   reg [BFIFO_PTR_W-1:0] bq_wr_ptr;
   reg [BFIFO_PTR_W-1:0] bq_rd_ptr;
 
+  // Ring index 3 is never produced, so it decodes like ring 2 and no fourth
+  // entry is built.
+  function [ADDR_W-1:0] ring_word;
+    input [RING_W-1:0] select;
+    input [ADDR_W-1:0] word0;
+    input [ADDR_W-1:0] word1;
+    input [ADDR_W-1:0] word2;
+    begin
+      case (select)
+        2'd0: ring_word = word0;
+        2'd1: ring_word = word1;
+        default: ring_word = word2;
+      endcase
+    end
+  endfunction
+
+  function [SEQ_W-1:0] ring_seq_word;
+    input [RING_W-1:0] select;
+    input [SEQ_W-1:0] word0;
+    input [SEQ_W-1:0] word1;
+    input [SEQ_W-1:0] word2;
+    begin
+      case (select)
+        2'd0: ring_seq_word = word0;
+        2'd1: ring_seq_word = word1;
+        default: ring_seq_word = word2;
+      endcase
+    end
+  endfunction
+
+  function ring_bit;
+    input [RING_W-1:0] select;
+    input [RINGS-1:0] bits;
+    begin
+      case (select)
+        2'd0: ring_bit = bits[0];
+        2'd1: ring_bit = bits[1];
+        default: ring_bit = bits[2];
+      endcase
+    end
+  endfunction
+
   genvar ring_g;
   generate
     for (ring_g = 0; ring_g < RINGS; ring_g = ring_g + 1) begin : g_ring
@@ -160,15 +202,23 @@ module gb_dma #(
   assign frame_record_bytes = {21'd0, frame_payload_bytes};
   assign chk_ring = rec_ring;
 
+  // fields of the ring being checked
+  wire [ADDR_W-1:0] chk_size = ring_word(chk_ring, ring_size[0], ring_size[1], ring_size[2]);
+  wire [ADDR_W-1:0] chk_rptr = ring_word(chk_ring, ring_rptr[0], ring_rptr[1], ring_rptr[2]);
+  wire [ADDR_W-1:0] chk_iptr = ring_word(chk_ring, ring_iptr[0], ring_iptr[1], ring_iptr[2]);
+  wire [SEQ_W-1:0] chk_seq = ring_seq_word(chk_ring, ring_seq[0], ring_seq[1], ring_seq[2]);
+  wire chk_halted = ring_bit(chk_ring, ring_halted);
+  wire chk_epoch = ring_bit(chk_ring, ring_epoch);
+
   // free = (rptr - iptr - 4) mod size, one word kept free
-  assign chk_room_signed = {1'b0, ring_rptr[chk_ring]} - {1'b0, ring_iptr[chk_ring]} - 33'd4;
-  assign chk_room = chk_room_signed[ADDR_W] ? chk_room_signed[ADDR_W-1:0] + ring_size[chk_ring] :
+  assign chk_room_signed = {1'b0, chk_rptr} - {1'b0, chk_iptr} - 33'd4;
+  assign chk_room = chk_room_signed[ADDR_W] ? chk_room_signed[ADDR_W-1:0] + chk_size :
       chk_room_signed[ADDR_W-1:0];
-  assign chk_fits = (ring_size[chk_ring] >= 32'd8) && (rec_record_bytes <= chk_room);
+  assign chk_fits = (chk_size >= 32'd8) && (rec_record_bytes <= chk_room);
 
   // A drop waits a cycle if the ring's record completes now, to keep both pulses.
   assign chk_hold = bvalid && bq_last[bq_rd_ptr] && bq_ring[bq_rd_ptr] == chk_ring;
-  assign rec_drop = rec_state == REC_CHECK && !chk_hold && (ring_halted[chk_ring] || !chk_fits);
+  assign rec_drop = rec_state == REC_CHECK && !chk_hold && (chk_halted || !chk_fits);
   assign rec_start = rec_state == REC_CHECK && !chk_hold && !rec_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,7 +236,7 @@ module gb_dma #(
       rec_seq <= {SEQ_W{1'b0}};
     end else begin
       if (rec_start) begin
-        rec_seq <= ring_seq[chk_ring];
+        rec_seq <= chk_seq;
       end
       case (rec_state)
         REC_IDLE: begin
@@ -259,9 +309,12 @@ module gb_dma #(
   wire [ADDR_W-1:0] aw_offset_next;
   wire aw_room;
 
-  assign aw_next_addr = ring_base[aw_ring] + aw_offset;
+  wire [ADDR_W-1:0] aw_base = ring_word(aw_ring, ring_base[0], ring_base[1], ring_base[2]);
+  wire [ADDR_W-1:0] aw_size = ring_word(aw_ring, ring_size[0], ring_size[1], ring_size[2]);
+
+  assign aw_next_addr = aw_base + aw_offset;
   assign aw_to_page = 11'd1024 - {1'b0, aw_next_addr[11:2]};
-  assign aw_to_end = (ring_size[aw_ring] - aw_offset) >> 2;
+  assign aw_to_end = (aw_size - aw_offset) >> 2;
 
   always @(*) begin
     aw_pick = BURST_MAX[LEN_W-1:0];
@@ -294,10 +347,10 @@ module gb_dma #(
       aw_last <= 1'b0;
     end else begin
       if (rec_start) begin
-        aw_offset <= ring_iptr[chk_ring];
+        aw_offset <= chk_iptr;
         aw_words_left <= rec_record_bytes[WORDS_W+1:2];
         aw_ring <= chk_ring;
-        aw_epoch <= ring_epoch[chk_ring];
+        aw_epoch <= chk_epoch;
         aw_end <= ring_iptr_next;
       end else if (aw_issue) begin
         aw_valid <= 1'b1;
@@ -305,7 +358,7 @@ module gb_dma #(
         aw_len <= aw_pick;
         aw_last <= aw_words_left == {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
         aw_words_left <= aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
-        aw_offset <= (aw_offset_next == ring_size[aw_ring]) ? {ADDR_W{1'b0}} : aw_offset_next;
+        aw_offset <= (aw_offset_next == aw_size) ? {ADDR_W{1'b0}} : aw_offset_next;
       end
       if (aw_fire) begin
         aw_valid <= 1'b0;
@@ -326,8 +379,8 @@ module gb_dma #(
   // ring pointer after the record
   wire [ADDR_W-1:0] iptr_sum;
 
-  assign iptr_sum = ring_iptr[chk_ring] + rec_record_bytes;
-  assign ring_iptr_next = (iptr_sum >= ring_size[chk_ring]) ? iptr_sum - ring_size[chk_ring] : iptr_sum;
+  assign iptr_sum = chk_iptr + rec_record_bytes;
+  assign ring_iptr_next = (iptr_sum >= chk_size) ? iptr_sum - chk_size : iptr_sum;
 
   // burst lengths waiting for their W beats
   reg [LEN_W-1:0] len_fifo[0:BFIFO_DEPTH-1];
@@ -537,7 +590,7 @@ module gb_dma #(
   assign b_error = bresp[1];
   assign b_ring  = bq_ring[bq_rd_ptr];
   assign b_last  = bq_last[bq_rd_ptr];
-  assign b_stale = bq_epoch[bq_rd_ptr] != ring_epoch[b_ring];
+  assign b_stale = bq_epoch[bq_rd_ptr] != ring_bit(b_ring, ring_epoch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
