@@ -89,9 +89,14 @@ data. Once reset is over, every transfer takes no wait states. Address bits
 [1:0] and ``pprot`` are ignored. ``pstrb`` selects the byte lanes of a write,
 and a lane whose strobe is low keeps its old value.
 
-Read data is taken from the register state at the start of the access cycle.
-A write takes effect at the end of the access cycle, so a read that follows it
-sees the new value.
+Read data is the register state during the setup cycle, sampled at the clock
+edge that starts the access cycle. A hardware update made at that edge, such
+as an interrupt event raised in the setup cycle, is returned by the next read
+and not by this one. A write takes effect at the end of the access cycle, so a
+read that follows it sees the new value. For example, if a read whose setup
+cycle is cycle n is the first to return an interrupt bit, the event was raised
+in cycle n - 1, and a W1C write of that bit meets the event when its setup
+cycle is cycle n - 2.
 
 An access to an address that holds no register completes with ``pslverr``
 high. A read there returns zero and a write there changes nothing. The small
@@ -241,7 +246,7 @@ n = 7 ``SRST_DONE``           Every abort of a soft reset is acknowledged
 16    ``MEAS``                A measurement record has been written
 17    ``MEAS_RING_ERROR``     An AXI error response halted the measurement ring
 18    ``MEAS_DROP``           A measurement was dropped
-19    ``DMA_IDLE``            The DMA became idle after a stop request
+19    ``DMA_IDLE``            ``DMA_STATUS.IDLE`` rose while ``DMA_CTRL.STOP`` was set
 ===== ======================= ================================================
 
 Bits 8 to 15 never set in the small build, and bits 20 to 23 never set.
@@ -256,7 +261,10 @@ interconnect, and software must quiesce the DMA before a planned reset:
 
 #. Set ``DMA_CTRL.STOP``.
 #. Wait until ``DMA_STATUS.IDLE`` reads 1, or until the ``DMA_IDLE``
-   interrupt. The DMA then has no burst and no response outstanding.
+   interrupt. The DMA then has no burst and no response outstanding. The
+   interrupt is raised only when the DMA goes from busy to idle with the stop
+   set, so a stop of a DMA that is already idle raises none and software
+   reads ``DMA_STATUS`` first.
 #. Assert ``rst_n`` for the block and the interconnect together.
 
 A ring that receives an error response halts and shows it in its bit of

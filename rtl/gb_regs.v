@@ -1,9 +1,9 @@
 // APB4 register block. Accesses take no wait states once the internal reset has
-// been released; PREADY is held low during reset and for the first cycle after
-// it. Read data is registered, so a read returns the state at the start of
-// its access cycle. Per-channel rate registers are written to a shadow copy and moved to the
-// active copy by a commit, at the next symbol boundary while the channel
-// tracks and at once in any other state.
+// been released, and PREADY is held low during reset and for the first cycle
+// after it. Read data is registered at the edge that starts the access cycle,
+// so a read returns the state of its setup cycle. Per-channel rate registers
+// are written to a shadow copy and moved to the active copy by a commit, at the
+// next symbol boundary while the channel tracks and at once in any other state.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
