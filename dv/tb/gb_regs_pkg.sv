@@ -13,6 +13,17 @@ package gb_regs_pkg;
   localparam REG_ID_VALUE = 32'h4742_5454;
   localparam REG_IF_FCW_RST = 32'h4A80_0000;
   localparam REG_CODE_FCW_RST = 32'h0997_3333;
+  localparam REG_IRQ_ENABLE_MASK = 32'h00FF_FFFF;
+
+  // BUILD fields
+  localparam BUILD_NCH_LSB = 0;
+  localparam BUILD_NCH_MASK = 32'h0000_0003;
+  localparam BUILD_WEAK_EN = 4;
+  localparam BUILD_REV_LSB = 8;
+  localparam BUILD_REV_MASK = 32'h0000_FF00;
+  localparam BUILD_REVISION = 1;
+  localparam REG_BUILD_LARGE = 32'h0000_0112;
+  localparam REG_BUILD_SMALL = 32'h0000_0101;
 
   // DMA rings: frames of channel 0 and 1, then measurement records
   localparam REG_RING_BASE0 = 12'h040;
@@ -24,11 +35,13 @@ package gb_regs_pkg;
   localparam RING_CH0 = 2'd0;
   localparam RING_CH1 = 2'd1;
   localparam RING_MEAS = 2'd2;
+  localparam RING_COUNT = 3;
   localparam REG_RING_DROP0 = 12'h070;
 
   // DMA_CTRL and DMA_STATUS fields
   localparam DMA_CTRL_ENABLE = 0;
   localparam DMA_CTRL_STOP = 1;
+  localparam DMA_CTRL_MASK = 32'h0000_0003;
   localparam DMA_STATUS_IDLE = 0;
   localparam DMA_STATUS_HALT_LSB = 4;
 
@@ -88,12 +101,15 @@ package gb_regs_pkg;
   localparam CH_CTRL_ACQ_SEL_W = 2;
   localparam CH_CTRL_WEAK_FALLBACK = 6;
   localparam CH_CTRL_DELIVER_FAILED = 7;
+  localparam REG_CH_CTRL_MASK = 32'h0000_00F3;
+  localparam REG_CH_CTRL_RST = 32'h0000_0000;
   localparam ACQ_SEL_LAST = 2'd0;
   localparam ACQ_SEL_NSEG = 2'd1;
   localparam ACQ_SEL_WEAK = 2'd2;
 
   // CH_STATUS fields
   localparam CH_STATUS_STATE_LSB = 0;
+  localparam CH_STATUS_STATE_MASK = 32'h0000_0007;
   localparam CH_STATUS_SRST_ACK = 4;
   localparam CH_STATUS_FREQ_LOCK = 5;
   localparam CH_STATUS_CODE_LOCK = 6;
@@ -142,11 +158,27 @@ package gb_regs_pkg;
 
   // loop gains and lock detectors, fields given in the loop section
   localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
-  localparam REG_CH_LOOP0_RST = 32'h0000_0000;
-  localparam REG_CH_LOOP1_MASK = 32'hFFFF_FFFF;
-  localparam REG_CH_LOOP1_RST = 32'h0000_0000;
+  localparam REG_CH_LOOP0_RST = 32'h3044_0240;
+  localparam LOOP0_DLL_GAIN_LSB = 0;
+  localparam LOOP0_FLL_GAIN_LSB = 12;
+  localparam LOOP0_DUMP_SHIFT_LSB = 24;
+  localparam LOOP0_DUMPS_LOG2_LSB = 28;
+  localparam LOOP0_FLL_TRACK = 31;
+  localparam LOOP_GAIN_MASK = 32'h0000_0FFF;
+  localparam LOOP_GAIN_MANT_W = 8;
+  localparam LOOP_GAIN_EXP_W = 4;
+  localparam REG_CH_LOOP1_MASK = 32'h1FFF_FFFF;
+  localparam REG_CH_LOOP1_RST = 32'h0844_0880;
+  localparam LOOP1_PLL_GAIN_P_LSB = 0;
+  localparam LOOP1_PLL_GAIN_I_LSB = 12;
+  localparam LOOP1_ERR_SHIFT_LSB = 24;
   localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
-  localparam REG_CH_LOOP2_RST = 32'h0000_0000;
+  localparam REG_CH_LOOP2_RST = 32'h73C8_5B6C;
+  localparam LOOP2_AID_RATIO_LSB = 0;
+  localparam LOOP2_CODE_LOCK_TH_LSB = 16;
+  localparam LOOP2_CARR_LOCK_TH_LSB = 20;
+  localparam LOOP2_LOCK_IN_LSB = 24;
+  localparam LOOP2_LOCK_OUT_LSB = 28;
   localparam REG_CH_AGC_MASK = 32'h0FFF_0F3F;
   localparam REG_CH_AGC_RST = 32'h0100_0008;
   localparam AGC_WINDOW_LSB = 0;

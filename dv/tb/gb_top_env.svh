@@ -220,9 +220,9 @@ endfunction
 // channel set-up, with one in-bound update enough for frequency lock to keep
 // the tests short, and with the loop fields at the values the tracking
 // specification gives as their defaults
-localparam logic [31:0] LOOP0_DEFAULT = 32'h3044_0240;
-localparam logic [31:0] LOOP1_DEFAULT = 32'h0844_0880;
-localparam logic [31:0] LOOP2_DEFAULT = 32'h73C8_5B6C;
+localparam logic [31:0] LOOP0_DEFAULT = REG_CH_LOOP0_RST;
+localparam logic [31:0] LOOP1_DEFAULT = REG_CH_LOOP1_RST;
+localparam logic [31:0] LOOP2_DEFAULT = REG_CH_LOOP2_RST;
 localparam int TEST_TFVN = 1;
 localparam int TEST_SCID = 8'hA5;
 
