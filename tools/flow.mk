@@ -23,3 +23,8 @@ SYNTH_RUN = tools/synth.sh
 # mutant runs: build check and run of one test, {dir} and {test} filled in by the script
 MUTANT_BUILD = $(SIM) sim -F {dir}/test.f --top tb_{test} --lint-only
 MUTANT_SIM = $(SIM) sim -F {dir}/test.f --top tb_{test} --seed 1 -initreg random:1
+
+# elaborated operator statistics of one module (open synthesis), with shell
+# variables files and top set by the caller
+YOSYS ?= yosys
+OP_STATS = $(YOSYS) -q -p "read_slang -I rtl/include $$files --top $$top; hierarchy -top $$top; proc; flatten; opt -fast; tee -o /dev/stdout stat"
