@@ -10,7 +10,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test mutants clean
+.PHONY: all lint elab test mutants srch-mults clean
 
 all: lint elab test
 
@@ -47,6 +47,21 @@ MUTANT_UNITS ?=
 
 mutants:
 	@python3 dv/mutants/mutate.py run --build-cmd "$(MUTANT_BUILD)" --sim-cmd "$(MUTANT_SIM)" $(MUTANT_UNITS)
+
+# Multipliers of the search unit after elaboration: multiply operators plus
+# the sign multipliers, which elaborate as conditional negations.
+SRCH_FILES := rtl/gb_ram_sp.v rtl/gb_srch_corr.v rtl/gb_srch_chain.v rtl/gb_code_search.v
+SRCH_MULT_LIMIT := 80
+
+srch-mults:
+	@mkdir -p $(OUT); files="$(SRCH_FILES)"; top=gb_code_search; \
+	$(OP_STATS) > $(OUT)/srch_ops.txt 2>&1 || { cat $(OUT)/srch_ops.txt; exit 1; }; \
+	mul=$$(awk '$$2 == "$$mul" { n += $$1 } END { print n + 0 }' $(OUT)/srch_ops.txt); \
+	neg=$$(awk '$$2 == "$$neg" { n += $$1 } END { print n + 0 }' $(OUT)/srch_ops.txt); \
+	grep -qE "^ +[0-9]+ cells$$" $(OUT)/srch_ops.txt || { echo "no statistics in $(OUT)/srch_ops.txt"; exit 1; }; \
+	total=$$((mul + neg)); \
+	echo "search unit: $$mul multipliers and $$neg sign multipliers, $$total in all (limit $(SRCH_MULT_LIMIT))"; \
+	[ $$total -le $(SRCH_MULT_LIMIT) ]
 
 clean:
 	rm -rf build
