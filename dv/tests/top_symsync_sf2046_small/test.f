@@ -27,4 +27,4 @@
 ../../model/gb_back_sym.c
 ../../model/gb_back_loop.c
 ../../model/gb_trk_dpi.c
-tb_top_symsync_small.sv
+tb_top_symsync_sf2046_small.sv
