@@ -5,16 +5,15 @@ localparam int K_RO = 1;
 localparam int K_W1C = 2;
 localparam int K_CTRL = 3;
 
-// Expected values come from the software register header. The loop registers
-// are written out here because the testbench package holds no reset for them.
-localparam logic [31:0] LOOP0_RST = 32'h3044_0240;
-localparam logic [31:0] LOOP1_RST = 32'h0844_0880;
-localparam logic [31:0] LOOP2_RST = 32'h73C8_5B6C;
-localparam logic [31:0] LOOP1_MASK = 32'h1FFF_FFFF;
-localparam logic [31:0] IRQ_MASK = 32'h00FF_FFFF;
+// expected values, all from the register package
+localparam logic [31:0] LOOP0_RST = REG_CH_LOOP0_RST;
+localparam logic [31:0] LOOP1_RST = REG_CH_LOOP1_RST;
+localparam logic [31:0] LOOP2_RST = REG_CH_LOOP2_RST;
+localparam logic [31:0] LOOP1_MASK = REG_CH_LOOP1_MASK;
+localparam logic [31:0] IRQ_MASK = REG_IRQ_ENABLE_MASK;
 localparam logic [31:0] RING_MASK = 32'hFFFF_FFFC;
-localparam logic [31:0] BUILD_VALUE = NCH == 2 ? 32'h0000_0112 : 32'h0000_0101;
-localparam logic [31:0] CTRL_MASK = 32'h0000_00F3;
+localparam logic [31:0] BUILD_VALUE = NCH == 2 ? REG_BUILD_LARGE : REG_BUILD_SMALL;
+localparam logic [31:0] CTRL_MASK = REG_CH_CTRL_MASK;
 localparam logic [31:0] CTRL_ENABLE = 32'h1 << CH_CTRL_ENABLE;
 localparam logic [31:0] CTRL_SRST = 32'h1 << CH_CTRL_SRST;
 localparam logic [31:0] CTRL_COMMIT = 32'h1 << CH_CTRL_COMMIT;
@@ -366,7 +365,8 @@ task automatic check_dma_stop();
 endtask
 
 // One soft reset of idle channel 0 with a single transfer k cycles after the
-// SRST write. The IRQ_STATUS afterwards is returned.
+// SRST write, so its access cycle ends on edge k + 3. The bit as the transfer
+// read it and as read afterwards is returned.
 task automatic srst_trial(int k, bit write, output bit seen, output bit after);
   logic [31:0] data;
   bit slverr;
@@ -384,34 +384,59 @@ task automatic srst_trial(int k, bit write, output bit seen, output bit after);
   wait_srst_ack(0, 1'b0);
 endtask
 
-// A W1C write in the cycle of the event must leave the bit set. Reads find
-// the event cycle first: a read sees the bit from the cycle after it.
+// Edges from the SRST write's last edge until irq shows SRST_DONE, with only
+// that source enabled. irq follows the status bit, so the bit was set on
+// this edge and the event pulse was high in the cycle that ends on it.
+task automatic srst_irq_edge(output int edges);
+  logic [31:0] done = 32'(irq_bit(0, IRQ_SRST_DONE));
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  wr(REG_IRQ_ENABLE, done);
+  wr(ch_reg(0, REG_CH_CTRL), CTRL_SRST);
+  edges = 0;
+  do begin
+    @(negedge clk);
+    if (irq === 1'b1) break;
+    edges++;
+  end while (edges < 2000);
+  wait_srst_ack(0, 1'b1);
+  wr(ch_reg(0, REG_CH_CTRL), 32'h0);
+  wait_srst_ack(0, 1'b0);
+  wr(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// A W1C write whose access cycle is the event cycle must leave the bit set.
+// srst_trial(k) ends its access cycle on edge k + 3 after the SRST write, so
+// the event on edge n meets the write at k = n - 3.
 task automatic check_w1c_collision();
+  int event_edge;
+  int again;
+  int k;
   bit seen;
   bit after;
-  bit seen_again;
-  int first = -1;
-  for (int k = 0; k < 400 && first < 0; k++) begin
-    srst_trial(k, 1'b0, seen, after);
-    if (seen) first = k;
-  end
-  if (first < 1) begin
-    fail($sformatf("SRST_DONE event cycle not found by reads (first read offset %0d)", first));
+  srst_irq_edge(event_edge);
+  srst_irq_edge(again);
+  if (event_edge >= 2000 || event_edge < 4) begin
+    fail($sformatf("irq never showed SRST_DONE at a usable edge (%0d), so the W1C collision is untested", event_edge));
     return;
   end
-  srst_trial(first - 1, 1'b0, seen, after);
-  srst_trial(first, 1'b0, seen_again, after);
-  if (seen || !seen_again) begin
-    fail("SRST_DONE timing not repeatable, so the W1C collision could not be placed");
+  if (again != event_edge) begin
+    fail($sformatf("SRST_DONE set on edge %0d and then %0d, so the W1C collision could not be placed", event_edge, again));
     return;
   end
-  $display("SRST_DONE first seen by a read issued %0d cycles after the SRST write", first);
+  $display("SRST_DONE set on edge %0d after the SRST write", event_edge);
+  k = event_edge - 3;
 
-  srst_trial(first - 2, 1'b1, seen, after);
+  // reads see the state of their setup cycle
+  srst_trial(k + 1, 1'b0, seen, after);
+  if (seen) fail("a read whose setup cycle is the SRST_DONE event cycle already saw the bit");
+  srst_trial(k + 2, 1'b0, seen, after);
+  if (!seen) fail("a read whose setup cycle follows the SRST_DONE event did not see the bit");
+
+  srst_trial(k - 1, 1'b1, seen, after);
   if (!after) fail("W1C one cycle before the SRST_DONE event left the bit clear");
-  srst_trial(first - 1, 1'b1, seen, after);
+  srst_trial(k, 1'b1, seen, after);
   if (!after) fail("W1C in the cycle of the SRST_DONE event cleared the bit, the event must win");
-  srst_trial(first, 1'b1, seen, after);
+  srst_trial(k + 1, 1'b1, seen, after);
   if (after) fail("W1C one cycle after the SRST_DONE event left the bit set");
   wr(REG_IRQ_STATUS, IRQ_MASK);
 endtask
