@@ -31,6 +31,16 @@ void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t l
     loop->freq = (long long)doppler_word * 65536ll;
 }
 
+static int bit_length(long long x)
+{
+    int n = 0;
+    while (x > 0) {
+        n++;
+        x >>= 1;
+    }
+    return n;
+}
+
 static void detector(int pass, int *lock, int *count, int in, int out)
 {
     if (!*lock) {
@@ -57,6 +67,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     long long pi = sat(asr(sums[2], shift), 16), pq = sat(asr(sums[3], shift), 16);
     long long li = sat(asr(sums[4], shift), 16), lq = sat(asr(sums[5], shift), 16);
     long long e_code, e_pll, e_fll, w, aid;
+    int power, carr_shift, code_shift;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
 
@@ -77,9 +88,14 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
         return 0;
     loop->dumps = 0;
 
-    e_code = sat(asr(loop->se - loop->sl, err_shift), 16);
-    e_pll = sat(asr(loop->sc, err_shift), 16);
-    e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, err_shift), 16) : 0;
+    /* scale by the interval's prompt power */
+    power = bit_length(loop->sp);
+    carr_shift = power + err_shift - 23 > 0 ? power + err_shift - 23 : 0;
+    code_shift = power + err_shift - 26 > 0 ? power + err_shift - 26 : 0;
+
+    e_code = sat(asr(loop->se - loop->sl, code_shift), 16);
+    e_pll = sat(asr(loop->sc, carr_shift), 16);
+    e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, carr_shift), 16) : 0;
     loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + gain(loop->loop0 >> 12, e_fll), 48);
     w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
     aid = asr(w * (long long)ratio, 24);
