@@ -7,8 +7,20 @@ module tb_top_random_init_small;
 
   localparam int FRAME_LEN = 16;
 
+  // The random start of every flop and memory comes from the run option that
+  // the test runner passes to every test with the test's seed (tools/flow.mk).
+  // Outputs are sampled before the first reset to show the option is in
+  // effect, because without it they start unknown and the test proves nothing.
+  initial begin
+    #1;
+    if ($isunknown({irq, dac_i, dac_q, awvalid, wvalid, bready}))
+      fail($sformatf("outputs unknown before reset (irq %b, awvalid %b, wvalid %b), so the start is not random",
+                     irq, awvalid, wvalid));
+  end
+
   initial begin
     int link;
+    #2;
     if (gbm_selftest() != 0) fail("model self-test failed");
     link = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, 5, 11, 100);
     gbm_link_frames(link, 60);
