@@ -330,14 +330,12 @@ task automatic check_interrupts();
     wr(REG_IRQ_STATUS, IRQ_MASK);
   end
 
-  // A stop while the DMA is already idle is logged only, because it is not
-  // clear that the DMA then "becomes" idle.
+  // a stop of an idle DMA raises no DMA_IDLE
   wr(REG_DMA_CTRL, 32'h1 << DMA_CTRL_ENABLE);
   wr(REG_DMA_CTRL, 32'h3);
   repeat (20) @(posedge clk);
   expect_reg(REG_DMA_STATUS, 32'h1, 32'h1, "DMA_STATUS.IDLE after a stop");
-  rd(REG_IRQ_STATUS, data);
-  $display("stop of an idle DMA: IRQ_STATUS 0x%06h", data[23:0]);
+  expect_reg(REG_IRQ_STATUS, 0, dma_idle, "DMA_IDLE after a stop of the idle DMA");
   wr(REG_DMA_CTRL, 32'h0);
   wr(REG_IRQ_STATUS, IRQ_MASK);
   wr(REG_IRQ_ENABLE, 32'h0);
