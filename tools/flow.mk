@@ -28,3 +28,7 @@ MUTANT_SIM = $(SIM) sim -F {dir}/test.f --top tb_{test} --seed 1 -initreg random
 # variables files and top set by the caller
 YOSYS ?= yosys
 OP_STATS = $(YOSYS) -q -p "read_slang -I rtl/include $$files --top $$top; hierarchy -top $$top; proc; flatten; opt -fast; tee -o /dev/stdout stat"
+
+# equivalence proof of one mutant against the RTL, {job} filled in by the script
+EQY ?= eqy
+MUTANT_PROVE = $(EQY) -j 4 -f {job}
