@@ -10,7 +10,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test mutants srch-mults clean
+.PHONY: all lint elab test mutants mutant-proofs srch-mults clean
 
 all: lint elab test
 
@@ -47,6 +47,11 @@ MUTANT_UNITS ?=
 
 mutants:
 	@python3 dv/mutants/mutate.py run --build-cmd "$(MUTANT_BUILD)" --sim-cmd "$(MUTANT_SIM)" $(MUTANT_UNITS)
+
+# Equivalence proofs of the faults listed in dv/mutants/equivalent.txt.
+mutant-proofs:
+	@python3 dv/mutants/mutate.py prove --prove-cmd "$(MUTANT_PROVE)" \
+	  $$(grep -v '^#' dv/mutants/equivalent.txt | awk 'NF { print $$1 }')
 
 # Multipliers of the search unit after elaboration: multiply operators plus
 # the sign multipliers, which elaborate as conditional negations.

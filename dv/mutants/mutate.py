@@ -238,6 +238,12 @@ def cmd_run(args):
             if line.strip() and not line.startswith("#"):
                 ident, reason = line.strip().split(None, 1)
                 waived[ident] = reason
+    equivalent = set()
+    equivalent_path = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+    if os.path.exists(equivalent_path):
+        for line in open(equivalent_path):
+            if line.strip() and not line.startswith("#"):
+                equivalent.add(line.split()[0])
     test_map = load_test_map()
     active = [row for row in rows
               if not args.units or unit_of(row["file"], test_map) in args.units]
@@ -245,6 +251,8 @@ def cmd_run(args):
     print("%-5s %-28s %-8s %-14s %s" % ("id", "file", "kind", "result", "test"))
     for row in active:
         result = run_one(row, args)
+        if result == "survived" and row["id"] in equivalent:
+            result = "equivalent"
         if result == "survived" and row["id"] in waived:
             result = "waived"
         if result in ("survived", "timeout", "no-build", "line-gone"):
@@ -253,6 +261,44 @@ def cmd_run(args):
                                             row["kind"], result, row["test"]))
     print("%d of %d mutants not killed" % (failures, len(active)))
     return 1 if failures else 0
+
+
+def cmd_prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    status = 0
+    for ident in args.ids:
+        row = rows[ident]
+        work = os.path.join(ROOT, "build", "mutants", "prove_" + ident)
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.read().split("\n")
+        drawn = int(row["line"])
+        places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not places:
+            print("%s: line gone" % ident)
+            status = 1
+            continue
+        index = min(places, key=lambda place: abs(place + 1 - drawn))
+        gate = list(lines)
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        gate[index] = indent + row["new"]
+        with open(os.path.join(work, "gold.v"), "w") as handle:
+            handle.write("\n".join(lines))
+        with open(os.path.join(work, "gate.v"), "w") as handle:
+            handle.write("\n".join(gate))
+        top = os.path.basename(row["file"])[:-2]
+        include = os.path.join(ROOT, "rtl", "include")
+        with open(os.path.join(work, "proof.eqy"), "w") as handle:
+            handle.write("[gold]\nread_verilog -I%s gold.v\nprep -top %s\n\n"
+                         "[gate]\nread_verilog -I%s gate.v\nprep -top %s\n\n"
+                         "[strategy simple]\nuse sat\ndepth 1\n" % (include, top, include, top))
+        command = args.prove_cmd.format(job="proof.eqy")
+        done = subprocess.run(command.split(), cwd=work, capture_output=True, text=True)
+        proved = done.returncode == 0 and "Successfully proved designs equivalent" in done.stdout
+        print("%s: %s" % (ident, "proved equivalent" if proved else "not proved"))
+        status |= 0 if proved else 1
+    return status
 
 
 def main():
@@ -267,7 +313,12 @@ def main():
     run.add_argument("--sim-cmd", required=True)
     run.add_argument("--timeout", type=int, default=600)
     run.add_argument("units", nargs="*")
+    prove = sub.add_parser("prove")
+    prove.add_argument("--prove-cmd", required=True)
+    prove.add_argument("ids", nargs="+")
     args = parser.parse_args()
+    if args.command == "prove":
+        return cmd_prove(args)
     return cmd_draw(args) if args.command == "draw" else cmd_run(args)
 
 
