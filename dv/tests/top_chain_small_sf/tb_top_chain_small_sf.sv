@@ -1,6 +1,6 @@
 // Top level, small build: ADC samples to frames in memory at a high spreading factor
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 9000000
+`define GB_WATCHDOG 15000000
 `define GB_MEM_SEED 4
 module tb_top_chain_small_sf;
   `include "gb_top_env.svh"
@@ -23,7 +23,10 @@ module tb_top_chain_small_sf;
     dma_start();
     channel_start(0);
 
-    collect(1, 2, 8500000, 100000);
+    // Symbol lock comes at about 3.4 million cycles, node sync may need two
+    // windows of 256 steps (1,024 symbols, 7 million cycles) and each frame
+    // is 192 symbols, so two frames can take until 13 million cycles.
+    collect(1, 2, 14000000, 100000);
     check_gaps(0);
     finish_test();
   end
