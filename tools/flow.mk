@@ -5,7 +5,10 @@ SIM ?= poppy
 SIM_TEST = $(SIM) sim -F $$list --top $$top --seed $$seed -initreg random:$$seed
 
 # the same as a template for the test runner, which fills in {list}, {top} and {seed}
-SIM_TEST_CMD = $(SIM) sim -F {list} --top {top} --seed {seed} -initreg random:{seed}
+SIM_TEST_CMD = $(SIM) sim -F {list} --top {top} --seed {seed} {random}
+
+# random start state of every register below {module}, for tests that name one
+SIM_RANDOM_START = --two-state=random:{seed} --two-state-module {module}
 
 # lint, run on each build with shell variables list and top set by the caller
 VERILATOR ?= verilator
