@@ -38,7 +38,7 @@ elab:
 JOBS ?= $(shell nproc)
 
 test:
-	@python3 dv/run_tests.py --sim-cmd "$(SIM_TEST_CMD)" --jobs $(JOBS) \
+	@python3 dv/run_tests.py --sim-cmd "$(SIM_TEST_CMD)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) $(addprefix --check ,$(PY_CHECKS)) $(TESTS_ONLY)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
@@ -46,7 +46,8 @@ test:
 MUTANT_UNITS ?=
 
 mutants:
-	@python3 dv/mutants/mutate.py run --build-cmd "$(MUTANT_BUILD)" --sim-cmd "$(MUTANT_SIM)" $(MUTANT_UNITS)
+	@python3 dv/mutants/mutate.py run --jobs $(JOBS) --build-cmd "$(MUTANT_BUILD)" \
+	  --sim-cmd "$(MUTANT_SIM)" $(MUTANT_UNITS)
 
 # Equivalence proofs of the faults listed in dv/mutants/equivalent.txt.
 mutant-proofs:

@@ -36,7 +36,12 @@ def run_test(name, args):
         with open(log_path, "w") as log:
             log.write("missing %s\n" % listing)
         return name, "FAIL", 0
-    command = args.sim_cmd.format(list=listing, top="tb_" + name, seed=seed)
+    random = ""
+    module_file = os.path.join(ROOT, folder, "random_start")
+    if os.path.exists(module_file):
+        module = open(module_file).read().strip()
+        random = args.random_start.format(seed=seed, module=module)
+    command = args.sim_cmd.format(list=listing, top="tb_" + name, seed=seed, random=random)
     with open(log_path, "w") as log:
         try:
             done = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
@@ -65,6 +70,7 @@ def run_check(path, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--random-start", default="")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--out", default="build/make")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)

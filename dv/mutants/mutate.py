@@ -2,6 +2,7 @@
 """Draw, apply and run one-line RTL mutants (deliberate test bugs)."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -198,6 +199,8 @@ def run_one(row, args):
             shutil.copytree(source, os.path.join(work, name))
         else:
             shutil.copy(source, work)
+    if not row["file"]:
+        return run_test(work, row, args)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
@@ -212,6 +215,10 @@ def run_one(row, args):
     lines[number - 1] = indent + row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    return run_test(work, row, args)
+
+
+def run_test(work, row, args):
     test_dir = os.path.join(work, "dv", "tests", row["test"])
     build = subprocess.run(args.build_cmd.format(test=row["test"], dir=test_dir).split(),
                            cwd=work, capture_output=True, text=True)
@@ -247,15 +254,24 @@ def cmd_run(args):
     test_map = load_test_map()
     active = [row for row in rows
               if not args.units or unit_of(row["file"], test_map) in args.units]
+    # every test must pass on the RTL as it is before its faults mean anything
+    tests = sorted({row["test"] for row in active})
+    cleans = [{"id": "clean_" + test, "file": "", "line": "0", "old": "", "new": "",
+               "test": test} for test in tests]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(zip(tests, pool.map(lambda row: run_one(row, args), cleans)))
+        runnable = [row for row in active if baseline[row["test"]] == "survived"]
+        outcome = dict(zip([row["id"] for row in runnable],
+                           pool.map(lambda row: run_one(row, args), runnable)))
     failures = 0
     print("%-5s %-28s %-8s %-14s %s" % ("id", "file", "kind", "result", "test"))
     for row in active:
-        result = run_one(row, args)
+        result = outcome.get(row["id"], "test-fails")
         if result == "survived" and row["id"] in equivalent:
             result = "equivalent"
         if result == "survived" and row["id"] in waived:
             result = "waived"
-        if result in ("survived", "timeout", "no-build", "line-gone"):
+        if result in ("survived", "timeout", "no-build", "line-gone", "test-fails"):
             failures += 1
         print("%-5s %-28s %-8s %-14s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
                                             row["kind"], result, row["test"]))
@@ -312,6 +328,7 @@ def main():
     run.add_argument("--build-cmd", required=True)
     run.add_argument("--sim-cmd", required=True)
     run.add_argument("--timeout", type=int, default=600)
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("units", nargs="*")
     prove = sub.add_parser("prove")
     prove.add_argument("--prove-cmd", required=True)

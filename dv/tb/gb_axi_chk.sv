@@ -29,21 +29,26 @@ module gb_axi_chk #(
   logic [12:0] aw_end;
   assign aw_end = {1'b0, awaddr[11:0]} + {3'b0, awlen, 2'b00} + 13'd4;
 
-  // quiet during reset
+  // quiet during reset, from the second edge in reset on
+  // A random start state can leave the internal reset low with no falling
+  // edge, so the simulator clears the flops only at the first clock edge.
+  logic in_reset_q = 1'b0;
+  always @(posedge clk) in_reset_q <= !rst_n;
+
   a_aw_reset :
-  assert property (@(posedge clk) !rst_n |-> !awvalid)
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !awvalid)
   else begin
     errors++;
     $error("axi: AWVALID during reset");
   end
   a_w_reset :
-  assert property (@(posedge clk) !rst_n |-> !wvalid)
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !wvalid)
   else begin
     errors++;
     $error("axi: WVALID during reset");
   end
   a_b_reset :
-  assert property (@(posedge clk) !rst_n |-> !bvalid)
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !bvalid)
   else begin
     errors++;
     $error("axi: BVALID during reset");

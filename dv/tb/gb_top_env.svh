@@ -188,6 +188,9 @@ endfunction
 
 // reset
 task automatic hard_reset(int unsigned cycles = 20);
+  // A random start state is loaded at time 0, so the reset must fall after it
+  // for the asynchronous reset to see an edge.
+  if ($time == 0) #1;
   rst_n <= 1'b0;
   repeat (cycles) @(posedge clk);
   @(negedge clk);
