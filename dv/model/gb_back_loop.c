@@ -91,7 +91,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     /* scale by the interval's prompt power */
     power = bit_length(loop->sp);
     carr_shift = power + err_shift - 23 > 0 ? power + err_shift - 23 : 0;
-    code_shift = power + err_shift - 26 > 0 ? power + err_shift - 26 : 0;
+    code_shift = power + err_shift - 22 > 0 ? power + err_shift - 22 : 0;
 
     e_code = sat(asr(loop->se - loop->sl, code_shift), 16);
     e_pll = sat(asr(loop->sc, carr_shift), 16);
@@ -100,7 +100,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
     aid = asr(w * (long long)ratio, 24);
     loop->word = (int32_t)w;
-    loop->offset = (int32_t)sat(asr(gain(loop->loop0, e_code), 16) - aid, 32);
+    loop->offset = (int32_t)sat(asr(gain(loop->loop0, e_code), 7) - aid, 32);
 
     detector(8 * loop->sp >= code_th * (loop->se + loop->sl), &loop->code_lock, &loop->code_count,
              (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
