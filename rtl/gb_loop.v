@@ -42,6 +42,7 @@ module gb_loop #(
   localparam CORR_W = GB_CORR_W;
   localparam DOP_W = GB_DOP_W;
   localparam OP_W = 16;
+  localparam DUMP_W = 6 * OP_W;
   localparam MUL_W = 18;
   localparam PROD_W = 2 * MUL_W;
   localparam SUM_W = 42;
@@ -49,6 +50,7 @@ module gb_loop #(
   localparam GAIN_W = 40;
   localparam FREQ_W = 48;
   localparam FREQ_FRAC = 16;
+  localparam CODE_FRAC = 7;
   localparam AID_SHIFT = 24;
   localparam TEST_W = SUM_W + 6;
   localparam LOCK_W = LOOP2_LOCK_FIELD_W;
@@ -57,7 +59,7 @@ module gb_loop #(
   localparam LEN_W = 6;
   localparam SHIFT_W = 7;
   localparam [SHIFT_W-1:0] NORM_BITS = 7'd23;
-  localparam [SHIFT_W-1:0] CODE_NORM_BITS = 7'd26;
+  localparam [SHIFT_W-1:0] CODE_NORM_BITS = 7'd22;
 
   // engine steps
   localparam [STEP_W-1:0] STEP_DUMP_END = 5'd12;
@@ -103,6 +105,16 @@ module gb_loop #(
     end
   endfunction
 
+  function signed [OP_W-1:0] scale_dump;
+    input [CORR_W-1:0] value;
+    input [LOOP0_DUMP_SHIFT_W-1:0] shift;
+    reg signed [WIDE_W-1:0] wide;
+    begin
+      wide = {{(WIDE_W - CORR_W) {value[CORR_W-1]}}, value};
+      scale_dump = sat16(wide >>> shift);
+    end
+  endfunction
+
   // threshold times a sum, by shift and add
   function signed [TEST_W-1:0] scale4;
     input [LOCK_W-1:0] factor;
@@ -120,6 +132,8 @@ module gb_loop #(
   reg signed [OP_W-1:0] hold_pq_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_li_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_lq_q[0:NCH-1];
+  reg [NCH-1:0] spare_valid_q;
+  reg [DUMP_W-1:0] spare_word_q[0:NCH-1];
   reg signed [OP_W-1:0] prev_pi_q[0:NCH-1];
   reg signed [OP_W-1:0] prev_pq_q[0:NCH-1];
   reg [NCH-1:0] prev_ok_q;
@@ -201,6 +215,23 @@ module gb_loop #(
       assign capture[gc] = trk_dump_valid[gc] & active_now[gc] & active_q[gc];
       assign aid_req[gc] = ~seq_abort[gc] & ~idle_state[gc] & ~track_state[gc] & (~aid_seen_q[gc] | (ddc_doppler_fcw[gc*DOP_W+:DOP_W] != aid_word_q[gc])) & ~(busy_q & (job_ch_q == gc));
       assign job_req[gc] = (hold_valid_q[gc] & active_now[gc]) | aid_req[gc];
+    end
+  endgenerate
+
+  // scaled dumps, early, prompt and late
+  wire [NCH*DUMP_W-1:0] dump_words;
+  genvar gd;
+  generate
+    for (gd = 0; gd < NCH; gd = gd + 1) begin : g_dump
+      wire [LOOP0_DUMP_SHIFT_W-1:0] shift = reg_loop0[gd*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W];
+      assign dump_words[gd*DUMP_W+:DUMP_W] = {
+        scale_dump(trk_early_i[gd*CORR_W+:CORR_W], shift),
+        scale_dump(trk_early_q[gd*CORR_W+:CORR_W], shift),
+        scale_dump(trk_prompt_i[gd*CORR_W+:CORR_W], shift),
+        scale_dump(trk_prompt_q[gd*CORR_W+:CORR_W], shift),
+        scale_dump(trk_late_i[gd*CORR_W+:CORR_W], shift),
+        scale_dump(trk_late_q[gd*CORR_W+:CORR_W], shift)
+      };
     end
   endgenerate
 
@@ -396,7 +427,7 @@ module gb_loop #(
   wire signed [WIDE_W-1:0] aid_term = aid_full >>> AID_SHIFT;
   wire signed [WIDE_W-1:0] dll_term = $signed(
       {{(WIDE_W - GAIN_W) {g_dll_q[GAIN_W-1]}}, g_dll_q}
-  ) >>> FREQ_FRAC;
+  ) >>> CODE_FRAC;
   wire signed [DOP_W-1:0] offset_new = sat32(dll_term - aid_term);
 
   // engine sequence
@@ -511,6 +542,7 @@ module gb_loop #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= {NCH{1'b0}};
+      spare_valid_q <= {NCH{1'b0}};
       prev_ok_q <= {NCH{1'b0}};
       code_lock_q <= {NCH{1'b0}};
       carr_lock_q <= {NCH{1'b0}};
@@ -526,6 +558,7 @@ module gb_loop #(
         hold_pq_q[c] <= {OP_W{1'b0}};
         hold_li_q[c] <= {OP_W{1'b0}};
         hold_lq_q[c] <= {OP_W{1'b0}};
+        spare_word_q[c] <= {DUMP_W{1'b0}};
         prev_pi_q[c] <= {OP_W{1'b0}};
         prev_pq_q[c] <= {OP_W{1'b0}};
         sum_se_q[c] <= {SUM_W{1'b0}};
@@ -616,38 +649,26 @@ module gb_loop #(
 
       // capture, activation and clear; these win over the engine
       for (c = 0; c < NCH; c = c + 1) begin
-        if (capture[c]) begin
+        if (start_dump && (pick_ch == c[CH_W-1:0]) && spare_valid_q[c]) begin
+          {hold_ei_q[c], hold_eq_q[c], hold_pi_q[c], hold_pq_q[c], hold_li_q[c], hold_lq_q[c]} <= spare_word_q[c];
           hold_valid_q[c] <= 1'b1;
-          hold_ei_q[c] <= scale_dump(
-              trk_early_i[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
-          hold_eq_q[c] <= scale_dump(
-              trk_early_q[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
-          hold_pi_q[c] <= scale_dump(
-              trk_prompt_i[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
-          hold_pq_q[c] <= scale_dump(
-              trk_prompt_q[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
-          hold_li_q[c] <= scale_dump(
-              trk_late_i[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
-          hold_lq_q[c] <= scale_dump(
-              trk_late_q[c*CORR_W+:CORR_W],
-              reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W]
-          );
+          spare_valid_q[c] <= capture[c];
+          if (capture[c]) spare_word_q[c] <= dump_words[c*DUMP_W+:DUMP_W];
+        end else if (capture[c]) begin
+          if (hold_valid_q[c] && !(start_dump && (pick_ch == c[CH_W-1:0]))) begin
+            spare_word_q[c]  <= dump_words[c*DUMP_W+:DUMP_W];
+            spare_valid_q[c] <= 1'b1;
+          end else begin
+            {hold_ei_q[c], hold_eq_q[c], hold_pi_q[c], hold_pq_q[c], hold_li_q[c], hold_lq_q[c]} <= dump_words[c*DUMP_W+:DUMP_W];
+            hold_valid_q[c] <= 1'b1;
+          end
         end
         if (active_now[c] && !active_q[c]) begin
           freq_q[c] <= {ddc_doppler_fcw[c*DOP_W+:DOP_W], {FREQ_FRAC{1'b0}}};
         end
         if (!active_now[c] || !active_q[c]) begin
           hold_valid_q[c] <= 1'b0;
+          spare_valid_q[c] <= 1'b0;
           prev_ok_q[c] <= 1'b0;
           sum_se_q[c] <= {SUM_W{1'b0}};
           sum_sl_q[c] <= {SUM_W{1'b0}};
@@ -669,16 +690,6 @@ module gb_loop #(
       end
     end
   end
-
-  function signed [OP_W-1:0] scale_dump;
-    input [CORR_W-1:0] value;
-    input [LOOP0_DUMP_SHIFT_W-1:0] shift;
-    reg signed [WIDE_W-1:0] wide;
-    begin
-      wide = {{(WIDE_W - CORR_W) {value[CORR_W-1]}}, value};
-      scale_dump = sat16(wide >>> shift);
-    end
-  endfunction
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_fields = ^dumps_log2 | ^pick_onehot | ^loop1[REG_W-1:LOOP1_ERR_SHIFT_LSB+LOOP1_ERR_SHIFT_W] | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;

@@ -357,7 +357,7 @@ signal level. Let ``b`` be the bit length of ``SP`` (0 for ``SP = 0``, and
 ``floor(log2(SP)) + 1`` otherwise), and
 
 * ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
-* ``s_c = max(0, b + ERR_SHIFT - 26)`` for the code error
+* ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error
 
 The errors are then
 
@@ -368,9 +368,12 @@ The errors are then
 
 With ``ERR_SHIFT = 8`` the scaled prompt power ``SP >>> s`` lies in
 16,384 .. 32,767, so a phase error of φ radians gives ``e_pll`` of about
-16,384·φ to 32,768·φ. The code error is taken three bits finer because a
-carrier-aided DLL needs a far smaller gain than the PLL, and the coarser
-scale would leave it below one LSB of the gain field. For example, an
+16,384·φ to 32,768·φ. The code error is taken one bit coarser. Near lock
+``(SE - SL)/SP`` is about ``4(1 - δ)τ`` for a code error of τ chip at early
+and late spacing δ, so at the reset spacing ``e_code`` is about 17,000·τ to
+34,000·τ and stays below saturation over the whole half-chip that the
+search can leave. A finer scale saturates near 0.1 chip, and the DLL then
+closes a handoff error at a fixed slow rate. For example, an
 interval with ``SP = 1,000,000`` (``b = 20``) and ``SC = 50,000`` gives
 ``s = 5`` and ``e_pll = 1,562``, whatever the dump length was. An interval
 with ``SP = 0`` (no signal at all) is not scaled.
@@ -380,8 +383,16 @@ fraction bits of a Doppler word LSB) and the code filter keeps none:
 
 * ``F <- sat_48(F + g_PLL_I(e_pll) + g_FLL(e_fll))``
 * ``W = sat_32((F + g_PLL_P(e_pll)) >>> 16)``, the new Doppler word
-* ``O = sat_32((g_DLL(e_code) >>> 16) - ((W*AID_RATIO) >>> 24))``, the new
+* ``O = sat_32((g_DLL(e_code) >>> 7) - ((W*AID_RATIO) >>> 24))``, the new
   code-rate offset
+
+The DLL term keeps 7 fraction bits, so the reset ``DLL_GAIN`` (64 << 2)
+gives about 2 code-rate LSB per unit of ``e_code``. With intervals of about
+100 chips (eight dumps at SF 12) that closes 2 to 4 % of the code error
+per interval, so a quarter-chip handoff error falls below 1/16 chip within
+about 50 intervals (1.6 ms at SF 12). The loop gain per interval grows with
+the interval length, so longer dumps or more dumps per interval need a
+smaller ``DLL_GAIN``.
 
 ``W`` is written on ``loop_dop_word`` with ``loop_dop_wr_valid`` and ``O`` on
 ``loop_code_offset`` with ``loop_code_valid``, both pulses in the same cycle.
@@ -441,7 +452,7 @@ Schedule and cycle load
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The loop has one 18 by 18 signed multiplier with a two-cycle latency. A dump
-is captured, after its scaling, into a one-entry holding register of its
+is captured, after its scaling, into a two-entry holding register of its
 channel, and waits there for the engine. The engine runs one job at a time
 and picks the next channel round-robin. A job is one of these:
 
@@ -462,11 +473,18 @@ and picks the next channel round-robin. A job is one of these:
      - 5
 
 The cycle counts include the one cycle in which the engine picks the next
-job. A holding register is freed when its job starts, so a dump waits at most
-one job of the other channel (26 cycles) to start, and its Doppler word and
-code offset are written at most 53 cycles after the dump. The loop keeps up
-if each channel's dumps are at least three chips (80 cycles) apart. A faster
-dump would overwrite the waiting one, and the checker flags it. The worst
+job. The first entry is freed when its job starts, and a dump that arrives
+while the first entry waits goes into the second, which moves up when the
+first job starts. A lone dump waits at most one job of the other channel (26
+cycles) to start, and its Doppler word and code offset are written at most
+53 cycles after the dump. The second entry is there because the tracking
+unit dumps on every symbol boundary and also every ``TRK_DUMP_LEN`` chips,
+so a boundary one or two chips after a count dump gives two dumps close
+together. The loop keeps up if no channel has three dumps within three
+chips (80 cycles). That holds whenever ``TRK_DUMP_LEN`` is 0 or at least 3,
+because the count restarts at each dump and boundaries are at least 12 chips
+apart. A third dump would
+overwrite the second entry, and the checker flags it. The worst
 load in use is both channels at SF 12 with an interval of one dump. Dumps
 then come every 12 chips, about 320 cycles, and need 2*26 = 52 cycles, 16% of
 the engine. The unit test runs this case and the 80-cycle spacing with both

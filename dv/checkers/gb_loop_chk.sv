@@ -6,6 +6,7 @@ module gb_loop_chk #(
     input logic rst_n,
     input logic [NCH-1:0] seq_abort,
     input logic [NCH-1:0] hold_valid_q,
+    input logic [NCH-1:0] spare_valid_q,
     input logic [NCH-1:0] capture,
     input logic start_dump,
     input logic [NCH-1:0] pick_onehot,
@@ -18,8 +19,12 @@ module gb_loop_chk #(
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     a_hold_no_overrun :
-    assert property (@(posedge clk) disable iff (!rst_n) capture[c] && hold_valid_q[c] |-> start_dump && pick_onehot[c])
+    assert property (@(posedge clk) disable iff (!rst_n) capture[c] && hold_valid_q[c] && spare_valid_q[c] |-> start_dump && pick_onehot[c])
     else $error("loop dump overwritten before its job started, channel %0d", c);
+
+    a_spare_behind_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q[c] |-> hold_valid_q[c])
+    else $error("loop spare dump without a waiting dump, channel %0d", c);
 
     a_no_write_in_abort :
     assert property (@(posedge clk) disable iff (!rst_n) seq_abort[c] |-> !loop_dop_wr_valid[c] && !loop_code_valid[c])
@@ -43,6 +48,7 @@ bind gb_loop gb_loop_chk #(
     .rst_n(rst_n),
     .seq_abort(seq_abort),
     .hold_valid_q(hold_valid_q),
+    .spare_valid_q(spare_valid_q),
     .capture(capture),
     .start_dump(start_dump),
     .pick_onehot(pick_onehot),
