@@ -10,7 +10,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test mutants mutant-proofs srch-mults clean
+.PHONY: all lint elab test mutants mutant-proofs srch-mults synth clean
 
 all: lint elab test
 
@@ -68,6 +68,22 @@ srch-mults:
 	total=$$((mul + neg)); \
 	echo "search unit: $$mul multipliers and $$neg sign multipliers, $$total in all (limit $(SRCH_MULT_LIMIT))"; \
 	[ $$total -le $(SRCH_MULT_LIMIT) ]
+
+# Synthesis of both builds at the slow corner and their standard-cell areas.
+# PDK_ROOT must point at the PDK installation.
+AREA_RATIO_LIMIT := 1.6
+KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+AREA_LIBS = $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(wildcard $(KIT)/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib)
+
+synth:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@for build in $(BUILDS); do \
+	  echo "synthesis of gb_ttc_$$build"; \
+	  $(SYNTH_RUN) $$build build/synth_$$build > build/synth_$$build.log 2>&1 || { tail -20 build/synth_$$build.log; exit 1; }; \
+	done
+	@python3 syn/area_report.py --limit $(AREA_RATIO_LIMIT) $(addprefix --lib ,$(AREA_LIBS)) \
+	  build/synth_small/gb_ttc_small.v build/synth_large/gb_ttc_large.v
 
 clean:
 	rm -rf build
