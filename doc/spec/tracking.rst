@@ -422,6 +422,18 @@ reaches ``LOCK_IN + 1``. While it is set, a failing interval counts up and a
 passing one clears the counter, and the bit is cleared when the count
 reaches ``LOCK_OUT + 1``. The counter is cleared whenever the bit changes.
 
+Settling after lock
+~~~~~~~~~~~~~~~~~~~
+
+Carrier lock tests the phase error only, so TRACK can be entered while the
+carrier loop is still pulling in the last of the frequency error left by
+frequency acquisition (up to about 150 Hz). At the reset gains the loop's time
+constant is about 22 loop intervals, which is 0.7 ms at SF 12 with 8 dumps of
+12 chips per interval. The Doppler word reaches its tracking accuracy about
+three time constants after TRACK is entered, so tests check the frequency
+from then on (170,000 cycles at SF 12). A longer wait can be bought with a
+larger ``LOCK_IN``.
+
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -153,7 +153,8 @@ module tb_top_seq_srst_large;
       if (reached) begin
         reach(1, ST_TRACK, 6000000, 1000, reached);
         if (reached) begin
-          repeat (30000) @(posedge clk);
+          // three carrier-loop time constants at SF 12 before the frequency check
+          repeat (170000) @(posedge clk);
           check_doppler(1, ch1_signal, 40.0, error_hz);
           read_status(1, status);
           if (int'(status[2:0]) != ST_TRACK) fail("channel 1 lost its relock");

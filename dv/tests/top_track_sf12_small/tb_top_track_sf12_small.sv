@@ -41,8 +41,9 @@ module tb_top_track_sf12_small;
     if (!status[CH_STATUS_CODE_LOCK] || !status[CH_STATUS_CARR_LOCK])
       fail($sformatf("TRACK without code and carrier lock, status 0x%04h", status[13:0]));
 
-    // let the loops settle, then hold code and carrier against the stimulus
-    repeat (30000) @(posedge clk);
+    // three carrier-loop time constants at the reset gains, then hold code
+    // and carrier against the stimulus
+    repeat (170000) @(posedge clk);
     probe = code_probe_of(REG_CH_CODE_INIT_RST & 32'h3FF);
     if (probe < 0) fail("no code probe on channel 0");
     worst_hz = 0.0;
