@@ -80,7 +80,7 @@ Hypothesis
 
 The hypothesis that ends at chip t lines up chips t-255 to t with c_0 to c_255,
 so chip t-255+k is multiplied by c_k. In other words it claims that while the
-local code NCO held chip ``trk_chip_index``(t), the received signal carried
+local code NCO held chip ``trk_chip_index(t)``, the received signal carried
 code chip (s + 255) mod 1,023.
 
 Segment sums
@@ -93,7 +93,7 @@ With M = 256/N, for j = 1 to N
 computed separately for the I and the Q part. Because M is even and every level
 is odd, both parts of T_j are even, so
 
-  q_j(t) = |T_j(t)|² / 4 = (Re T_j / 2)² + (Im T_j / 2)²
+  q_j(t) = \|T_j(t)\|² / 4 = (Re T_j / 2)² + (Im T_j / 2)²
 
 is an exact integer.
 
@@ -113,11 +113,11 @@ bit, so a model can compute R_N(t) straight from the 256 samples.
 Magnitude and normalizer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-|y| is read from a table of round(2·sqrt(y_I² + y_Q²)), which is the magnitude
-in units of half a level. The table depends only on |y_I| and |y_Q|:
+\|y\| is read from a table of round(2·sqrt(y_I² + y_Q²)), which is the magnitude
+in units of half a level. The table depends only on \|y_I\| and \|y_Q\|:
 
 ======== === === === === === === === ===
-|y_I|     1   3   5   7   9   11  13  15
+\|y_I\|   1   3   5   7   9   11  13  15
 ======== === === === === === === === ===
 **1**     3   6   10  14  18  22  26  30
 **3**     6   8   12  15  19  23  27  31
@@ -129,10 +129,10 @@ in units of half a level. The table depends only on |y_I| and |y_Q|:
 **15**    30  31  32  33  35  37  40  42
 ======== === === === === === === === ===
 
-The columns are |y_Q|. No entry is a tie, because 2·sqrt(n) is never an odd
+The columns are \|y_Q\|. No entry is a tie, because 2·sqrt(n) is never an odd
 multiple of one half for integer n.
 
-  A(t) = sum over k = 0 to 255 of |y_(t-k)|
+  A(t) = sum over k = 0 to 255 of \|y_(t-k)\|
 
 covers the same 256 chips as R_N(t).
 
@@ -255,7 +255,7 @@ Observation port
 
 ``srch_obs_valid`` pulses once for every hypothesis of every pass, from chip 256
 up to and including h_d, in order, with ``srch_obs_index`` =
-``trk_chip_index``(t), R_N(t), A(t) and hit(t). It comes 26 to 32 cycles after
+``trk_chip_index(t)``, R_N(t), A(t) and hit(t). It comes 26 to 32 cycles after
 the strobe of chip t, depending on N, and always before the strobe of chip
 t+2.
 
