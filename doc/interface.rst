@@ -306,6 +306,8 @@ one cycle                                   follows.
 Unit specifications
 -------------------
 
+.. include:: spec/units.rst
+
 .. include:: spec/frontend.rst
 
 .. include:: spec/tracking.rst
