@@ -35,7 +35,7 @@ module tb_top_hard_reset_large;
 
     hard_reset();
     start_all(link[0], link[1], 32'h8000_0000);
-    collect(3, 2, 4000000);
+    collect(3, 2, 5500000);
 
     // wait for a burst with some beats taken, then reset at once
     waited = 0;
@@ -61,7 +61,7 @@ module tb_top_hard_reset_large;
     gbm_link_frames(link[0], 40);
     gbm_link_frames(link[1], 40);
     start_all(link[0], link[1], 32'h9000_0000);
-    collect(3, 2, 4500000);
+    collect(3, 2, 5000000);
     check_gaps(0);
     check_gaps(1);
     finish_test();

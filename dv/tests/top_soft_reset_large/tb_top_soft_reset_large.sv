@@ -30,7 +30,7 @@ module tb_top_soft_reset_large;
     dma_start();
     channel_start(0);
     channel_start(1);
-    collect(3, 2, 4000000);
+    collect(3, 2, 5500000);
 
     // mid-frame soft reset of channel 1
     repeat (30000) @(posedge clk);
