@@ -192,6 +192,42 @@ weak search, so software must not select it there.
 The counters and ring drop counters are 32 bits wide and wrap. They are
 cleared only by a hard reset, so they survive a channel soft reset.
 
+The read-only channel words are laid out as below. Bits not listed read zero.
+
+=================== ======= ===================================================
+Register            Bits    Content
+=================== ======= ===================================================
+``CH_STATUS``       2:0     Sequencer state (IDLE 0, FREQ_ACQ 1, CODE_SEARCH 2,
+                            WEAK_SEARCH 3, PULL_IN 4, TRACK 5, HOLDOFF 6)
+``CH_STATUS``       4       ``SRST_ACK``, every shared unit has acknowledged
+                            the channel's abort
+``CH_STATUS``       5       ``FREQ_LOCK``, frequency lock of the FLL
+``CH_STATUS``       6       ``CODE_LOCK``, code lock detector
+``CH_STATUS``       7       ``CARR_LOCK``, carrier lock detector
+``CH_STATUS``       8       ``COMMIT_PENDING``
+``CH_STATUS``       9       ``SEARCH_FAIL``, a search failed (held until a
+                            search hands over or the channel is reset)
+``CH_STATUS``       10      ``SYM_LOCK``, symbol sync has found the edge
+``CH_STATUS``       11      ``FRAME_LOCK``, frame sync is locked
+``CH_STATUS``       12      ``POLARITY``, the ASM was found inverted
+``CH_STATUS``       13      ``NODE_LOCK``, decoder node sync
+``CH_DOPPLER``      31:0    Doppler word, two's complement, in carrier FCW LSBs
+                            of the ADC alias
+``CH_CODE_RATE``    31:0    Code-rate offset from the loop processor, two's
+                            complement, added to ``CODE_FCW``
+``CH_CODE_PHASE``   9:0     Chip index of the prompt code NCO, 0 to 1,022
+``CH_CODE_PHASE``   23:16   Chip fraction in 1/256 chip
+``CH_SRCH_RESULT``  9:0     Handoff chip of the last search job
+``CH_SRCH_RESULT``  23:16   Handoff fraction of the last search job
+``CH_SRCH_RESULT``  31      The last search job found the code
+``CH_AGC_GAIN``     11:0    AGC gain in use
+=================== ======= ===================================================
+
+``CH_CODE_PHASE`` is sampled from the code NCO in the setup cycle of the
+read, like every other register, so two reads of it are never from the same
+cycle. The code phase taken together with other quantities in one cycle is
+the job of the measurement latch, which is not built yet.
+
 Shadowed registers and commit
 -----------------------------
 
