@@ -27,9 +27,11 @@ covers each finding. A finding whose test does not exist yet says so.
        bit start and owning its buffer to the end. After any FLL job a waiting
        weak search gets one whole bit first. Skipped bits still count for the
        drift shift.
-     - ``fft_arb`` (both requesters, same-cycle requests). The check that the
-       weak-search accumulators never see FLL data is not yet covered, because
-       the weak search is not built.
+     - ``fft_arb``: both channels and a testbench weak-search requester
+       asking in the same cycle and continuously, with the weak requester's
+       stored bits read back unchanged after every FLL job. The check on the
+       weak search's own accumulators is not covered, because that unit is
+       not built yet.
    * - DR-2
      - A weak channel (SF 30,690, chip SNR -30 dB) fades. The squaring FLL never
        locks at that level, so the channel stays in FREQ_ACQ and issues FFT jobs
@@ -38,8 +40,10 @@ covers each finding. A finding whose test does not exist yet says so.
      - FREQ_ACQ has an update limit, then goes to WEAK_SEARCH if enabled or to
        HOLDOFF with a status bit and an interrupt. Loss of lock returns to the
        path that last succeeded or to a selected one.
-     - ``chan_seq``. Loss of lock after a weak-search acquisition is not yet
-       covered.
+     - ``chan_seq`` (HOLDOFF from no signal, weak fallback timing out, loss
+       of lock after a weak acquisition going back to the weak search) and
+       ``top_seq_holdoff_small`` (noise from power-up reaches HOLDOFF with its
+       interrupt and starts again).
    * - DR-3
      - Channel 0 is at sample 9,000 of a 16,384-sample capture when its soft
        reset stops the stream, so the grant never ends. Dropping the job instead
@@ -50,9 +54,11 @@ covers each finding. A finding whose test does not exist yet says so.
        accesses, discards results in flight without writes, clears the
        channel's context, frees its partial frame (counted) and acknowledges.
        The channel leaves reset only after every acknowledgement.
-     - Unit tests with aborts (``fft``, ``fft_arb``, ``freq_acq``, ``srch``,
-       ``loop``, ``frame_sync``, ``chan_seq``) and ``top_soft_reset_large``,
-       which is a known issue until the chain is complete.
+     - Unit tests with aborts (``fft_arb``, ``freq_acq``, ``srch``, ``loop``,
+       ``frame_sync``, ``vit_model``, ``chan_seq``), ``top_seq_srst_large``
+       (soft reset of channel 1 in FREQ_ACQ, CODE_SEARCH, PULL_IN, TRACK and
+       HOLDOFF while channel 0 tracks) and ``top_soft_reset_large`` (soft
+       reset while frames flow, then clean reacquisition).
    * - DR-4
      - ``rst_n`` is asserted after an AW and 6 of its 16 W beats. After reset the
        first new beats complete the orphaned burst, later bursts shift and stale
@@ -60,9 +66,9 @@ covers each finding. A finding whose test does not exist yet says so.
      - High
      - The interface states that ``rst_n`` must also reset the AXI interconnect.
        The DMA has a stop request and an idle status to quiesce it first.
-     - ``top_hard_reset_large``, a known issue until the DMA is built. The
-       register side of the stop request and idle status is covered by
-       ``regs``.
+     - ``top_hard_reset_large`` (reset with a burst in flight and the AXI
+       memory reset alongside, then an access in the first cycle),
+       ``top_axi_small`` (stop and idle) and ``regs``.
    * - DR-5
      - The slaved receive channel fades and searches. Its NCO is slewed by a
        quarter chip every pass and by up to 511 chips at handoff, and the
@@ -71,7 +77,7 @@ covers each finding. A finding whose test does not exist yet says so.
      - Slave only while the channel is in TRACK with code lock, freewheel
        otherwise, and re-align with a bounded rate offset. Measurement records
        say whether the return link was slaved.
-     - Not yet covered, because the return link is not built.
+     - Not covered, because the return link is not built yet.
    * - DR-6
      - With SF counted per information bit, SF 12 gives 6-chip coded symbols and
        a single-dwell Pd near 53 % at N = 32.
@@ -87,22 +93,26 @@ covers each finding. A finding whose test does not exist yet says so.
        its strongest bits.
      - Medium
      - Weak-search jobs use one fixed scaling schedule for every transform.
-     - ``fft`` in fixed-schedule mode. The accumulator check against the model
-       is not yet covered.
+     - ``fft`` in fixed-schedule mode and ``fft_arb`` with weak-search jobs.
+       The accumulator check against the model is not covered, because the
+       weak search is not built yet.
    * - DR-8
      - At SF 30,690, slots of 1,918 chips leave the dump edge up to 6.25 % off,
        about 0.55 dB lost on symbols with a transition.
      - Medium
      - The histogram is repeated inside the winning slot until a slot is one
        chip.
-     - ``symsync`` at SF 30,690 and 2,046.
+     - ``symsync`` at SF 30,690 and 2,046 with the edge at a random chip,
+       ``top_symsync_sf2046_small`` and ``top_symsync_sf30690_small``.
    * - DR-9
      - N = 32 needs 31 reads and 31 writes of the chain memory per 26-cycle chip,
        and N = 64 needs 63 of each. One entry per cycle cannot keep up.
      - High
-     - Several entries move per cycle, and entries of a row are updated in
-       descending segment order.
-     - ``srch`` (time-shared against direct aggregate at every N).
+     - Several entries move per cycle: the chain memory is a single-port RAM
+       of 64 words holding six 21-bit entries each, written with bit masks,
+       and within a row every entry is read before it is overwritten.
+     - ``srch`` (time-shared against direct aggregate at every N, chips 26
+       and 27 cycles apart).
    * - DR-10
      - At N = 2, Z_1 reaches 7.4 M, over 22 bits, and an exact magnitude table
        for levels such as (1, 3) does not exist.
@@ -110,7 +120,7 @@ covers each finding. A finding whose test does not exist yet says so.
      - Store a quarter of the squared magnitude, which is exact. The
        specification lists the rounded magnitude table, and widths follow the
        worst case.
-     - ``srch`` with full-scale inputs.
+     - ``srch`` with full-scale inputs at every N.
    * - DR-11
      - Single-dwell Pd is 0.959 at -18 dB and K = 4. Requiring both of two
        verification dwells gives 0.88, too low to pass 400 trials with
@@ -118,12 +128,14 @@ covers each finding. A finding whose test does not exist yet says so.
      - Medium
      - Acceptance defaults to 2 of 3 and K to 4. The model's noise scaling is
        written into the specification.
-     - The detection target test and a -19 dB margin run are not yet covered.
+     - ``make target-pd``: 400 trials at -18 dB gave Pd 1.000 and a
+       false-alarm rate of 2.45e-6 per cell, and the -19 dB margin run gave
+       Pd 0.9925. ``target_pd`` runs a reduced form in every test run.
    * - DR-12
      - A commit of N or K during CODE_SEARCH takes effect at once, and the next
        256 chips mix two segment lengths in the chain.
      - Medium
      - The search latches N, K, theta and its verification settings at job
        start.
-     - ``srch`` (commit during a pass). The register side of the commit is
-       covered by ``regs``.
+     - ``srch`` (N, K, theta and code start changed mid-pass) and ``regs``
+       (shadow and commit).
