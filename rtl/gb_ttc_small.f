@@ -4,8 +4,10 @@ gb_sync.v
 gb_rst_sync.v
 gb_regs.v
 gb_irq.v
+gb_ddc_freq.v
 gb_ddc.v
 gb_agc.v
+gb_trk_code.v
 gb_trk_chan.v
 gb_symsync.v
 gb_loop.v

@@ -86,12 +86,12 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .sym_boundary(sym_boundary),
     .agc_prompt_valid(agc_prompt_valid),
     .srch_code_req(srch_code_req),
-    .trk_delta_over(trk_delta_over),
+    .trk_delta_over(u_code.trk_delta_over),
     .trk_request(trk_request),
     .trk_late_wait(trk_late_wait),
     .trk_prompt_stb(trk_prompt_stb),
     .trk_code_valid(trk_code_valid),
     .trk_code_chip(trk_code_chip),
     .trk_chip_index(trk_chip_index),
-    .trk_gen_index(trk_gen_index)
+    .trk_gen_index(u_code.trk_gen_index)
 );

@@ -1,7 +1,9 @@
 +incdir+../../../rtl/include
 ../../../rtl/gb_ram_sp.v
+../../../rtl/gb_ddc_freq.v
 ../../../rtl/gb_ddc.v
 ../../../rtl/gb_agc.v
+../../../rtl/gb_trk_code.v
 ../../../rtl/gb_trk_chan.v
 ../../../rtl/gb_srch_corr.v
 ../../../rtl/gb_srch_chain.v
