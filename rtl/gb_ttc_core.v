@@ -102,47 +102,21 @@ module gb_ttc_core #(
   // verilator lint_on UNUSEDSIGNAL
 
   // per-channel unit outputs
-  wire [NCH*18-1:0] ddc_early_i;
-  wire [NCH*18-1:0] ddc_early_q;
-  wire [NCH*18-1:0] ddc_prompt_i;
-  wire [NCH*18-1:0] ddc_prompt_q;
-  wire [NCH*18-1:0] ddc_late_i;
-  wire [NCH*18-1:0] ddc_late_q;
-  wire [NCH-1:0] ddc_early_valid;
-  wire [NCH-1:0] ddc_prompt_valid;
-  wire [NCH-1:0] ddc_late_valid;
   wire [NCH-1:0] ddc_fq_valid;
   wire [NCH*16-1:0] ddc_fq_i;
   wire [NCH*16-1:0] ddc_fq_q;
   wire [NCH*32-1:0] ddc_doppler_fcw;
   // verilator lint_off UNUSEDSIGNAL
-  // Doppler phase and code epoch feed the measurement unit, not built yet.
+  // The Doppler phase feeds the measurement unit, not built yet.
   wire [NCH*64-1:0] ddc_dop_phase;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [NCH-1:0] agc_early_valid;
-  wire [NCH-1:0] agc_prompt_valid;
-  wire [NCH-1:0] agc_late_valid;
-  wire [NCH*4-1:0] agc_early_i;
-  wire [NCH*4-1:0] agc_early_q;
-  wire [NCH*4-1:0] agc_prompt_i;
-  wire [NCH*4-1:0] agc_prompt_q;
-  wire [NCH*4-1:0] agc_late_i;
-  wire [NCH*4-1:0] agc_late_q;
-  wire [NCH*12-1:0] agc_gain;
-
-  wire [NCH-1:0] trk_early_stb;
-  wire [NCH-1:0] trk_prompt_stb;
-  wire [NCH-1:0] trk_late_stb;
   wire [NCH-1:0] trk_chip_valid;
   wire [NCH*4-1:0] trk_chip_i;
   wire [NCH*4-1:0] trk_chip_q;
   wire [NCH*10-1:0] trk_chip_index;
   wire [NCH-1:0] trk_code_valid;
   wire [NCH-1:0] trk_code_bit;
-  wire [NCH-1:0] trk_desp_valid;
-  wire [NCH*5-1:0] trk_desp_i;
-  wire [NCH*5-1:0] trk_desp_q;
   wire [NCH-1:0] trk_dump_valid;
   wire [NCH*24-1:0] trk_early_i;
   wire [NCH*24-1:0] trk_early_q;
@@ -150,8 +124,6 @@ module gb_ttc_core #(
   wire [NCH*24-1:0] trk_prompt_q;
   wire [NCH*24-1:0] trk_late_i;
   wire [NCH*24-1:0] trk_late_q;
-  wire [NCH*10-1:0] trk_code_chip;
-  wire [NCH*32-1:0] trk_code_frac;
   // verilator lint_off UNUSEDSIGNAL
   // The code epoch feeds the measurement unit, not built yet.
   wire [NCH*32-1:0] trk_code_epoch;
@@ -160,10 +132,8 @@ module gb_ttc_core #(
   wire [NCH-1:0] sym_boundary;
   wire [NCH-1:0] sym_valid;
   wire [NCH*3-1:0] sym_soft;
-  wire [NCH-1:0] sym_lock;
 
   wire [NCH*3-1:0] seq_state;
-  wire [NCH*2-1:0] seq_dop_owner;
   wire [NCH-1:0] seq_fll_req;
   wire [NCH-1:0] seq_srch_req;
   // verilator lint_off UNUSEDSIGNAL
@@ -171,19 +141,6 @@ module gb_ttc_core #(
   wire [NCH-1:0] seq_weak_req;
   // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] seq_abort;
-  wire [NCH-1:0] seq_chan_clear;
-  wire [NCH-1:0] seq_slew_valid;
-  wire [NCH*11-1:0] seq_slew_chips;
-  wire [NCH*8-1:0] seq_slew_frac;
-  wire [NCH-1:0] seq_dop_set_valid;
-  wire [NCH*32-1:0] seq_dop_set_word;
-  wire [NCH-1:0] seq_freq_lock;
-  wire [NCH-1:0] seq_search_fail;
-  wire [NCH-1:0] seq_srst_ack;
-  wire [NCH-1:0] seq_evt_track;
-  wire [NCH-1:0] seq_evt_lock_loss;
-  wire [NCH-1:0] seq_evt_search_fail;
-  wire [NCH-1:0] seq_evt_holdoff;
   wire [NCH-1:0] seq_track;
 
   // shared unit outputs
@@ -403,121 +360,70 @@ module gb_ttc_core #(
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
-      // verilator lint_off UNUSEDSIGNAL
-      wire [7:0] ctrl = reg_ch_ctrl[ch*8+:8];
-      wire [31:0] sf_word = reg_ch_sf[ch*32+:32];
-      wire [31:0] taps_word = reg_ch_code_taps[ch*32+:32];
-      wire [31:0] init_word = reg_ch_code_init[ch*32+:32];
-      wire [31:0] fll_word = reg_ch_fll[ch*32+:32];
-      wire [31:0] agc_word = reg_ch_agc[ch*32+:32];
-      wire [31:0] trk_word = reg_ch_trk[ch*32+:32];
-      wire dop_wr_valid = loop_dop_wr_valid[ch] | seq_dop_set_valid[ch];
-      wire [31:0] dop_word = seq_dop_set_valid[ch] ? seq_dop_set_word[ch*32+:32]
-                                                   : loop_dop_word[ch*32+:32];
-      reg [31:0] srch_result;
-      reg srst_ack_s1;
-      // verilator lint_on UNUSEDSIGNAL
+      // The weak-signal search acknowledges at once until it lands.
+      assign core_abort_ack[ch] = fft_abort_ack[ch] & fqa_abort_ack[ch] & srch_abort_ack[ch]
+          & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
 
-      gb_ddc u_ddc (
+      gb_rx_chan #(
+          .WEAK_EN(WEAK_EN)
+      ) u_rx (
           .clk(clk),
           .rst_n(core_rst_n),
-          .reg_srst(seq_chan_clear[ch]),
           .adc_data(adc_data[ch*10+:10]),
           .reg_if_fcw(reg_if_fcw),
-          .seq_dop_owner(seq_dop_owner[ch*2+:2]),
+          .reg_code_fcw(reg_code_fcw),
+          .reg_ch_ctrl(reg_ch_ctrl[ch*8+:8]),
+          .reg_commit_apply(reg_commit_apply[ch]),
+          .reg_ch_sf(reg_ch_sf[ch*32+:32]),
+          .reg_ch_code_taps(reg_ch_code_taps[ch*32+:32]),
+          .reg_ch_code_init(reg_ch_code_init[ch*32+:32]),
+          .reg_ch_fll(reg_ch_fll[ch*32+:32]),
+          .reg_ch_agc(reg_ch_agc[ch*32+:32]),
+          .reg_ch_trk(reg_ch_trk[ch*32+:32]),
+          .reg_ch_limits(reg_ch_limits[ch*32+:32]),
+          .core_abort_ack(core_abort_ack[ch]),
           .fqa_dop_add_valid(fqa_dop_add_valid[ch]),
           .fqa_dop_delta(fqa_dop_delta),
-          .loop_dop_wr_valid(dop_wr_valid),
-          .loop_dop_word(dop_word),
-          .trk_early_stb(trk_early_stb[ch]),
-          .trk_prompt_stb(trk_prompt_stb[ch]),
-          .trk_late_stb(trk_late_stb[ch]),
-          .ddc_early_valid(ddc_early_valid[ch]),
-          .ddc_early_i(ddc_early_i[ch*18+:18]),
-          .ddc_early_q(ddc_early_q[ch*18+:18]),
-          .ddc_prompt_valid(ddc_prompt_valid[ch]),
-          .ddc_prompt_i(ddc_prompt_i[ch*18+:18]),
-          .ddc_prompt_q(ddc_prompt_q[ch*18+:18]),
-          .ddc_late_valid(ddc_late_valid[ch]),
-          .ddc_late_i(ddc_late_i[ch*18+:18]),
-          .ddc_late_q(ddc_late_q[ch*18+:18]),
+          .fqa_upd_valid(fqa_upd_valid[ch]),
+          .fqa_upd_in_bound(fqa_upd_in_bound),
+          .loop_dop_wr_valid(loop_dop_wr_valid[ch]),
+          .loop_dop_word(loop_dop_word[ch*32+:32]),
+          .loop_code_valid(loop_code_valid[ch]),
+          .loop_code_offset(loop_code_offset[ch*32+:32]),
+          .loop_code_lock(loop_code_lock[ch]),
+          .loop_carr_lock(loop_carr_lock[ch]),
+          .srch_grant(srch_grant[ch]),
+          .srch_code_req(srch_code_req[ch]),
+          .srch_code_start(srch_code_start),
+          .srch_slew_valid(srch_slew_valid[ch]),
+          .srch_slew_frac(srch_slew_frac),
+          .srch_done(srch_done[ch]),
+          .srch_found(srch_found),
+          .srch_target_chip(srch_target_chip),
+          .srch_target_frac(srch_target_frac),
+          .vit_node_lock(vit_node_lock[ch]),
+          .fsy_lock(fsy_lock[ch]),
+          .fsy_polarity(fsy_polarity[ch]),
+          .fsy_evt_frame_ok(fsy_evt_frame_ok[ch]),
+          .fsy_evt_crc_fail(fsy_evt_crc_fail[ch]),
+          .fsy_evt_hdr_fail(fsy_evt_hdr_fail[ch]),
+          .fsy_evt_drop_slot(fsy_evt_drop_slot[ch]),
+          .fsy_evt_drop_lock(fsy_evt_drop_lock[ch]),
+          .fsy_evt_drop_fail(fsy_evt_drop_fail[ch]),
+          .dma_evt_record(dma_evt_record[ch]),
+          .dma_evt_drop(dma_evt_drop[ch]),
+          .dma_evt_error(dma_evt_error[ch]),
           .ddc_fq_valid(ddc_fq_valid[ch]),
           .ddc_fq_i(ddc_fq_i[ch*16+:16]),
           .ddc_fq_q(ddc_fq_q[ch*16+:16]),
           .ddc_doppler_fcw(ddc_doppler_fcw[ch*32+:32]),
-          .ddc_dop_phase(ddc_dop_phase[ch*64+:64])
-      );
-
-      gb_agc u_agc (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .reg_srst(seq_chan_clear[ch]),
-          .reg_agc_window(agc_word[AGC_WINDOW_LSB+:AGC_WINDOW_W]),
-          .reg_agc_freeze(agc_word[AGC_FREEZE]),
-          .reg_agc_manual(agc_word[AGC_MANUAL]),
-          .reg_agc_target(agc_word[AGC_TARGET_LSB+:AGC_TARGET_W]),
-          .reg_agc_gain(agc_word[AGC_GAIN_LSB+:AGC_GAIN_W]),
-          .ddc_early_valid(ddc_early_valid[ch]),
-          .ddc_early_i(ddc_early_i[ch*18+:18]),
-          .ddc_early_q(ddc_early_q[ch*18+:18]),
-          .ddc_prompt_valid(ddc_prompt_valid[ch]),
-          .ddc_prompt_i(ddc_prompt_i[ch*18+:18]),
-          .ddc_prompt_q(ddc_prompt_q[ch*18+:18]),
-          .ddc_late_valid(ddc_late_valid[ch]),
-          .ddc_late_i(ddc_late_i[ch*18+:18]),
-          .ddc_late_q(ddc_late_q[ch*18+:18]),
-          .agc_early_valid(agc_early_valid[ch]),
-          .agc_early_i(agc_early_i[ch*4+:4]),
-          .agc_early_q(agc_early_q[ch*4+:4]),
-          .agc_prompt_valid(agc_prompt_valid[ch]),
-          .agc_prompt_i(agc_prompt_i[ch*4+:4]),
-          .agc_prompt_q(agc_prompt_q[ch*4+:4]),
-          .agc_late_valid(agc_late_valid[ch]),
-          .agc_late_i(agc_late_i[ch*4+:4]),
-          .agc_late_q(agc_late_q[ch*4+:4]),
-          .agc_gain(agc_gain[ch*12+:12])
-      );
-
-      gb_trk_chan u_trk (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .reg_srst(seq_chan_clear[ch]),
-          .reg_code_fcw(reg_code_fcw),
-          .reg_g1_taps(taps_word[CODE_G1_LSB+:GB_LFSR_W]),
-          .reg_g2_taps(taps_word[CODE_G2_LSB+:GB_LFSR_W]),
-          .reg_g1_init(init_word[CODE_G1_LSB+:GB_LFSR_W]),
-          .reg_g2_init(init_word[CODE_G2_LSB+:GB_LFSR_W]),
-          .reg_spacing(trk_word[TRK_SPACING_LSB+:GB_SPACING_W]),
-          .reg_dump_len(trk_word[TRK_DUMP_LEN_LSB+:TRK_DUMP_LEN_W]),
-          .loop_code_valid(loop_code_valid[ch]),
-          .loop_code_offset(loop_code_offset[ch*32+:32]),
-          .seq_slew_valid(seq_slew_valid[ch]),
-          .seq_slew_chips(seq_slew_chips[ch*11+:11]),
-          .seq_slew_frac(seq_slew_frac[ch*8+:8]),
-          .sym_boundary(sym_boundary[ch]),
-          .agc_early_valid(agc_early_valid[ch]),
-          .agc_early_i(agc_early_i[ch*4+:4]),
-          .agc_early_q(agc_early_q[ch*4+:4]),
-          .agc_prompt_valid(agc_prompt_valid[ch]),
-          .agc_prompt_i(agc_prompt_i[ch*4+:4]),
-          .agc_prompt_q(agc_prompt_q[ch*4+:4]),
-          .agc_late_valid(agc_late_valid[ch]),
-          .agc_late_i(agc_late_i[ch*4+:4]),
-          .agc_late_q(agc_late_q[ch*4+:4]),
-          .srch_code_req(srch_code_req[ch]),
-          .srch_code_start(srch_code_start),
-          .trk_early_stb(trk_early_stb[ch]),
-          .trk_prompt_stb(trk_prompt_stb[ch]),
-          .trk_late_stb(trk_late_stb[ch]),
+          .ddc_dop_phase(ddc_dop_phase[ch*64+:64]),
           .trk_chip_valid(trk_chip_valid[ch]),
           .trk_chip_i(trk_chip_i[ch*4+:4]),
           .trk_chip_q(trk_chip_q[ch*4+:4]),
           .trk_chip_index(trk_chip_index[ch*10+:10]),
           .trk_code_valid(trk_code_valid[ch]),
           .trk_code_bit(trk_code_bit[ch]),
-          .trk_desp_valid(trk_desp_valid[ch]),
-          .trk_desp_i(trk_desp_i[ch*5+:5]),
-          .trk_desp_q(trk_desp_q[ch*5+:5]),
           .trk_dump_valid(trk_dump_valid[ch]),
           .trk_early_i(trk_early_i[ch*24+:24]),
           .trk_early_q(trk_early_q[ch*24+:24]),
@@ -525,147 +431,20 @@ module gb_ttc_core #(
           .trk_prompt_q(trk_prompt_q[ch*24+:24]),
           .trk_late_i(trk_late_i[ch*24+:24]),
           .trk_late_q(trk_late_q[ch*24+:24]),
-          .trk_code_chip(trk_code_chip[ch*10+:10]),
-          .trk_code_frac(trk_code_frac[ch*32+:32]),
-          .trk_code_epoch(trk_code_epoch[ch*32+:32])
-      );
-
-      gb_symsync u_symsync (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .reg_srst(seq_chan_clear[ch]),
-          .reg_commit_apply(reg_commit_apply[ch]),
-          .reg_sf(sf_word[SF_LSB+:GB_SF_W]),
-          .seq_state(seq_state[ch*3+:3]),
-          .trk_desp_valid(trk_desp_valid[ch]),
-          .trk_desp_i(trk_desp_i[ch*5+:5]),
-          .trk_desp_q(trk_desp_q[ch*5+:5]),
+          .trk_code_epoch(trk_code_epoch[ch*32+:32]),
           .sym_boundary(sym_boundary[ch]),
           .sym_valid(sym_valid[ch]),
           .sym_soft(sym_soft[ch*3+:3]),
-          .sym_lock(sym_lock[ch])
-      );
-
-      gb_chan_seq #(
-          .WEAK_EN(WEAK_EN)
-      ) u_seq (
-          .clk(clk),
-          .rst_n(core_rst_n),
-          .reg_enable(ctrl[CH_CTRL_ENABLE]),
-          .reg_srst(ctrl[CH_CTRL_SRST]),
-          .reg_acq_sel(ctrl[CH_CTRL_ACQ_SEL_LSB+:CH_CTRL_ACQ_SEL_W]),
-          .reg_weak_fallback(ctrl[CH_CTRL_WEAK_FALLBACK]),
-          .reg_fll_lock_count(fll_word[FLL_LOCK_COUNT_LSB+:FLL_LOCK_COUNT_W]),
-          .reg_fll_update_limit(fll_word[FLL_UPDATE_LIMIT_LSB+:FLL_UPDATE_LIMIT_W]),
-          .reg_limits(reg_ch_limits[ch*32+:32]),
-          .core_abort_ack(core_abort_ack[ch]),
-          .fqa_upd_valid(fqa_upd_valid[ch]),
-          .fqa_upd_in_bound(fqa_upd_in_bound),
-          .srch_grant(srch_grant[ch]),
-          .srch_slew_valid(srch_slew_valid[ch]),
-          .srch_slew_frac(srch_slew_frac),
-          .srch_done(srch_done[ch]),
-          .srch_found(srch_found),
-          .srch_target_chip(srch_target_chip),
-          .srch_target_frac(srch_target_frac),
-          .weak_grant(1'b0),
-          .weak_done(1'b0),
-          .weak_found(1'b0),
-          .weak_target_chip(10'd0),
-          .weak_target_frac(8'd0),
-          .weak_dop_word(32'd0),
-          .trk_code_chip(trk_code_chip[ch*10+:10]),
-          .trk_code_frac(trk_code_frac[ch*32+:32]),
-          .loop_code_lock(loop_code_lock[ch]),
-          .loop_carr_lock(loop_carr_lock[ch]),
           .seq_state(seq_state[ch*3+:3]),
-          .seq_dop_owner(seq_dop_owner[ch*2+:2]),
           .seq_fll_req(seq_fll_req[ch]),
           .seq_srch_req(seq_srch_req[ch]),
           .seq_weak_req(seq_weak_req[ch]),
           .seq_abort(seq_abort[ch]),
-          .seq_chan_clear(seq_chan_clear[ch]),
-          .seq_slew_valid(seq_slew_valid[ch]),
-          .seq_slew_chips(seq_slew_chips[ch*11+:11]),
-          .seq_slew_frac(seq_slew_frac[ch*8+:8]),
-          .seq_dop_set_valid(seq_dop_set_valid[ch]),
-          .seq_dop_set_word(seq_dop_set_word[ch*32+:32]),
-          .seq_freq_lock(seq_freq_lock[ch]),
-          .seq_search_fail(seq_search_fail[ch]),
-          .seq_srst_ack(seq_srst_ack[ch]),
-          .seq_evt_track(seq_evt_track[ch]),
-          .seq_evt_lock_loss(seq_evt_lock_loss[ch]),
-          .seq_evt_search_fail(seq_evt_search_fail[ch]),
-          .seq_evt_holdoff(seq_evt_holdoff[ch])
+          .seq_track(seq_track[ch]),
+          .rx_ch_ro(core_ch_ro[ch*CH_RO_W+:CH_RO_W]),
+          .rx_cnt_evt(core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W]),
+          .rx_irq_evt(core_irq_evt[ch*IRQ_CH_STRIDE+:IRQ_CH_STRIDE])
       );
-
-      assign seq_track[ch] = (seq_state[ch*3+:3] == GB_SEQ_TRACK);
-
-      // The weak-signal search acknowledges at once until it lands.
-      assign core_abort_ack[ch] = fft_abort_ack[ch] & fqa_abort_ack[ch] & srch_abort_ack[ch]
-          & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
-
-      // search result snapshot
-      always @(posedge clk or negedge core_rst_n) begin
-        if (!core_rst_n) begin
-          srch_result <= 32'd0;
-          srst_ack_s1 <= 1'b0;
-        end else begin
-          srst_ack_s1 <= seq_srst_ack[ch];
-          if (srch_done[ch]) begin
-            srch_result <= {srch_found, 7'd0, srch_target_frac, 6'd0, srch_target_chip};
-          end
-        end
-      end
-
-      // read-only words: STATUS, DOPPLER, CODE_RATE, CODE_PHASE, SRCH_RESULT, AGC_GAIN
-      wire [31:0] status_word;
-      assign status_word[CH_STATUS_STATE_LSB+:GB_SEQ_W] = seq_state[ch*3+:3];
-      assign status_word[3] = 1'b0;
-      assign status_word[CH_STATUS_SRST_ACK] = seq_srst_ack[ch];
-      assign status_word[CH_STATUS_FREQ_LOCK] = seq_freq_lock[ch];
-      assign status_word[CH_STATUS_CODE_LOCK] = loop_code_lock[ch];
-      assign status_word[CH_STATUS_CARR_LOCK] = loop_carr_lock[ch];
-      assign status_word[CH_STATUS_COMMIT_PENDING] = 1'b0;
-      assign status_word[CH_STATUS_SEARCH_FAIL] = seq_search_fail[ch];
-      assign status_word[CH_STATUS_SYM_LOCK] = sym_lock[ch];
-      assign status_word[CH_STATUS_FRAME_LOCK] = fsy_lock[ch];
-      assign status_word[CH_STATUS_POLARITY] = fsy_polarity[ch];
-      assign status_word[CH_STATUS_NODE_LOCK] = vit_node_lock[ch];
-      assign status_word[31:14] = 18'd0;
-
-      assign core_ch_ro[ch*CH_RO_W+:CH_RO_W] = {
-        20'd0,
-        agc_gain[ch*12+:12],
-        srch_result,
-        8'd0,
-        trk_code_frac[ch*32+24+:8],
-        6'd0,
-        trk_code_chip[ch*10+:10],
-        loop_code_offset[ch*32+:32],
-        ddc_doppler_fcw[ch*32+:32],
-        status_word
-      };
-
-      assign core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W] = {
-        fsy_evt_drop_fail[ch],
-        fsy_evt_drop_lock[ch],
-        fsy_evt_drop_slot[ch],
-        fsy_evt_hdr_fail[ch],
-        fsy_evt_crc_fail[ch],
-        fsy_evt_frame_ok[ch]
-      };
-
-      // channel interrupt events
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_FRAME] = dma_evt_record[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_TRACK] = seq_evt_track[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_LOCK_LOSS] = seq_evt_lock_loss[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_SEARCH_FAIL] = seq_evt_search_fail[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_HOLDOFF] = seq_evt_holdoff[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_DROP] = fsy_evt_drop_slot[ch]
-          | fsy_evt_drop_lock[ch] | fsy_evt_drop_fail[ch] | dma_evt_drop[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_RING_ERROR] = dma_evt_error[ch];
-      assign core_irq_evt[ch*IRQ_CH_STRIDE+IRQ_SRST_DONE] = seq_srst_ack[ch] & ~srst_ack_s1;
     end
 
     // interrupt bits of an absent channel

@@ -24,5 +24,6 @@ gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
 gb_dma.v
+gb_rx_chan.v
 gb_ttc_core.v
 gb_ttc_large.v

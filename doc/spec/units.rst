@@ -15,10 +15,17 @@ with channel ``c`` in bits ``[c*W +: W]``.
    * - module
      - instances
      - boundary
+   * - ``gb_rx_chan``
+     - per channel
+     - wrapper of ``gb_ddc``, ``gb_agc``, ``gb_trk_chan``, ``gb_symsync`` and
+       ``gb_chan_seq`` with the channel's register words and events
    * - ``gb_ddc``
      - per channel
      - ADC sample in; chip dumps of the early, prompt and late grids, the
        5.12 Msps frequency path, the Doppler word and the Doppler phase out
+   * - ``gb_ddc_freq``
+     - in ``gb_ddc``
+     - CIC/8 and half-band/2 of the frequency path
    * - ``gb_agc``
      - per channel
      - chip dumps in; 4-bit early, prompt and late chip codes out
@@ -27,6 +34,9 @@ with channel ``c`` in bits ``[c*W +: W]``.
      - chip codes in; chip strobes to the DDC, correlator dumps to the loop,
        despread chips to symbol sync, prompt chips and the local code to the
        search, current code phase out
+   * - ``gb_trk_code``
+     - in ``gb_trk_chan``
+     - code NCO, chip strobes, tracking and search code generators
    * - ``gb_symsync``
      - per channel
      - despread chips in; symbol boundary and 3-bit soft symbols out
