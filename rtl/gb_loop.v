@@ -124,6 +124,16 @@ module gb_loop #(
     end
   endfunction
 
+  // Reads of per-channel state index through this function. With one channel
+  // it folds to a constant zero, which keeps synthesis from reading past the
+  // one-entry arrays with a one-bit index.
+  function [CH_W-1:0] ch_entry;
+    input [CH_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CH_W{1'b0}};
+    end
+  endfunction
+
   // per-channel state
   reg [NCH-1:0] hold_valid_q;
   reg signed [OP_W-1:0] hold_ei_q[0:NCH-1];
@@ -246,7 +256,7 @@ module gb_loop #(
     for (i = NCH; i >= 1; i = i - 1) begin
       pick_idx = {1'b0, rr_q} + i[CH_W:0];
       if (pick_idx >= NCH) pick_idx = pick_idx - NCH[CH_W:0];
-      if (job_req[pick_idx[CH_W-1:0]]) begin
+      if (job_req[ch_entry(pick_idx[CH_W-1:0])]) begin
         pick_valid = 1'b1;
         pick_ch = pick_idx[CH_W-1:0];
       end
@@ -262,9 +272,9 @@ module gb_loop #(
   endgenerate
 
   // fields of the job's channel
-  wire [REG_W-1:0] loop0 = reg_loop0[job_ch_q*REG_W+:REG_W];
-  wire [REG_W-1:0] loop1 = reg_loop1[job_ch_q*REG_W+:REG_W];
-  wire [REG_W-1:0] loop2 = reg_loop2[job_ch_q*REG_W+:REG_W];
+  wire [REG_W-1:0] loop0 = reg_loop0[ch_entry(job_ch_q)*REG_W+:REG_W];
+  wire [REG_W-1:0] loop1 = reg_loop1[ch_entry(job_ch_q)*REG_W+:REG_W];
+  wire [REG_W-1:0] loop2 = reg_loop2[ch_entry(job_ch_q)*REG_W+:REG_W];
   wire [LOOP_GAIN_W-1:0] gain_dll = loop0[LOOP0_DLL_GAIN_LSB+:LOOP_GAIN_W];
   wire [LOOP_GAIN_W-1:0] gain_fll = loop0[LOOP0_FLL_GAIN_LSB+:LOOP_GAIN_W];
   wire [LOOP0_DUMPS_LOG2_W-1:0] dumps_log2 = loop0[LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
@@ -277,17 +287,22 @@ module gb_loop #(
   wire [LOCK_W-1:0] carr_th = loop2[LOOP2_CARR_LOCK_TH_LSB+:LOCK_W];
   wire [LOCK_W-1:0] lock_in = loop2[LOOP2_LOCK_IN_LSB+:LOCK_W];
   wire [LOCK_W-1:0] lock_out = loop2[LOOP2_LOCK_OUT_LSB+:LOCK_W];
-  wire [STATE_W-1:0] job_state = seq_state[job_ch_q*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] job_state = seq_state[ch_entry(job_ch_q)*STATE_W+:STATE_W];
   wire fll_on = (job_state == GB_SEQ_PULL_IN) | (fll_track & (job_state == GB_SEQ_TRACK));
-  wire [CH_W-1:0] pick_dump_ch = pick_ch;
-  wire [COUNT_W-1:0] pick_count = dump_count_q[pick_dump_ch];
-  wire [LOOP0_DUMPS_LOG2_W-1:0] pick_log2 = reg_loop0[pick_dump_ch*REG_W+LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
+  wire [COUNT_W-1:0] pick_count = dump_count_q[ch_entry(pick_ch)];
+  wire [LOOP0_DUMPS_LOG2_W-1:0] pick_log2 = reg_loop0[ch_entry(
+      pick_ch
+  )*REG_W+LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
   wire [COUNT_W-1:0] pick_interval = {{(COUNT_W - 1) {1'b0}}, 1'b1} << pick_log2;
   wire pick_ends = (pick_count + 1'b1) == pick_interval;
 
-  wire cancel = busy_q & (seq_abort[job_ch_q] | (~job_aid_q & ~active_now[job_ch_q]));
+  wire cancel = busy_q & (seq_abort[ch_entry(
+      job_ch_q
+  )] | (~job_aid_q & ~active_now[ch_entry(
+      job_ch_q
+  )]));
   wire start = ~busy_q & pick_valid;
-  wire start_dump = start & hold_valid_q[pick_ch] & active_now[pick_ch];
+  wire start_dump = start & hold_valid_q[ch_entry(pick_ch)] & active_now[ch_entry(pick_ch)];
 
   // multiplier operands
   reg signed [MUL_W-1:0] op_a;
@@ -381,12 +396,12 @@ module gb_loop #(
   wire signed [GAIN_W-1:0] gain_out = {{(GAIN_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q} <<< step_exp;
 
   // sums of the job's channel
-  wire signed [SUM_W-1:0] job_se = sum_se_q[job_ch_q];
-  wire signed [SUM_W-1:0] job_sl = sum_sl_q[job_ch_q];
-  wire signed [SUM_W-1:0] job_sp = sum_sp_q[job_ch_q];
-  wire signed [SUM_W-1:0] job_sn = sum_sn_q[job_ch_q];
-  wire signed [SUM_W-1:0] job_sc = sum_sc_q[job_ch_q];
-  wire signed [SUM_W-1:0] job_sx = sum_sx_q[job_ch_q];
+  wire signed [SUM_W-1:0] job_se = sum_se_q[ch_entry(job_ch_q)];
+  wire signed [SUM_W-1:0] job_sl = sum_sl_q[ch_entry(job_ch_q)];
+  wire signed [SUM_W-1:0] job_sp = sum_sp_q[ch_entry(job_ch_q)];
+  wire signed [SUM_W-1:0] job_sn = sum_sn_q[ch_entry(job_ch_q)];
+  wire signed [SUM_W-1:0] job_sc = sum_sc_q[ch_entry(job_ch_q)];
+  wire signed [SUM_W-1:0] job_sx = sum_sx_q[ch_entry(job_ch_q)];
   // We scale the errors by the prompt power, so one set of gains holds for
   // every dump length and signal level. The shift brings SP just below
   // 2^(23 - ERR_SHIFT), and is taken one step early to keep the leading-one
@@ -416,7 +431,7 @@ module gb_loop #(
   wire signed [TEST_W-1:0] el_test = {{(TEST_W - SUM_W) {job_se[SUM_W-1]}}, job_se} + {{(TEST_W - SUM_W) {job_sl[SUM_W-1]}}, job_sl};
 
   // carrier filter and code offset
-  wire signed [FREQ_W-1:0] job_freq = freq_q[job_ch_q];
+  wire signed [FREQ_W-1:0] job_freq = freq_q[ch_entry(job_ch_q)];
   wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - FREQ_W) {job_freq[FREQ_W-1]}}, job_freq} + {{(WIDE_W - GAIN_W) {g_pi_q[GAIN_W-1]}}, g_pi_q} + {{(WIDE_W - GAIN_W) {g_fll_q[GAIN_W-1]}}, g_fll_q};
   wire signed [FREQ_W-1:0] freq_new = sat48(freq_sum);
   wire signed [WIDE_W-1:0] word_sum = $signed(
@@ -484,20 +499,20 @@ module gb_loop #(
           job_aid_q <= 1'b0;
           job_end_q <= pick_ends;
           step_q <= {STEP_W{1'b0}};
-          w_ei_q <= hold_ei_q[pick_ch];
-          w_eq_q <= hold_eq_q[pick_ch];
-          w_pi_q <= hold_pi_q[pick_ch];
-          w_pq_q <= hold_pq_q[pick_ch];
-          w_li_q <= hold_li_q[pick_ch];
-          w_lq_q <= hold_lq_q[pick_ch];
-          w_pi0_q <= prev_pi_q[pick_ch];
-          w_pq0_q <= prev_pq_q[pick_ch];
-          w_prev_ok_q <= prev_ok_q[pick_ch];
+          w_ei_q <= hold_ei_q[ch_entry(pick_ch)];
+          w_eq_q <= hold_eq_q[ch_entry(pick_ch)];
+          w_pi_q <= hold_pi_q[ch_entry(pick_ch)];
+          w_pq_q <= hold_pq_q[ch_entry(pick_ch)];
+          w_li_q <= hold_li_q[ch_entry(pick_ch)];
+          w_lq_q <= hold_lq_q[ch_entry(pick_ch)];
+          w_pi0_q <= prev_pi_q[ch_entry(pick_ch)];
+          w_pq0_q <= prev_pq_q[ch_entry(pick_ch)];
+          w_prev_ok_q <= prev_ok_q[ch_entry(pick_ch)];
         end else begin
           job_aid_q <= 1'b1;
           job_end_q <= 1'b0;
           step_q <= STEP_AID;
-          word_q <= ddc_doppler_fcw[pick_ch*DOP_W+:DOP_W];
+          word_q <= ddc_doppler_fcw[ch_entry(pick_ch)*DOP_W+:DOP_W];
           g_dll_q <= {GAIN_W{1'b0}};
         end
       end else if (busy_q) begin
@@ -584,13 +599,15 @@ module gb_loop #(
       // job start
       if (start_dump) begin
         hold_valid_q[pick_ch] <= 1'b0;
-        prev_pi_q[pick_ch] <= hold_pi_q[pick_ch];
-        prev_pq_q[pick_ch] <= hold_pq_q[pick_ch];
+        prev_pi_q[pick_ch] <= hold_pi_q[ch_entry(pick_ch)];
+        prev_pq_q[pick_ch] <= hold_pq_q[ch_entry(pick_ch)];
         prev_ok_q[pick_ch] <= 1'b1;
-        dump_count_q[pick_ch] <= pick_ends ? {COUNT_W{1'b0}} : dump_count_q[pick_ch] + 1'b1;
+        dump_count_q[pick_ch] <= pick_ends ? {COUNT_W{1'b0}} : dump_count_q[ch_entry(
+            pick_ch
+        )] + 1'b1;
       end else if (start) begin
         aid_seen_q[pick_ch] <= 1'b1;
-        aid_word_q[pick_ch] <= ddc_doppler_fcw[pick_ch*DOP_W+:DOP_W];
+        aid_word_q[pick_ch] <= ddc_doppler_fcw[ch_entry(pick_ch)*DOP_W+:DOP_W];
       end
 
       // accumulation
@@ -621,22 +638,30 @@ module gb_loop #(
               sum_sn_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sc_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sx_q[job_ch_q] <= {SUM_W{1'b0}};
-              if (code_lock_q[job_ch_q] != code_good_q) begin
-                if (code_count_q[job_ch_q] == (code_lock_q[job_ch_q] ? lock_out : lock_in)) begin
+              if (code_lock_q[ch_entry(job_ch_q)] != code_good_q) begin
+                if (code_count_q[ch_entry(
+                        job_ch_q
+                    )] == (code_lock_q[ch_entry(
+                        job_ch_q
+                    )] ? lock_out : lock_in)) begin
                   code_lock_q[job_ch_q]  <= code_good_q;
                   code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
                 end else begin
-                  code_count_q[job_ch_q] <= code_count_q[job_ch_q] + 1'b1;
+                  code_count_q[job_ch_q] <= code_count_q[ch_entry(job_ch_q)] + 1'b1;
                 end
               end else begin
                 code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
               end
-              if (carr_lock_q[job_ch_q] != carr_good_q) begin
-                if (carr_count_q[job_ch_q] == (carr_lock_q[job_ch_q] ? lock_out : lock_in)) begin
+              if (carr_lock_q[ch_entry(job_ch_q)] != carr_good_q) begin
+                if (carr_count_q[ch_entry(
+                        job_ch_q
+                    )] == (carr_lock_q[ch_entry(
+                        job_ch_q
+                    )] ? lock_out : lock_in)) begin
                   carr_lock_q[job_ch_q]  <= carr_good_q;
                   carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
                 end else begin
-                  carr_count_q[job_ch_q] <= carr_count_q[job_ch_q] + 1'b1;
+                  carr_count_q[job_ch_q] <= carr_count_q[ch_entry(job_ch_q)] + 1'b1;
                 end
               end else begin
                 carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
