@@ -29,12 +29,22 @@ module gb_fft_arb #(
   localparam integer LAST_INT = NCH - 1;
   localparam [CHAN_W-1:0] LAST_CHAN = LAST_INT[CHAN_W-1:0];
 
+  // Per-channel reads index through this function. With one channel it folds
+  // to a constant zero, which keeps synthesis from reading past the one-entry
+  // vectors with a one-bit index.
+  function [CHAN_W-1:0] ch_entry;
+    input [CHAN_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CHAN_W{1'b0}};
+    end
+  endfunction
+
   // requests
   wire [NCH-1:0] arb_fll_live = seq_fll_req & ~seq_abort;
   wire arb_fll_pending = |arb_fll_live;
   wire arb_weak_live = (WEAK_EN != 0) && weak_req;
   wire arb_free = !arb_own_fll && !arb_own_weak;
-  wire arb_owner_abort = arb_own_fll && seq_abort[arb_grant_chan];
+  wire arb_owner_abort = arb_own_fll && seq_abort[ch_entry(arb_grant_chan)];
 
   reg arb_weak_wait;
   reg [WAIT_W-1:0] arb_wait_count;
@@ -61,7 +71,7 @@ module gb_fft_arb #(
     arb_pick = arb_next_chan;
     for (offset = NCH - 1; offset >= 0; offset = offset - 1) begin
       chan = (arb_next_chan + offset) % NCH;
-      if (arb_fll_live[chan]) arb_pick = chan[CHAN_W-1:0];
+      if (arb_fll_live[ch_entry(chan[CHAN_W-1:0])]) arb_pick = chan[CHAN_W-1:0];
     end
   end
 
