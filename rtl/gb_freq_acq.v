@@ -70,22 +70,36 @@ module gb_freq_acq #(
   localparam [2:0] ST_UPDATE = 3'd6;
   localparam [2:0] ST_REPORT = 3'd7;
 
+  localparam CHAN_W = 1;
+
+  // Per-channel reads index through this function. With one channel it folds
+  // to a constant zero, which keeps synthesis from reading past the one-entry
+  // vectors with a one-bit index.
+  function [CHAN_W-1:0] ch_entry;
+    input [CHAN_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CHAN_W{1'b0}};
+    end
+  endfunction
+
   reg [2:0] fqa_state;
-  reg [0:0] fqa_chan;
+  reg [CHAN_W-1:0] fqa_chan;
   reg [WEIGHT_W-1:0] fqa_weight;
   reg [BOUND_W-1:0] fqa_bound;
 
-  wire fqa_abort = seq_abort[fqa_chan];
+  wire fqa_abort = seq_abort[ch_entry(fqa_chan)];
   wire fqa_busy = (fqa_state != ST_IDLE);
   wire fqa_kill = fqa_busy && fqa_abort;
-  wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[fft_grant_chan];
+  wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[ch_entry(fft_grant_chan)];
 
   // capture: square, round, clamp
   reg [ADDR_W:0] cap_taken;
   reg [ADDR_W-1:0] cap_written;
-  wire cap_in_valid = (fqa_state == ST_CAPTURE) && !cap_taken[ADDR_W] && ddc_fq_valid[fqa_chan];
-  wire signed [FQ_W-1:0] cap_i = ddc_fq_i[fqa_chan*FQ_W+:FQ_W];
-  wire signed [FQ_W-1:0] cap_q = ddc_fq_q[fqa_chan*FQ_W+:FQ_W];
+  wire cap_in_valid = (fqa_state == ST_CAPTURE) && !cap_taken[ADDR_W] && ddc_fq_valid[ch_entry(
+      fqa_chan
+  )];
+  wire signed [FQ_W-1:0] cap_i = ddc_fq_i[ch_entry(fqa_chan)*FQ_W+:FQ_W];
+  wire signed [FQ_W-1:0] cap_q = ddc_fq_q[ch_entry(fqa_chan)*FQ_W+:FQ_W];
 
   reg cap_valid_s1;
   reg signed [2*FQ_W-1:0] cap_ii_s1;
@@ -296,8 +310,8 @@ module gb_freq_acq #(
             if (fqa_take) begin
               fqa_state <= ST_CAPTURE;
               fqa_chan <= fft_grant_chan;
-              fqa_weight <= reg_fll_weight[fft_grant_chan*WEIGHT_W+:WEIGHT_W];
-              fqa_bound <= reg_fll_lock_bound[fft_grant_chan*BOUND_W+:BOUND_W];
+              fqa_weight <= reg_fll_weight[ch_entry(fft_grant_chan)*WEIGHT_W+:WEIGHT_W];
+              fqa_bound <= reg_fll_lock_bound[ch_entry(fft_grant_chan)*BOUND_W+:BOUND_W];
               cap_taken <= {(ADDR_W + 1) {1'b0}};
               cap_written <= {ADDR_W{1'b0}};
               rd_issued <= {(ADDR_W + 1) {1'b0}};
