@@ -73,6 +73,16 @@ module gb_code_search #(
   localparam [10:0] TARGET_LEAD = 11'd258;
   localparam [10:0] CODE_LEN = 11'd1023;
 
+  // Per-channel reads index through this function. With one channel it folds
+  // to a constant zero, which keeps synthesis from reading past the one-entry
+  // vectors with a one-bit index.
+  function [CH_W-1:0] ch_entry;
+    input [CH_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CH_W{1'b0}};
+    end
+  endfunction
+
   // job state
   reg [2:0] srch_state;
   reg [CH_W-1:0] srch_cur;
@@ -88,12 +98,14 @@ module gb_code_search #(
   reg [CHIP_W-1:0] srch_cfg_start;
 
   // served channel
-  wire srch_abort_cur = srch_busy && seq_abort[srch_cur];
-  wire srch_chip_strobe = srch_busy && trk_chip_valid[srch_cur] && !srch_abort_cur;
-  wire [3:0] srch_chip_i = trk_chip_i[srch_cur*4+:4];
-  wire [3:0] srch_chip_q = trk_chip_q[srch_cur*4+:4];
-  wire [CHIP_W-1:0] srch_chip_index = trk_chip_index[srch_cur*CHIP_W+:CHIP_W];
-  wire srch_code_strobe = (srch_state == ST_LOAD) && trk_code_valid[srch_cur] && !srch_abort_cur;
+  wire srch_abort_cur = srch_busy && seq_abort[ch_entry(srch_cur)];
+  wire srch_chip_strobe = srch_busy && trk_chip_valid[ch_entry(srch_cur)] && !srch_abort_cur;
+  wire [3:0] srch_chip_i = trk_chip_i[ch_entry(srch_cur)*4+:4];
+  wire [3:0] srch_chip_q = trk_chip_q[ch_entry(srch_cur)*4+:4];
+  wire [CHIP_W-1:0] srch_chip_index = trk_chip_index[ch_entry(srch_cur)*CHIP_W+:CHIP_W];
+  wire srch_code_strobe = (srch_state == ST_LOAD) && trk_code_valid[ch_entry(
+      srch_cur
+  )] && !srch_abort_cur;
 
   // round-robin pick, channel 0 first after reset
   reg srch_pick;
@@ -108,7 +120,11 @@ module gb_code_search #(
     for (offset = 1; offset <= NCH; offset = offset + 1) begin
       srch_cand = {1'b0, srch_last} + offset[CH_W:0];
       if (srch_cand >= NCH[CH_W:0]) srch_cand = srch_cand - NCH[CH_W:0];
-      if (!srch_pick && seq_srch_req[srch_cand[CH_W-1:0]] && !seq_abort[srch_cand[CH_W-1:0]]) begin
+      if (!srch_pick && seq_srch_req[ch_entry(
+              srch_cand[CH_W-1:0]
+          )] && !seq_abort[ch_entry(
+              srch_cand[CH_W-1:0]
+          )]) begin
         srch_pick = 1'b1;
         srch_pick_ch = srch_cand[CH_W-1:0];
       end
@@ -117,6 +133,7 @@ module gb_code_search #(
   end
 
   wire srch_clear = srch_pick || srch_abort_cur;
+  wire [2:0] srch_pick_nlog2 = reg_srch_nlog2[ch_entry(srch_pick_ch)*3+:3];
 
   // correlator and chain
   reg [8:0] srch_code_count;
@@ -145,7 +162,7 @@ module gb_code_search #(
       .srch_clear     (srch_clear),
       .srch_nlog2     (srch_cfg_nlog2),
       .srch_code_shift(srch_code_strobe),
-      .srch_code_bit  (trk_code_bit[srch_cur]),
+      .srch_code_bit  (trk_code_bit[ch_entry(srch_cur)]),
       .srch_chip_valid(srch_chip_strobe),
       .srch_chip_i    (srch_chip_i),
       .srch_chip_q    (srch_chip_q),
@@ -387,14 +404,13 @@ module gb_code_search #(
               srch_last <= srch_pick_ch;
               srch_busy <= 1'b1;
               srch_code_req_r <= 1'b1;
-              srch_cfg_nlog2 <= (reg_srch_nlog2[srch_pick_ch*3+:3] > 3'd6) ? 3'd6 :
-                                reg_srch_nlog2[srch_pick_ch*3+:3];
-              srch_cfg_klog2 <= reg_srch_klog2[srch_pick_ch*2+:2];
-              srch_cfg_dwells <= reg_srch_dwells[srch_pick_ch*4+:4];
-              srch_cfg_accept <= reg_srch_accept[srch_pick_ch*4+:4];
-              srch_cfg_passes <= reg_srch_passes[srch_pick_ch*8+:8];
-              srch_cfg_theta <= reg_srch_theta[srch_pick_ch*THETA_W+:THETA_W];
-              srch_cfg_start <= reg_srch_code_start[srch_pick_ch*CHIP_W+:CHIP_W];
+              srch_cfg_nlog2 <= (srch_pick_nlog2 > 3'd6) ? 3'd6 : srch_pick_nlog2;
+              srch_cfg_klog2 <= reg_srch_klog2[ch_entry(srch_pick_ch)*2+:2];
+              srch_cfg_dwells <= reg_srch_dwells[ch_entry(srch_pick_ch)*4+:4];
+              srch_cfg_accept <= reg_srch_accept[ch_entry(srch_pick_ch)*4+:4];
+              srch_cfg_passes <= reg_srch_passes[ch_entry(srch_pick_ch)*8+:8];
+              srch_cfg_theta <= reg_srch_theta[ch_entry(srch_pick_ch)*THETA_W+:THETA_W];
+              srch_cfg_start <= reg_srch_code_start[ch_entry(srch_pick_ch)*CHIP_W+:CHIP_W];
               srch_code_count <= 9'd0;
               srch_pass_count <= 8'd0;
               srch_peak <= {RN_W{1'b0}};
