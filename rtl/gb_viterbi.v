@@ -43,6 +43,17 @@ module gb_viterbi #(
   localparam RAM_DEPTH = NCH * ROWS_PER_CHAN;
   localparam RAM_ADDR_W = (NCH > 1) ? ROW_W + 1 : ROW_W;
   localparam BANK_W = (NCH > 1) ? STATE_W + 1 : STATE_W;
+  localparam CHAN_W = 1;
+
+  // Per-channel reads index through this function. With one channel it folds
+  // to a constant zero, which keeps synthesis from reading past the one-entry
+  // arrays with a one-bit index.
+  function [CHAN_W-1:0] ch_entry;
+    input [CHAN_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CHAN_W{1'b0}};
+    end
+  endfunction
 
   // per-channel front ends
   wire [NCH-1:0] vit_restart;
@@ -154,7 +165,7 @@ module gb_viterbi #(
   wire [METRIC_W-1:0] acs_bm_same;
   wire [METRIC_W-1:0] acs_bm_diff;
 
-  assign acs_kill_now = acs_kill || vit_restart[acs_chan];
+  assign acs_kill_now = acs_kill || vit_restart[ch_entry(acs_chan)];
   assign acs_commit = acs_fin && !acs_kill_now;
   assign acs_even_index = {acs_chan, acs_x, 1'b0};
   assign acs_odd_index = {acs_chan, acs_x, 1'b1};
@@ -191,10 +202,10 @@ module gb_viterbi #(
         acs_chan <= acs_pick;
         acs_grant_last <= acs_pick;
         acs_kill <= 1'b0;
-        acs_first <= vit_pair_first[acs_pick*GB_SOFT_W+:GB_SOFT_W];
-        acs_second <= vit_pair_second[acs_pick*GB_SOFT_W+:GB_SOFT_W];
+        acs_first <= vit_pair_first[ch_entry(acs_pick)*GB_SOFT_W+:GB_SOFT_W];
+        acs_second <= vit_pair_second[ch_entry(acs_pick)*GB_SOFT_W+:GB_SOFT_W];
       end else begin
-        if (acs_busy && vit_restart[acs_chan]) begin
+        if (acs_busy && vit_restart[ch_entry(acs_chan)]) begin
           acs_kill <= 1'b1;
         end
         if (acs_issue) begin
@@ -315,9 +326,11 @@ module gb_viterbi #(
   wire [GROWTH_W-1:0] step_growth_sum;
   wire [ROW_W-1:0] acs_row;
 
-  assign acs_row = step_row[acs_chan];
-  assign step_growth = acs_best - best_prev[acs_chan];
-  assign step_growth_sum = growth_sum[acs_chan] + {{(GROWTH_W - METRIC_W) {1'b0}}, step_growth};
+  assign acs_row = step_row[ch_entry(acs_chan)];
+  assign step_growth = acs_best - best_prev[ch_entry(acs_chan)];
+  assign step_growth_sum = growth_sum[ch_entry(
+      acs_chan
+  )] + {{(GROWTH_W - METRIC_W) {1'b0}}, step_growth};
 
   reg [NCH-1:0] tb_start;
 
@@ -396,7 +409,7 @@ module gb_viterbi #(
   reg tb_pick_valid;
   reg [NCH-1:0] tb_request;
 
-  assign tb_kill = tb_busy && vit_restart[tb_chan];
+  assign tb_kill = tb_busy && vit_restart[ch_entry(tb_chan)];
   assign tb_read = tb_busy && !tb_kill && !acs_commit && (tb_reads_left != {TB_COUNT_W{1'b0}});
   assign tb_done = tb_read_s1 && tb_busy && !tb_kill && (tb_words_left == 1);
 
@@ -439,7 +452,7 @@ module gb_viterbi #(
         tb_busy <= 1'b1;
         tb_chan <= tb_pick;
         tb_pick_last <= tb_pick;
-        tb_row <= tb_end_row[tb_pick];
+        tb_row <= tb_end_row[ch_entry(tb_pick)];
         tb_reads_left <= TB_LEN[TB_COUNT_W-1:0];
         tb_words_left <= TB_LEN[TB_COUNT_W-1:0];
         tb_state <= {STATE_W{1'b0}};
@@ -547,7 +560,7 @@ module gb_viterbi #(
         out_valid <= 1'b1;
         out_chan  <= out_pick;
         out_last  <= out_pick;
-        out_bit   <= out_bits[out_pick][out_pos[out_pick]];
+        out_bit   <= out_bits[ch_entry(out_pick)][out_pos[ch_entry(out_pick)]];
       end else if (fsy_bit_ready) begin
         out_valid <= 1'b0;
       end
