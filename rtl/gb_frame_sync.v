@@ -69,6 +69,18 @@ module gb_frame_sync #(
   localparam FB_ADDR_W = (NCH > 1) ? 10 : 9;
   localparam SLOT_INDEX_W = (NCH > 1) ? 2 : 1;
 
+  localparam CHAN_W = 1;
+
+  // Per-channel reads index through this function. With one channel it folds
+  // to a constant zero, which keeps synthesis from reading past the one-entry
+  // arrays with a one-bit index.
+  function [CHAN_W-1:0] ch_entry;
+    input [CHAN_W-1:0] ch;
+    begin
+      ch_entry = (NCH > 1) ? ch : {CHAN_W{1'b0}};
+    end
+  endfunction
+
   localparam [1:0] ST_SEARCH = 2'd0;
   localparam [1:0] ST_VERIFY = 2'd1;
   localparam [1:0] ST_LOCK = 2'd2;
@@ -163,40 +175,59 @@ module gb_frame_sync #(
   wire cur_fill_slot;
 
   assign cur = in_chan_s1;
-  assign cur_active = in_valid_s1 && !fsy_restart[cur];
-  assign cur_state = ctx_state[cur];
-  assign cur_shift_next = {ctx_shift[cur][30:0], in_bit_s1};
+  assign cur_active = in_valid_s1 && !fsy_restart[ch_entry(cur)];
+  assign cur_state = ctx_state[ch_entry(cur)];
+  assign cur_shift_next = {ctx_shift[ch_entry(cur)][30:0], in_bit_s1};
   assign cur_err_zero = popcount32(cur_shift_next ^ ASM);
   assign cur_err_one = 6'd32 - cur_err_zero;
-  assign cur_err_held = ctx_polarity[cur] ? cur_err_one : cur_err_zero;
-  assign cur_search_tol = reg_search_tol[cur*TOL_W+:TOL_W];
-  assign cur_check_tol = reg_check_tol[cur*TOL_W+:TOL_W];
-  assign cur_flywheel = reg_flywheel[cur*MISS_W+:MISS_W];
-  assign cur_len_reg = reg_frame_len[cur*LEN_W+:LEN_W];
+  assign cur_err_held = ctx_polarity[ch_entry(cur)] ? cur_err_one : cur_err_zero;
+  assign cur_search_tol = reg_search_tol[ch_entry(cur)*TOL_W+:TOL_W];
+  assign cur_check_tol = reg_check_tol[ch_entry(cur)*TOL_W+:TOL_W];
+  assign cur_flywheel = reg_flywheel[ch_entry(cur)*MISS_W+:MISS_W];
+  assign cur_len_reg = reg_frame_len[ch_entry(cur)*LEN_W+:LEN_W];
   assign cur_len_clamped = (cur_len_reg < LEN_MIN) ? LEN_MIN :
       (cur_len_reg > LEN_MAX) ? LEN_MAX : cur_len_reg;
 
-  assign cur_frame_bit = in_bit_s1 ^ ctx_polarity[cur];
-  assign cur_bit_last = {ctx_len[cur], 3'b000} - 1'b1;
-  assign cur_frame_last = ctx_in_frame[cur] && ({1'b0, ctx_bit[cur]} == cur_bit_last);
-  assign cur_marker_last = !ctx_in_frame[cur] && (ctx_bit[cur][4:0] == 5'd31);
-  assign cur_byte = ctx_bit[cur][BIT_W-1:3];
-  assign cur_bit_in_byte = ctx_bit[cur][2:0];
-  assign cur_word_pos = {ctx_bit[cur][4:3], 3'd7 - cur_bit_in_byte};
-  assign cur_crc_feedback = ctx_crc[cur][15] ^ cur_frame_bit;
-  assign cur_crc_next = {ctx_crc[cur][14:0], 1'b0} ^ (cur_crc_feedback ? CRC_POLY : 16'h0000);
-  assign cur_word_done = (ctx_bit[cur][4:0] == 5'd31) || cur_frame_last;
+  assign cur_frame_bit = in_bit_s1 ^ ctx_polarity[ch_entry(cur)];
+  assign cur_bit_last = {ctx_len[ch_entry(cur)], 3'b000} - 1'b1;
+  assign cur_frame_last = ctx_in_frame[ch_entry(
+      cur
+  )] && ({1'b0, ctx_bit[ch_entry(
+      cur
+  )]} == cur_bit_last);
+  assign cur_marker_last = !ctx_in_frame[ch_entry(cur)] && (ctx_bit[ch_entry(cur)][4:0] == 5'd31);
+  assign cur_byte = ctx_bit[ch_entry(cur)][BIT_W-1:3];
+  assign cur_bit_in_byte = ctx_bit[ch_entry(cur)][2:0];
+  assign cur_word_pos = {ctx_bit[ch_entry(cur)][4:3], 3'd7 - cur_bit_in_byte};
+  assign cur_crc_feedback = ctx_crc[ch_entry(cur)][15] ^ cur_frame_bit;
+  assign cur_crc_next = {ctx_crc[ch_entry(
+      cur
+  )][14:0], 1'b0} ^ (cur_crc_feedback ? CRC_POLY : 16'h0000);
+  assign cur_word_done = (ctx_bit[ch_entry(cur)][4:0] == 5'd31) || cur_frame_last;
   assign cur_crc_ok = (cur_crc_next == 16'h0000);
-  assign cur_hdr_ok = !reg_aos_check_en[cur] ||
-      ((ctx_id[cur][15:14] == reg_aos_tfvn[cur*2+:2]) && (ctx_id[cur][13:6] == reg_aos_scid[cur*8+:8]));
-  assign cur_fill_slot = fill_ptr[cur];
-  assign cur_slot_free = !slot_held[cur][cur_fill_slot] ||
+  assign cur_hdr_ok = !reg_aos_check_en[ch_entry(
+      cur
+  )] || ((ctx_id[ch_entry(
+      cur
+  )][15:14] == reg_aos_tfvn[ch_entry(
+      cur
+  )*2+:2]) && (ctx_id[ch_entry(
+      cur
+  )][13:6] == reg_aos_scid[ch_entry(
+      cur
+  )*8+:8]));
+  assign cur_fill_slot = fill_ptr[ch_entry(cur)];
+  assign cur_slot_free = !slot_held[ch_entry(
+      cur
+  )][cur_fill_slot] ||
       (dma_frame_done && dma_frame_done_chan == cur && dma_frame_done_slot == cur_fill_slot);
 
   genvar lane_g;
   generate
     for (lane_g = 0; lane_g < 32; lane_g = lane_g + 1) begin : g_word
-      assign cur_word_next[lane_g] = (cur_word_pos == lane_g) ? cur_frame_bit : ctx_word[cur][lane_g];
+      assign cur_word_next[lane_g] = (cur_word_pos == lane_g) ? cur_frame_bit : ctx_word[ch_entry(
+          cur
+      )][lane_g];
     end
   endgenerate
 
@@ -211,14 +242,14 @@ module gb_frame_sync #(
 
   always @(*) begin
     dec_start = 1'b0;
-    dec_hit_polarity = ctx_polarity[cur];
+    dec_hit_polarity = ctx_polarity[ch_entry(cur)];
     dec_err = cur_err_held;
     dec_missed = 1'b0;
     dec_state = cur_state;
     dec_to_search = 1'b0;
-    dec_miss = ctx_miss[cur];
+    dec_miss = ctx_miss[ch_entry(cur)];
     if (cur_state == ST_SEARCH) begin
-      if (ctx_fill[cur] >= 6'd31) begin
+      if (ctx_fill[ch_entry(cur)] >= 6'd31) begin
         if (cur_err_zero <= {3'd0, cur_search_tol}) begin
           dec_start = 1'b1;
           dec_hit_polarity = 1'b0;
@@ -236,10 +267,10 @@ module gb_frame_sync #(
         dec_start = 1'b1;
         dec_state = ST_LOCK;
         dec_miss  = {MISS_W{1'b0}};
-      end else if (cur_state == ST_LOCK && ctx_miss[cur] < cur_flywheel) begin
+      end else if (cur_state == ST_LOCK && ctx_miss[ch_entry(cur)] < cur_flywheel) begin
         dec_start  = 1'b1;
         dec_missed = 1'b1;
-        dec_miss   = ctx_miss[cur] + 1'b1;
+        dec_miss   = ctx_miss[ch_entry(cur)] + 1'b1;
       end else begin
         dec_state = ST_SEARCH;
         dec_to_search = 1'b1;
@@ -258,22 +289,29 @@ module gb_frame_sync #(
 
   assign end_frame = cur_active && cur_state != ST_SEARCH && cur_frame_last;
   assign end_pass = cur_crc_ok && cur_hdr_ok;
-  assign end_drop_slot = end_frame && !ctx_has_slot[cur];
-  assign end_drop_fail = end_frame && ctx_has_slot[cur] && !end_pass && !reg_deliver_failed[cur];
-  assign end_keep = end_frame && ctx_has_slot[cur] && !end_drop_fail;
+  assign end_drop_slot = end_frame && !ctx_has_slot[ch_entry(cur)];
+  assign end_drop_fail = end_frame && ctx_has_slot[ch_entry(
+      cur
+  )] && !end_pass && !reg_deliver_failed[ch_entry(
+      cur
+  )];
+  assign end_keep = end_frame && ctx_has_slot[ch_entry(cur)] && !end_drop_fail;
   assign end_status = {
-    ctx_count[cur],
-    ctx_id[cur][5:0],
+    ctx_count[ch_entry(cur)],
+    ctx_id[ch_entry(cur)][5:0],
     1'b0,
     cur,
-    ctx_asm_err[cur],
-    ctx_missed[cur],
-    ctx_polarity[cur],
+    ctx_asm_err[ch_entry(cur)],
+    ctx_missed[ch_entry(cur)],
+    ctx_polarity[ch_entry(cur)],
     cur_hdr_ok,
     cur_crc_ok
   };
-  assign word_write = cur_active && cur_state != ST_SEARCH && ctx_in_frame[cur] &&
-      ctx_has_slot[cur] && cur_word_done;
+  assign word_write = cur_active && cur_state != ST_SEARCH && ctx_in_frame[ch_entry(
+      cur
+  )] && ctx_has_slot[ch_entry(
+      cur
+  )] && cur_word_done;
 
   // context update
   always @(posedge clk or negedge rst_n) begin
@@ -377,7 +415,7 @@ module gb_frame_sync #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign offer_accept = offer_valid && dma_frame_ready;
-  assign keep_index   = {cur, ctx_slot[cur]};
+  assign keep_index   = {cur, ctx_slot[ch_entry(cur)]};
 
   always @(*) begin
     for (chan = 0; chan < NCH; chan = chan + 1) begin
@@ -451,14 +489,14 @@ module gb_frame_sync #(
       end
       if (end_keep) begin
         slot_status[keep_index[SLOT_INDEX_W-1:0]] <= end_status;
-        slot_bytes[keep_index[SLOT_INDEX_W-1:0]] <= ctx_len[cur];
+        slot_bytes[keep_index[SLOT_INDEX_W-1:0]]  <= ctx_len[ch_entry(cur)];
       end
       if (offer_accept) begin
         offer_valid <= 1'b0;
       end else if (!offer_valid && offer_pick_valid) begin
         offer_valid <= 1'b1;
         offer_chan  <= offer_pick;
-        offer_slot  <= offer_ptr[offer_pick];
+        offer_slot  <= offer_ptr[ch_entry(offer_pick)];
         offer_last  <= offer_pick;
       end
     end
@@ -471,7 +509,7 @@ module gb_frame_sync #(
   reg read_s1;
   wire [FB_ADDR_W-1:0] fb_addr;
 
-  assign wr_addr_full = {cur, ctx_slot[cur], ctx_bit[cur][BIT_W-1:5]};
+  assign wr_addr_full = {cur, ctx_slot[ch_entry(cur)], ctx_bit[ch_entry(cur)][BIT_W-1:5]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
