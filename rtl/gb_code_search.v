@@ -1,3 +1,8 @@
+// Shared N-segment code search. One channel's job runs at a time: load 256
+// code chips, then passes of 1,279 chips, each scanning 1,023 hypotheses and
+// verifying the first crossing on later code periods, with a 1/K chip slew
+// between passes. The correlator and chain produce R_N per chip; this level
+// keeps the job, the normalizer, the peak and the verification count.
 module gb_code_search #(
     parameter NCH = 2
 ) (
@@ -35,12 +40,6 @@ module gb_code_search #(
     output wire srch_obs_hit,
     output wire [NCH-1:0] srch_abort_ack
 );
-  // Shared N-segment code search. One channel's job runs at a time: load 256
-  // code chips, then passes of 1,279 chips, each scanning 1,023 hypotheses and
-  // verifying the first crossing on later code periods, with a 1/K chip slew
-  // between passes. The correlator and chain produce R_N per chip; this level
-  // keeps the job, the normalizer, the peak and the verification count.
-
   // The shared header is included whole, so most of its names are unused.
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"

@@ -1,3 +1,4 @@
+// Goatsbeard-TTC core: receive channels, shared engines, registers and DMA
 module gb_ttc_core #(
     parameter NCH = 2,
     parameter WEAK_EN = 1

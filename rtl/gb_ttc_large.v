@@ -1,3 +1,4 @@
+// Large build: two receive channels and the weak-signal search
 module gb_ttc_large (
     input wire clk,
     input wire rst_n,

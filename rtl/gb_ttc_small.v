@@ -1,3 +1,4 @@
+// Small build: one receive channel
 module gb_ttc_small (
     input wire clk,
     input wire rst_n,
