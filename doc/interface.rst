@@ -321,9 +321,11 @@ same cycle                                  reset. After any FLL job, a waiting
                                             weak-search job gets one whole bit
                                             first.
 Both channels request the code search       Round robin over whole searches.
-A measurement trigger and an FFT request    Independent. The trigger latches every
-in the same cycle                           channel in one cycle, whatever the
-                                            FFT engine does.
+A measurement trigger and an FFT request    Independent. The trigger is to latch
+in the same cycle                           every channel in one cycle, whatever
+                                            the FFT engine does. The measurement
+                                            latch is not built yet, so today the
+                                            trigger is ignored.
 A commit while a search runs                The search latches N, K, theta and
                                             its verification settings at job
                                             start, so the new values apply from
