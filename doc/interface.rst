@@ -357,3 +357,7 @@ Unit specifications
 .. include:: spec/backend.rst
 
 .. include:: spec/stimulus.rst
+
+.. include:: spec/weak_search.rst
+
+.. include:: spec/upsets.rst
