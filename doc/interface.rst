@@ -162,7 +162,7 @@ Offset Name               Access Reset      Mask       Notes
 0x14   ``CH_SRCH_CODE``   RW sh  0x00000000 0x000003FF Search start chip
 0x18   ``CH_CODE_TAPS``   RW     0x03A60204 0x03FF03FF Gold code taps
 0x1C   ``CH_CODE_INIT``   RW     0x03FF03FF 0x03FF03FF Gold code initial states
-0x20   ``CH_FLL``         RW sh  0x280830C0 0xFFFFF1FF FLL settings
+0x20   ``CH_FLL``         RW sh  0x28083AC0 0xFFFFFFFF FLL settings
 0x24   ``CH_LOOP0``       RW sh  0x30440240 0xFFFFFFFF Loop gains
 0x28   ``CH_LOOP1``       RW sh  0x08440880 0x1FFFFFFF Loop gains
 0x2C   ``CH_LOOP2``       RW sh  0x73C85B6C 0xFFFFFFFF Aiding and lock detectors
@@ -175,6 +175,7 @@ Offset Name               Access Reset      Mask       Notes
 0x48   ``CH_CODE_RATE``   RO     --         --         Code rate word
 0x4C   ``CH_CODE_PHASE``  RO     --         --         Code phase
 0x50   ``CH_SRCH_RESULT`` RO     --         --         Last search result
+0x54   ``CH_DOP_CENTRE``  RW     0x00000000 0xFFFFFFFF Doppler centre word
 0x58   ``CH_AGC_GAIN``    RO     --         --         AGC gain
 0x60   ``CNT_FRAMES``     RO     0x00000000 --         Frames delivered
 0x64   ``CNT_CRC_FAIL``   RO     0x00000000 --         Frames with a CRC error
@@ -185,7 +186,11 @@ Offset Name               Access Reset      Mask       Notes
 ====== ================== ====== ========== ========== ========================
 
 The fields of the configuration registers are defined in the unit
-specifications and in ``sw/gb_ttc_regs.h``. ``CH_CTRL`` bit 3 reads zero. The
+specifications and in ``sw/gb_ttc_regs.h``. ``CH_DOP_CENTRE`` holds a
+Doppler word, two's complement, in the units of ``CH_DOPPLER``. It reads back
+as written. The channel copies it into the Doppler word on every entry into
+FREQ_ACQ or WEAK_SEARCH, so a write takes effect at the next attempt and
+never moves the word of an attempt in progress. ``CH_CTRL`` bit 3 reads zero. The
 small build stores ``ACQ_SEL`` and ``WEAK_FALLBACK`` as written, but it has no
 weak search, so software must not select it there.
 
@@ -258,8 +263,9 @@ shadow. The active copy takes the old shadow value, and the new one waits for
 the next commit. A ``COMMIT`` write in the cycle of a copy leaves the flag set,
 so a second copy follows.
 
-``CH_CODE_TAPS``, ``CH_CODE_INIT``, ``CH_AGC`` and ``CH_LIMITS`` and the global
-registers have one copy and take effect at the end of the access cycle.
+``CH_CODE_TAPS``, ``CH_CODE_INIT``, ``CH_AGC``, ``CH_LIMITS`` and
+``CH_DOP_CENTRE`` and the global registers have one copy and take effect at
+the end of the access cycle.
 
 Interrupts
 ----------

@@ -326,8 +326,9 @@ Capture
 ~~~~~~~
 
 On ``fft_fll_grant`` for channel c (with ``seq_abort[c]`` low), frequency
-acquisition latches that channel's ``reg_fll_weight`` (w, 9 bits, 256 = 1.0)
-and ``reg_fll_lock_bound`` (B, 8 bits, in 1/16 of a bin). It then takes the next
+acquisition latches that channel's ``reg_fll_weight`` (w, 9 bits, 256 = 1.0),
+``reg_fll_lock_bound`` (B, 8 bits, in 1/16 of a bin) and
+``reg_fll_peak_log2`` (L, 3 bits). It then takes the next
 16,384 samples with ``ddc_fq_valid[c]`` high, starting in the cycle after the
 grant. Sample n, with parts ``I`` and ``Q`` from ``ddc_fq_i`` and ``ddc_fq_q``,
 is squared and written to ``wr_addr = n``:
@@ -349,6 +350,10 @@ After ``fft_done`` every bin k = 0 .. 16,383 is read once in order and its
 power ``P[k] = re^2 + im^2`` (32 bits, unsigned) is formed. The peak ``k0`` is
 the first bin holding the largest power, so a tie goes to the lower bin. The
 neighbours wrap around: ``P[-1]`` is ``P[16383]`` and ``P[16384]`` is ``P[0]``.
+
+The same pass adds up every bin into ``S = P[0] + ... + P[16383]``. The sum
+is exact and unsigned, 46 bits wide, because a power is at most 2^31 and there
+are 2^14 bins. Nothing is rounded or dropped.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -390,7 +395,8 @@ otherwise. In 1/64-bin units the offset is ``F = 64*k + side*j``, and one bin is
    * - ``fqa_upd_estimate``
      - ``F * 128``, the unweighted offset in FCW LSBs
    * - ``fqa_upd_in_bound``
-     - 1 when ``|F| < 4*B``, which is ``|k + delta| < B/16``
+     - 1 when the update is accepted and ``|F| < 4*B``, which is
+       ``|k + delta| < B/16``
 
 A positive offset means the carrier sits above the NCO, so the Doppler word
 must grow. Because the DDC mixes with ``exp(-j*phase)``, a residual carrier at
@@ -399,11 +405,68 @@ For example a residual of +468.75 Hz peaks at bin 3 with ``delta = 0`` and
 gives ``F = 192``, an estimate of 24,576 and, with ``w = 192``, a step of
 18,432.
 
-``fqa_dop_add_valid[c]`` pulses for one cycle with ``fqa_dop_delta``. In the
-next cycle ``fqa_upd_valid[c]`` pulses with ``fqa_upd_in_bound`` and
-``fqa_upd_estimate``, together with ``fqa_release``. The three values hold
-until the next update. None of the pulses appears in a cycle in which
-``seq_abort[c]`` is high.
+An update is accepted only when its peak stands out of the noise floor:
+
+::
+
+   P[k0] * 2^14 >= S * 2^L
+
+that is, the peak is at least 2^L times the mean bin power. Both sides are
+compared exactly (53 bits). Because the peak is never below the mean, L = 0
+accepts every update.
+
+When the update is accepted, ``fqa_dop_add_valid[c]`` pulses for one cycle
+with ``fqa_dop_delta``. In the next cycle ``fqa_upd_valid[c]`` pulses with
+``fqa_upd_in_bound`` and ``fqa_upd_estimate``, together with ``fqa_release``.
+A rejected update sends no ``fqa_dop_add_valid``, so the Doppler word stays
+where it is, but ``fqa_upd_valid[c]`` and ``fqa_release`` still pulse at the
+same time as for an accepted one, with ``fqa_upd_in_bound = 0``. The
+sequencer therefore counts it toward the update limit, and it breaks the run
+of in-bound updates. ``fqa_dop_delta`` and ``fqa_upd_estimate`` take their
+values from the peak in both cases. The three values hold until the next
+update. None of the pulses appears in a cycle in which ``seq_abort[c]`` is
+high.
+
+We need the test because an update in noise alone moves the Doppler word by
+a random bin, hundreds of kHz rms at the reset weight, and nothing else would
+stop the word from walking off over a long reacquisition.
+
+Settings
+~~~~~~~~
+
+``CH_FLL`` holds the settings of frequency acquisition. It is shadowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - reset
+     - use
+   * - ``WEIGHT``
+     - 8:0
+     - 192
+     - w, update weight, 256 = 1.0
+   * - ``PEAK_LOG2``
+     - 11:9
+     - 5
+     - L, peak-to-mean ratio of an accepted update, as a power of 2
+   * - ``LOCK_COUNT``
+     - 15:12
+     - 3
+     - in-bound updates in a row for lock, 0 counts as 16
+   * - ``LOCK_BOUND``
+     - 23:16
+     - 8
+     - B, lock bound in 1/16 bin
+   * - ``UPDATE_LIMIT``
+     - 31:24
+     - 40
+     - updates before the update limit, 0 counts as 256
+
+The reset value of ``PEAK_LOG2`` (a ratio of 32) comes from the ratio
+``P[k0] * 2^14 / S`` measured on the FLL subsystem testbench, for noise
+alone and for the signal at -10 dB chip SNR across +-800 kHz.
 
 Timing
 ~~~~~~

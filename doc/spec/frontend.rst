@@ -141,8 +141,8 @@ Doppler word
 ~~~~~~~~~~~~
 
 The Doppler word D is a 32-bit register in the DDC, 0 after reset, shown on
-``ddc_doppler_fcw``. It has one writer at a time, chosen by
-``seq_dop_owner``:
+``ddc_doppler_fcw``. Apart from the sequencer's set, it has one writer at a
+time, chosen by ``seq_dop_owner``:
 
 .. list-table::
    :header-rows: 1
@@ -162,6 +162,15 @@ the step from ``θ[k+1]`` to ``θ[k+2]`` is the first to use it. A write from
 a unit that is not the owner is ignored, and the unit's checker flags it.
 Owner NONE (0) or 3 accepts no writes. The word wraps modulo 2^32 and never
 saturates.
+
+The sequencer has its own port, ``seq_dop_set_valid`` with
+``seq_dop_set_word``, and a set gives ``D = seq_dop_set_word`` whatever the
+owner. The sequencer decides the ownership itself and sends a set only on a
+state entry, when no other writer is active. It carries the centre word on
+every entry into FREQ_ACQ or WEAK_SEARCH and the weak search's word at its
+handoff. If a set meets an accepted write from the owner in the same cycle,
+the set wins, and the checker flags the meeting. A soft reset wins over all
+of them and clears the word.
 
 Doppler phase
 ~~~~~~~~~~~~~

@@ -534,15 +534,15 @@ no abort.
    * - IDLE
      - ``reg_enable`` high
      - FREQ_ACQ
-     -
+     - centre set
    * - FREQ_ACQ
      - lock count reached
      - CODE_SEARCH, or WEAK_SEARCH for select WEAK
-     - ``seq_freq_lock`` set
+     - ``seq_freq_lock`` set, centre set for WEAK_SEARCH
    * - FREQ_ACQ
      - update limit reached
      - WEAK_SEARCH if fallback enabled, else HOLDOFF
-     - ``seq_evt_holdoff`` for HOLDOFF
+     - centre set for WEAK_SEARCH, ``seq_evt_holdoff`` for HOLDOFF
    * - CODE_SEARCH
      - ``srch_done`` and ``srch_found``
      - PULL_IN
@@ -550,7 +550,7 @@ no abort.
    * - CODE_SEARCH
      - ``srch_done`` without ``srch_found``
      - FREQ_ACQ, or HOLDOFF at the search limit
-     - ``seq_evt_search_fail``, ``seq_search_fail``
+     - ``seq_evt_search_fail``, ``seq_search_fail``, centre set for FREQ_ACQ
    * - WEAK_SEARCH
      - ``weak_done`` and ``weak_found``
      - PULL_IN
@@ -570,15 +570,15 @@ no abort.
    * - PULL_IN
      - LIMIT_PULL_IN expired
      - reacquisition
-     - ``seq_evt_lock_loss``
+     - ``seq_evt_lock_loss``, centre set
    * - TRACK
      - code lock or carrier lock low
      - reacquisition
-     - ``seq_evt_lock_loss``
+     - ``seq_evt_lock_loss``, centre set
    * - HOLDOFF
      - LIMIT_HOLDOFF expired
      - FREQ_ACQ, or WEAK_SEARCH for select WEAK
-     -
+     - centre set
 
 Rows are checked in table order, so in FREQ_ACQ an update that reaches the
 lock count and the update limit at once gives lock. With ``WEAK_EN = 0`` the
@@ -589,6 +589,31 @@ Reacquisition goes to the path set by ``reg_acq_sel``. LAST returns to the
 path that last reached PULL_IN (FREQ_ACQ when that was the N-segment search,
 WEAK_SEARCH when it was the weak search, FREQ_ACQ after reset). NSEG goes to
 FREQ_ACQ, WEAK goes to WEAK_SEARCH, and the value 3 behaves as NSEG.
+
+Doppler centre
+~~~~~~~~~~~~~~
+
+Every acquisition attempt starts from the channel's Doppler centre word
+``reg_dop_centre`` (register ``CH_DOP_CENTRE``). "Centre set" in the table
+means that on the transition the sequencer sends ``seq_dop_set_valid`` with
+``seq_dop_set_word = reg_dop_centre`` for one cycle. The pulse comes one cycle
+after the transition, in the first cycle in which ``seq_state`` shows the new
+state, and the word is the value ``reg_dop_centre`` had in the cycle of the
+transition. So it is sent on every entry into FREQ_ACQ and into WEAK_SEARCH,
+whatever the state it comes from, and no entry into any other state sends it.
+No set is sent while ``reg_srst`` is high.
+
+The set always comes before the first FLL update or weak job of the new
+state. Both states raise their request only once the handshake is over, and
+the handshake starts in the same cycle as the set. In that cycle the owner is
+NONE if a handshake runs, or FQA on entry from IDLE or HOLDOFF, when no FLL
+job of the channel can be in flight. Without the centre, a long run of failed
+attempts in noise lets the Doppler word walk megahertz away, and the
+returning signal then falls outside the decimated band.
+
+For example, software that knows the pass's predicted Doppler writes it to
+``CH_DOP_CENTRE`` and enables the channel. The word is set to it on the way
+into FREQ_ACQ, and again every time lock is lost or HOLDOFF expires.
 
 Frequency acquisition
 ~~~~~~~~~~~~~~~~~~~~~
@@ -639,7 +664,7 @@ The weak search works the same way through ``weak_grant``, ``weak_done``,
 ``weak_target_chip`` and ``weak_target_frac`` sent as ``seq_slew_frac``, an
 offset from the NCO's fractional phase. On success ``seq_dop_set_valid`` and
 ``seq_dop_set_word = weak_dop_word`` are sent with the slew, one cycle after
-``weak_done``.
+``weak_done``, through the same DDC port as the centre set.
 
 Limits
 ~~~~~~

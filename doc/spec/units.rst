@@ -21,7 +21,8 @@ with channel ``c`` in bits ``[c*W +: W]``.
        ``gb_chan_seq`` with the channel's register words and events
    * - ``gb_ddc``
      - per channel
-     - ADC sample in; chip dumps of the early, prompt and late grids, the
+     - ADC sample in, Doppler writes from the owner and sets from the
+       sequencer in; chip dumps of the early, prompt and late grids, the
        5.12 Msps frequency path, the Doppler word and the Doppler phase out
    * - ``gb_ddc_freq``
      - in ``gb_ddc``
@@ -43,7 +44,8 @@ with channel ``c`` in bits ``[c*W +: W]``.
    * - ``gb_chan_seq``
      - per channel
      - channel state, requests to the shared engines, slews, the abort
-       handshake and the Doppler word owner
+       handshake, the Doppler word owner and the Doppler set from
+       ``reg_dop_centre`` on each acquisition entry
    * - ``gb_loop``
      - shared
      - correlator dumps in; Doppler word, code-rate offset and lock states
@@ -54,7 +56,8 @@ with channel ``c`` in bits ``[c*W +: W]``.
        acquisition and one for the weak-signal search
    * - ``gb_freq_acq``
      - shared
-     - 5.12 Msps streams in; Doppler updates out
+     - 5.12 Msps streams and the FLL settings, including
+       ``reg_fll_peak_log2``, in; Doppler updates out
    * - ``gb_code_search``
      - shared
      - prompt chips and local code in; slews between passes and the handoff
