@@ -1,0 +1,8 @@
++incdir+../../../rtl/include
+-F ../../../rtl/gb_ttc_large.f
+../../model/gb_rx_dpi.c
+../../model/gb_rx_srch.c
+../../model/gb_rx_fft.c
+../../model/gb_rx_stim.c
+../../model/gb_rx_code.c
+tb_srch_norm.sv
