@@ -162,7 +162,7 @@ Offset Name               Access Reset      Mask       Notes
 0x14   ``CH_SRCH_CODE``   RW sh  0x00000000 0x000003FF Search start chip
 0x18   ``CH_CODE_TAPS``   RW     0x03A60204 0x03FF03FF Gold code taps
 0x1C   ``CH_CODE_INIT``   RW     0x03FF03FF 0x03FF03FF Gold code initial states
-0x20   ``CH_FLL``         RW sh  0x28083AC0 0xFFFFFFFF FLL settings
+0x20   ``CH_FLL``         RW sh  0x28083CC0 0xFFFFFFFF FLL settings
 0x24   ``CH_LOOP0``       RW sh  0x30440240 0xFFFFFFFF Loop gains
 0x28   ``CH_LOOP1``       RW sh  0x08440880 0x1FFFFFFF Loop gains
 0x2C   ``CH_LOOP2``       RW sh  0x73C85B6C 0xFFFFFFFF Aiding and lock detectors

@@ -449,7 +449,7 @@ Settings
      - w, update weight, 256 = 1.0
    * - ``PEAK_LOG2``
      - 11:9
-     - 5
+     - 6
      - L, peak-to-mean ratio of an accepted update, as a power of 2
    * - ``LOCK_COUNT``
      - 15:12
@@ -464,9 +464,12 @@ Settings
      - 40
      - updates before the update limit, 0 counts as 256
 
-The reset value of ``PEAK_LOG2`` (a ratio of 32) comes from the ratio
-``P[k0] * 2^14 / S`` measured on the FLL subsystem testbench, for noise
-alone and for the signal at -10 dB chip SNR across +-800 kHz.
+The reset value of ``PEAK_LOG2`` (a ratio of 64) comes from the ratio
+``P[k0] * 2^14 / S`` measured on the FLL subsystem testbench. In noise alone
+it was 10.6 on average and 15.7 at most over 267 updates. With the signal at
+-10 dB chip SNR, over 392 updates of trials spread across +-800 kHz, it was
+never below 1,316. So 64 rejects noise with a margin of 4 and accepts the
+weakest signal update with a margin of 20.
 
 Timing
 ~~~~~~
