@@ -17,6 +17,7 @@ module gb_chan_seq #(
     input wire [3:0] reg_fll_lock_count,
     input wire [7:0] reg_fll_update_limit,
     input wire [31:0] reg_limits,
+    input wire [31:0] reg_dop_centre,
     input wire core_abort_ack,
     input wire fqa_upd_valid,
     input wire fqa_upd_in_bound,
@@ -318,6 +319,9 @@ module gb_chan_seq #(
     end
   end
 
+  // Every attempt starts from the centre word.
+  wire centre_set = take && ((next_state == GB_SEQ_FREQ_ACQ) || (next_state == GB_SEQ_WEAK_SEARCH));
+
   wire [GROUP_W-1:0] group_now = group_of(state_q);
   wire leave_job = (group_now != GROUP_NONE) && (group_of(next_state) != group_now);
 
@@ -424,6 +428,9 @@ module gb_chan_seq #(
         if (handoff_weak) begin
           dop_set_valid_q <= 1'b1;
           dop_set_word_q  <= weak_dop_word;
+        end else if (centre_set) begin
+          dop_set_valid_q <= 1'b1;
+          dop_set_word_q  <= reg_dop_centre;
         end
       end
     end

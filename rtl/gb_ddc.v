@@ -14,6 +14,8 @@ module gb_ddc (
     input wire [31:0] fqa_dop_delta,
     input wire loop_dop_wr_valid,
     input wire [31:0] loop_dop_word,
+    input wire seq_dop_set_valid,
+    input wire [31:0] seq_dop_set_word,
     input wire trk_early_stb,
     input wire trk_prompt_stb,
     input wire trk_late_stb,
@@ -341,7 +343,8 @@ module gb_ddc (
       ddc_phase <= {GB_NCO_W{1'b0}};
       ddc_dop_acc <= {GB_DPHASE_W{1'b0}};
     end else begin
-      if (ddc_fqa_write) ddc_dop_word <= ddc_dop_word + fqa_dop_delta;
+      if (seq_dop_set_valid) ddc_dop_word <= seq_dop_set_word;
+      else if (ddc_fqa_write) ddc_dop_word <= ddc_dop_word + fqa_dop_delta;
       else if (ddc_loop_write) ddc_dop_word <= loop_dop_word;
       ddc_phase <= ddc_phase + reg_if_fcw + ddc_dop_word;
       ddc_dop_acc <= ddc_dop_acc + {{(GB_DPHASE_W - GB_DOP_W) {ddc_dop_word[GB_DOP_W-1]}}, ddc_dop_word};

@@ -10,6 +10,7 @@ module gb_freq_acq #(
     input wire rst_n,
     input wire [NCH*9-1:0] reg_fll_weight,
     input wire [NCH*8-1:0] reg_fll_lock_bound,
+    input wire [NCH*3-1:0] reg_fll_peak_log2,
     input wire [NCH-1:0] seq_abort,
     input wire [NCH-1:0] ddc_fq_valid,
     input wire [NCH*16-1:0] ddc_fq_i,
@@ -46,9 +47,12 @@ module gb_freq_acq #(
   localparam FQ_W = 16;
   localparam WEIGHT_W = 9;
   localparam BOUND_W = 8;
+  localparam PEAK_LOG2_W = 3;
   localparam ADDR_W = 14;
   localparam SQ_W = 34;
   localparam POW_W = 32;
+  localparam SUM_W = POW_W + 14;
+  localparam CMP_W = SUM_W + 7;
   localparam BIN_W = 15;
   localparam OFFS_W = 21;
   localparam STEP_W = OFFS_W + WEIGHT_W + 1;
@@ -86,6 +90,7 @@ module gb_freq_acq #(
   reg [CHAN_W-1:0] fqa_chan;
   reg [WEIGHT_W-1:0] fqa_weight;
   reg [BOUND_W-1:0] fqa_bound;
+  reg [PEAK_LOG2_W-1:0] fqa_peak_log2;
 
   wire fqa_abort = seq_abort[ch_entry(fqa_chan)];
   wire fqa_busy = (fqa_state != ST_IDLE);
@@ -173,6 +178,7 @@ module gb_freq_acq #(
   reg [POW_W-1:0] pk_first;
   reg pk_need_right;
   reg pk_final;
+  reg [SUM_W-1:0] pk_sum;
 
   wire pk_first_bin = (pow_bin_s1 == {ADDR_W{1'b0}});
   wire pk_new = pk_first_bin || (pow_s1 > pk_max);
@@ -213,9 +219,14 @@ module gb_freq_acq #(
   wire [OFFS_W-1:0] up_abs = up_offset_q[OFFS_W-1] ? -up_offset_q : up_offset_q;
   wire [OFFS_W-1:0] up_limit = {{(OFFS_W - BOUND_W - 2) {1'b0}}, fqa_bound, 2'b00};
 
+  // peak against the mean bin power
+  wire [CMP_W-1:0] up_peak_scaled = {{(CMP_W - POW_W - 14) {1'b0}}, pk_max, 14'd0};
+  wire [CMP_W-1:0] up_sum_scaled = {{(CMP_W - SUM_W) {1'b0}}, pk_sum} << fqa_peak_log2;
+
   reg [31:0] up_delta;
   reg [31:0] up_estimate;
   reg up_in_bound;
+  reg up_accept;
   reg up_dop_pulse;
   reg up_upd_pulse;
   reg [NCH-1:0] up_abort_ack;
@@ -227,6 +238,7 @@ module gb_freq_acq #(
       fqa_chan <= 1'b0;
       fqa_weight <= {WEIGHT_W{1'b0}};
       fqa_bound <= {BOUND_W{1'b0}};
+      fqa_peak_log2 <= {PEAK_LOG2_W{1'b0}};
       cap_taken <= {(ADDR_W + 1) {1'b0}};
       cap_written <= {ADDR_W{1'b0}};
       cap_valid_s1 <= 1'b0;
@@ -242,6 +254,7 @@ module gb_freq_acq #(
       pk_first <= {POW_W{1'b0}};
       pk_need_right <= 1'b0;
       pk_final <= 1'b0;
+      pk_sum <= {SUM_W{1'b0}};
       it_m <= {M_W{1'b0}};
       it_side <= 1'b0;
       it_equal <= 1'b0;
@@ -254,6 +267,7 @@ module gb_freq_acq #(
       up_delta <= 32'd0;
       up_estimate <= 32'd0;
       up_in_bound <= 1'b0;
+      up_accept <= 1'b0;
       up_dop_pulse <= 1'b0;
       up_upd_pulse <= 1'b0;
     end else begin
@@ -283,6 +297,9 @@ module gb_freq_acq #(
         pk_prev <= pow_s1;
         if (pk_first_bin) begin
           pk_first <= pow_s1;
+          pk_sum   <= {{(SUM_W - POW_W) {1'b0}}, pow_s1};
+        end else begin
+          pk_sum <= pk_sum + {{(SUM_W - POW_W) {1'b0}}, pow_s1};
         end
         if (pk_new) begin
           pk_max <= pow_s1;
@@ -312,6 +329,7 @@ module gb_freq_acq #(
               fqa_chan <= fft_grant_chan;
               fqa_weight <= reg_fll_weight[ch_entry(fft_grant_chan)*WEIGHT_W+:WEIGHT_W];
               fqa_bound <= reg_fll_lock_bound[ch_entry(fft_grant_chan)*BOUND_W+:BOUND_W];
+              fqa_peak_log2 <= reg_fll_peak_log2[ch_entry(fft_grant_chan)*PEAK_LOG2_W+:PEAK_LOG2_W];
               cap_taken <= {(ADDR_W + 1) {1'b0}};
               cap_written <= {ADDR_W{1'b0}};
               rd_issued <= {(ADDR_W + 1) {1'b0}};
@@ -359,14 +377,15 @@ module gb_freq_acq #(
               it_drain <= it_drain + 1'b1;
             end else begin
               up_offset_q <= up_offset;
+              up_accept   <= (up_peak_scaled >= up_sum_scaled);
               fqa_state   <= ST_UPDATE;
             end
           end
           ST_UPDATE: begin
             up_delta <= {{(32 - STEP_W) {up_step[STEP_W-1]}}, up_step};
             up_estimate <= {{(32 - OFFS_W - 7) {up_offset_q[OFFS_W-1]}}, up_offset_q, 7'd0};
-            up_in_bound <= (up_abs < up_limit);
-            up_dop_pulse <= 1'b1;
+            up_in_bound <= up_accept && (up_abs < up_limit);
+            up_dop_pulse <= up_accept;
             fqa_state <= ST_REPORT;
           end
           ST_REPORT: begin

@@ -39,6 +39,7 @@ module gb_regs #(
     output wire [  NCH*32-1:0] reg_ch_limits,
     output wire [  NCH*32-1:0] reg_ch_frame,
     output wire [  NCH*32-1:0] reg_ch_aos,
+    output wire [  NCH*32-1:0] reg_ch_dop_centre,
     input  wire [   NCH*3-1:0] seq_state,
     input  wire [     NCH-1:0] sym_boundary,
     input  wire [NCH*6*32-1:0] core_ch_ro,
@@ -73,7 +74,7 @@ module gb_regs #(
   localparam RO_N = 6;
   localparam CNT_N = 6;
   localparam SHADOW_N = 11;
-  localparam DIRECT_N = 4;
+  localparam DIRECT_N = 5;
   localparam CTRL_W = 8;
   localparam [CTRL_W-1:0] CTRL_MASK = 8'hF3;
   localparam [7:0] REVISION = 8'd1;
@@ -143,13 +144,21 @@ module gb_regs #(
 
   // registers written at once
   localparam [DIRECT_N*OFFSET_W-1:0] DIRECT_OFFSET = {
-    REG_CH_LIMITS, REG_CH_AGC, REG_CH_CODE_INIT, REG_CH_CODE_TAPS
+    REG_CH_DOP_CENTRE, REG_CH_LIMITS, REG_CH_AGC, REG_CH_CODE_INIT, REG_CH_CODE_TAPS
   };
   localparam [DIRECT_N*DATA_W-1:0] DIRECT_MASK = {
-    REG_CH_LIMITS_MASK, REG_CH_AGC_MASK, REG_CH_CODE_INIT_MASK, REG_CH_CODE_TAPS_MASK
+    REG_CH_DOP_CENTRE_MASK,
+    REG_CH_LIMITS_MASK,
+    REG_CH_AGC_MASK,
+    REG_CH_CODE_INIT_MASK,
+    REG_CH_CODE_TAPS_MASK
   };
   localparam [DIRECT_N*DATA_W-1:0] DIRECT_RST = {
-    REG_CH_LIMITS_RST, REG_CH_AGC_RST, REG_CH_CODE_INIT_RST, REG_CH_CODE_TAPS_RST
+    REG_CH_DOP_CENTRE_RST,
+    REG_CH_LIMITS_RST,
+    REG_CH_AGC_RST,
+    REG_CH_CODE_INIT_RST,
+    REG_CH_CODE_TAPS_RST
   };
   localparam [CNT_N*OFFSET_W-1:0] CNT_OFFSET = {
     REG_CH_CNT_DROP_FAIL,
@@ -163,6 +172,7 @@ module gb_regs #(
   localparam DI_CODE_INIT = 1;
   localparam DI_AGC = 2;
   localparam DI_LIMITS = 3;
+  localparam DI_DOP_CENTRE = 4;
 
   function [DATA_W-1:0] write_merge;
     input [DATA_W-1:0] old_value;
@@ -530,6 +540,7 @@ module gb_regs #(
       assign reg_ch_code_init[ch*DATA_W+:DATA_W] = direct_q[DI_CODE_INIT*DATA_W+:DATA_W];
       assign reg_ch_agc[ch*DATA_W+:DATA_W] = direct_q[DI_AGC*DATA_W+:DATA_W];
       assign reg_ch_limits[ch*DATA_W+:DATA_W] = direct_q[DI_LIMITS*DATA_W+:DATA_W];
+      assign reg_ch_dop_centre[ch*DATA_W+:DATA_W] = direct_q[DI_DOP_CENTRE*DATA_W+:DATA_W];
     end
   endgenerate
 

@@ -22,6 +22,7 @@ module gb_rx_chan #(
     input wire [31:0] reg_ch_trk,
     input wire [31:0] reg_ch_limits,
     // verilator lint_on UNUSEDSIGNAL
+    input wire [31:0] reg_ch_dop_centre,
     input wire core_abort_ack,
     input wire fqa_dop_add_valid,
     input wire [31:0] fqa_dop_delta,
@@ -141,10 +142,6 @@ module gb_rx_chan #(
   wire seq_evt_search_fail;
   wire seq_evt_holdoff;
 
-  // The sequencer sets the Doppler word through the loop's write port.
-  wire rx_dop_wr_valid = loop_dop_wr_valid | seq_dop_set_valid;
-  wire [31:0] rx_dop_word = seq_dop_set_valid ? seq_dop_set_word : loop_dop_word;
-
   gb_ddc u_ddc (
       .clk(clk),
       .rst_n(rst_n),
@@ -154,8 +151,10 @@ module gb_rx_chan #(
       .seq_dop_owner(seq_dop_owner),
       .fqa_dop_add_valid(fqa_dop_add_valid),
       .fqa_dop_delta(fqa_dop_delta),
-      .loop_dop_wr_valid(rx_dop_wr_valid),
-      .loop_dop_word(rx_dop_word),
+      .loop_dop_wr_valid(loop_dop_wr_valid),
+      .loop_dop_word(loop_dop_word),
+      .seq_dop_set_valid(seq_dop_set_valid),
+      .seq_dop_set_word(seq_dop_set_word),
       .trk_early_stb(trk_early_stb),
       .trk_prompt_stb(trk_prompt_stb),
       .trk_late_stb(trk_late_stb),
@@ -285,6 +284,7 @@ module gb_rx_chan #(
       .reg_fll_lock_count(reg_ch_fll[FLL_LOCK_COUNT_LSB+:FLL_LOCK_COUNT_W]),
       .reg_fll_update_limit(reg_ch_fll[FLL_UPDATE_LIMIT_LSB+:FLL_UPDATE_LIMIT_W]),
       .reg_limits(reg_ch_limits),
+      .reg_dop_centre(reg_ch_dop_centre),
       .core_abort_ack(core_abort_ack),
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),

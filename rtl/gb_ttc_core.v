@@ -91,6 +91,7 @@ module gb_ttc_core #(
   wire [NCH*32-1:0] reg_ch_limits;
   wire [NCH*32-1:0] reg_ch_frame;
   wire [NCH*32-1:0] reg_ch_aos;
+  wire [NCH*32-1:0] reg_ch_dop_centre;
   wire reg_dma_enable;
   wire reg_dma_stop;
   wire [3*32-1:0] reg_ring_base;
@@ -311,6 +312,7 @@ module gb_ttc_core #(
       .reg_ch_limits(reg_ch_limits),
       .reg_ch_frame(reg_ch_frame),
       .reg_ch_aos(reg_ch_aos),
+      .reg_ch_dop_centre(reg_ch_dop_centre),
       .seq_state(seq_state),
       .sym_boundary(sym_boundary),
       .core_ch_ro(core_ch_ro),
@@ -382,6 +384,7 @@ module gb_ttc_core #(
           .reg_ch_agc(reg_ch_agc[ch*32+:32]),
           .reg_ch_trk(reg_ch_trk[ch*32+:32]),
           .reg_ch_limits(reg_ch_limits[ch*32+:32]),
+          .reg_ch_dop_centre(reg_ch_dop_centre[ch*32+:32]),
           .core_abort_ack(core_abort_ack[ch]),
           .fqa_dop_add_valid(fqa_dop_add_valid[ch]),
           .fqa_dop_delta(fqa_dop_delta),
@@ -464,6 +467,7 @@ module gb_ttc_core #(
   wire [NCH*10-1:0] core_srch_code_start;
   wire [NCH*9-1:0] core_fll_weight;
   wire [NCH*8-1:0] core_fll_lock_bound;
+  wire [NCH*3-1:0] core_fll_peak_log2;
   wire [NCH*11-1:0] core_frame_len;
   wire [NCH*3-1:0] core_search_tol;
   wire [NCH*3-1:0] core_check_tol;
@@ -491,6 +495,7 @@ module gb_ttc_core #(
       assign core_srch_code_start[ch*10+:10] = reg_ch_srch_code[ch*32+:GB_CHIP_W];
       assign core_fll_weight[ch*9+:9] = fll_word[FLL_WEIGHT_LSB+:FLL_WEIGHT_W];
       assign core_fll_lock_bound[ch*8+:8] = fll_word[FLL_LOCK_BOUND_LSB+:FLL_LOCK_BOUND_W];
+      assign core_fll_peak_log2[ch*3+:3] = fll_word[FLL_PEAK_LOG2_LSB+:FLL_PEAK_LOG2_W];
       assign core_frame_len[ch*11+:11] = frame_word[FRAME_LEN_LSB+:GB_FRAME_LEN_W];
       assign core_search_tol[ch*3+:3] = frame_word[FRAME_SEARCH_TOL_LSB+:FRAME_TOL_W];
       assign core_check_tol[ch*3+:3] = frame_word[FRAME_CHECK_TOL_LSB+:FRAME_TOL_W];
@@ -581,6 +586,7 @@ module gb_ttc_core #(
       .rst_n(core_rst_n),
       .reg_fll_weight(core_fll_weight),
       .reg_fll_lock_bound(core_fll_lock_bound),
+      .reg_fll_peak_log2(core_fll_peak_log2),
       .seq_abort(seq_abort),
       .ddc_fq_valid(ddc_fq_valid),
       .ddc_fq_i(ddc_fq_i),

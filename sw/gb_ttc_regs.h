@@ -100,6 +100,7 @@ extern "C" {
 #define GB_TTC_CH_CODE_RATE      0x48u
 #define GB_TTC_CH_CODE_PHASE     0x4Cu
 #define GB_TTC_CH_SRCH_RESULT    0x50u
+#define GB_TTC_CH_DOP_CENTRE     0x54u
 #define GB_TTC_CH_AGC_GAIN       0x58u
 #define GB_TTC_CH_CNT_FRAMES     0x60u
 #define GB_TTC_CH_CNT_CRC_FAIL   0x64u
@@ -163,9 +164,10 @@ extern "C" {
 #define GB_TTC_CH_SRCH_CODE_MASK 0x000003FFu
 #define GB_TTC_CH_SRCH_CODE_RST  0x00000000u
 
-#define GB_TTC_CH_FLL_MASK       0xFFFFF1FFu
-#define GB_TTC_CH_FLL_RST        0x280830C0u
+#define GB_TTC_CH_FLL_MASK       0xFFFFFFFFu
+#define GB_TTC_CH_FLL_RST        0x28083CC0u
 #define GB_TTC_FLL_WEIGHT_LSB    0
+#define GB_TTC_FLL_PEAK_LOG2_LSB 9
 #define GB_TTC_FLL_LOCK_COUNT_LSB 12
 #define GB_TTC_FLL_LOCK_BOUND_LSB 16
 #define GB_TTC_FLL_UPDATE_LIMIT_LSB 24
@@ -231,10 +233,14 @@ extern "C" {
 
 #define GB_TTC_CH_LIMITS_MASK    0xFFFFFFFFu
 #define GB_TTC_CH_LIMITS_RST     0x10104010u
+
 #define GB_TTC_LIMIT_PULL_IN_LSB 0
 #define GB_TTC_LIMIT_HOLDOFF_LSB 8
 #define GB_TTC_LIMIT_SEARCHES_LSB 16
 #define GB_TTC_LIMIT_WEAK_LSB    24
+
+#define GB_TTC_CH_DOP_CENTRE_MASK 0xFFFFFFFFu
+#define GB_TTC_CH_DOP_CENTRE_RST 0x00000000u
 
 #ifdef __cplusplus
 }

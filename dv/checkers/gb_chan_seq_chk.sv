@@ -17,7 +17,10 @@ module gb_chan_seq_chk (
     input logic seq_evt_track,
     input logic seq_evt_lock_loss,
     input logic seq_evt_search_fail,
-    input logic seq_evt_holdoff
+    input logic seq_evt_holdoff,
+    input logic seq_dop_set_valid,
+    input logic [31:0] seq_dop_set_word,
+    input logic [31:0] reg_dop_centre
 );
 
   // state codes as in the shared parameters
@@ -45,6 +48,17 @@ module gb_chan_seq_chk (
   a_owner_none_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) seq_abort |-> seq_dop_owner == OWN_NONE)
   else $error("Doppler owner set during the abort handshake");
+
+  // every attempt starts from the centre word
+  a_centre_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_state != $past(
+      seq_state
+  )) && (seq_state == FREQ_ACQ || seq_state == WEAK_SEARCH) && !$past(
+      reg_srst
+  ) |-> seq_dop_set_valid && seq_dop_set_word == $past(
+      reg_dop_centre
+  ))
+  else $error("acquisition entered without the Doppler centre set");
 
   // requests follow the state
   a_fll_req_state :
@@ -133,5 +147,8 @@ bind gb_chan_seq gb_chan_seq_chk u_chan_seq_chk (
     .seq_evt_track(seq_evt_track),
     .seq_evt_lock_loss(seq_evt_lock_loss),
     .seq_evt_search_fail(seq_evt_search_fail),
-    .seq_evt_holdoff(seq_evt_holdoff)
+    .seq_evt_holdoff(seq_evt_holdoff),
+    .seq_dop_set_valid(seq_dop_set_valid),
+    .seq_dop_set_word(seq_dop_set_word),
+    .reg_dop_centre(reg_dop_centre)
 );

@@ -6,6 +6,8 @@ module gb_ddc_chk (
     input logic [1:0] seq_dop_owner,
     input logic fqa_dop_add_valid,
     input logic loop_dop_wr_valid,
+    input logic seq_dop_set_valid,
+    input logic [31:0] seq_dop_set_word,
     input logic trk_early_stb,
     input logic trk_prompt_stb,
     input logic trk_late_stb,
@@ -33,11 +35,23 @@ module gb_ddc_chk (
 
   word_needs_owner :
   assert property (@(posedge clk) disable iff (!active)
-      !((fqa_dop_add_valid && seq_dop_owner == OWN_FQA) || (loop_dop_wr_valid && seq_dop_owner == OWN_LOOP))
+      !((fqa_dop_add_valid && seq_dop_owner == OWN_FQA) || (loop_dop_wr_valid && seq_dop_owner == OWN_LOOP) || seq_dop_set_valid)
       |=> reg_srst || $stable(
       ddc_doppler_fcw
   ))
   else $error("Doppler word changed without an owner write");
+
+  set_alone :
+  assert property (@(posedge clk) disable iff (!active) seq_dop_set_valid |-> !fqa_dop_add_valid && !loop_dop_wr_valid)
+  else
+    $error("Doppler write from frequency acquisition or the loop in the cycle of a sequencer set");
+
+  set_applies :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_dop_set_valid |=> reg_srst || ddc_doppler_fcw == $past(
+      seq_dop_set_word
+  ))
+  else $error("sequencer set did not reach the Doppler word");
 
   // Dump latency
   early_latency :
@@ -84,6 +98,8 @@ bind gb_ddc gb_ddc_chk u_gb_ddc_chk (
     .seq_dop_owner(seq_dop_owner),
     .fqa_dop_add_valid(fqa_dop_add_valid),
     .loop_dop_wr_valid(loop_dop_wr_valid),
+    .seq_dop_set_valid(seq_dop_set_valid),
+    .seq_dop_set_word(seq_dop_set_word),
     .trk_early_stb(trk_early_stb),
     .trk_prompt_stb(trk_prompt_stb),
     .trk_late_stb(trk_late_stb),

@@ -13,8 +13,10 @@ module gb_freq_acq_chk #(
     input logic fqa_release,
     input logic [NCH-1:0] fqa_dop_add_valid,
     input logic [NCH-1:0] fqa_upd_valid,
+    input logic fqa_upd_in_bound,
     input logic [NCH-1:0] fqa_abort_ack,
-    input logic [2:0] fqa_state
+    input logic [2:0] fqa_state,
+    input logic up_accept
 );
 
   // writes and start are never refused
@@ -31,8 +33,19 @@ module gb_freq_acq_chk #(
   a_upd_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fqa_upd_valid));
   a_upd_after_dop :
+  assert property (@(posedge clk) disable iff (!rst_n) (fqa_upd_valid != '0) && up_accept |-> $past(
+      fqa_dop_add_valid
+  ) == fqa_upd_valid);
+  a_rejected_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fqa_upd_valid != '0) |-> $past(fqa_dop_add_valid) == fqa_upd_valid);
+      (fqa_upd_valid != '0) && !up_accept |-> $past(
+      fqa_dop_add_valid
+  ) == '0 && !fqa_upd_in_bound);
+  a_dop_then_upd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fqa_dop_add_valid != '0) && (seq_abort == '0) |=> fqa_upd_valid == $past(
+      fqa_dop_add_valid
+  ) || (seq_abort != '0));
   a_release_with_upd :
   assert property (@(posedge clk) disable iff (!rst_n) fqa_release == (fqa_upd_valid != '0));
   a_quiet_in_abort :
@@ -63,6 +76,8 @@ bind gb_freq_acq gb_freq_acq_chk #(
     .fqa_release(fqa_release),
     .fqa_dop_add_valid(fqa_dop_add_valid),
     .fqa_upd_valid(fqa_upd_valid),
+    .fqa_upd_in_bound(fqa_upd_in_bound),
     .fqa_abort_ack(fqa_abort_ack),
-    .fqa_state(fqa_state)
+    .fqa_state(fqa_state),
+    .up_accept(up_accept)
 );

@@ -75,6 +75,7 @@ localparam REG_CH_DOPPLER = 8'h44;
 localparam REG_CH_CODE_RATE = 8'h48;
 localparam REG_CH_CODE_PHASE = 8'h4C;
 localparam REG_CH_SRCH_RESULT = 8'h50;
+localparam REG_CH_DOP_CENTRE = 8'h54;
 localparam REG_CH_AGC_GAIN = 8'h58;
 localparam REG_CH_CNT_FRAMES = 8'h60;
 localparam REG_CH_CNT_CRC_FAIL = 8'h64;
@@ -137,10 +138,12 @@ localparam REG_CH_CODE_INIT_RST = 32'h03FF_03FF;
 localparam CODE_G1_LSB = 0;
 localparam CODE_G2_LSB = 16;
 
-localparam REG_CH_FLL_MASK = 32'hFFFF_F1FF;
-localparam REG_CH_FLL_RST = 32'h2808_30C0;
+localparam REG_CH_FLL_MASK = 32'hFFFF_FFFF;
+localparam REG_CH_FLL_RST = 32'h2808_3CC0;
 localparam FLL_WEIGHT_LSB = 0;
 localparam FLL_WEIGHT_W = 9;
+localparam FLL_PEAK_LOG2_LSB = 9;
+localparam FLL_PEAK_LOG2_W = 3;
 localparam FLL_LOCK_COUNT_LSB = 12;
 localparam FLL_LOCK_COUNT_W = 4;
 localparam FLL_LOCK_BOUND_LSB = 16;
@@ -217,5 +220,8 @@ localparam AOS_TFVN_LSB = 0;
 localparam AOS_SCID_LSB = 8;
 localparam AOS_SCID_W = 8;
 localparam AOS_CHECK_EN = 16;
+
+localparam REG_CH_DOP_CENTRE_MASK = 32'hFFFF_FFFF;
+localparam REG_CH_DOP_CENTRE_RST = 32'd0;
 
 // verilator lint_on UNUSEDPARAM

@@ -38,6 +38,7 @@ module tb_chan_seq;
   logic [9:0] weak_target_chip = 10'd0;
   logic [7:0] weak_target_frac = 8'd0;
   logic [31:0] weak_dop_word = 32'd0;
+  logic [31:0] reg_dop_centre = 32'hFFF0_1234;
   logic [9:0] trk_code_chip = 10'd0;
   logic [31:0] trk_code_frac = 32'd0;
   logic loop_code_lock = 1'b0;
@@ -83,6 +84,7 @@ module tb_chan_seq;
       .reg_fll_lock_count(reg_fll_lock_count),
       .reg_fll_update_limit(reg_fll_update_limit),
       .reg_limits(reg_limits),
+      .reg_dop_centre(reg_dop_centre),
       .core_abort_ack(core_abort_ack),
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),
@@ -422,9 +424,41 @@ module tb_chan_seq;
     if (seq_state != IDLE || seq_fll_req) fail("disable did not stay in IDLE");
 
     if (aborts < 10) fail($sformatf("only %0d abort handshakes", aborts));
+    foreach (centre_from[from]) begin
+      if (from inside {IDLE, FREQ_ACQ, CODE_SEARCH, PULL_IN, TRACK, HOLDOFF} && centre_from[from] == 0)
+        $display("note: no acquisition entry from state %0d", from);
+    end
+    if (centre_from[IDLE] == 0 || centre_from[HOLDOFF] == 0 || centre_from[CODE_SEARCH] == 0)
+      fail("centre set not seen from IDLE, HOLDOFF and a failed search");
+    if (centre_from[PULL_IN] + centre_from[TRACK] == 0)
+      fail("centre set not seen after loss of lock");
+    if (centre_from[FREQ_ACQ] == 0) fail("centre set not seen on entry into WEAK_SEARCH");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
+  end
+
+  // centre set on every acquisition entry, with a new centre after each one
+  int centre_from[7];
+  logic [2:0] state_prev;
+  logic [31:0] centre_prev;
+  logic srst_prev;
+  logic set_seen;
+
+  always @(posedge clk) begin
+    set_seen = seq_dop_set_valid;
+    if (rst_n && seq_state != state_prev && !srst_prev && (seq_state == FREQ_ACQ || seq_state == WEAK_SEARCH)) begin
+      if (!set_seen || seq_dop_set_word != centre_prev)
+        fail($sformatf("entry %0d -> %0d without the centre set", state_prev, seq_state));
+      centre_from[state_prev]++;
+      reg_dop_centre <= $urandom();
+    end else if (set_seen && !(state_prev == WEAK_SEARCH && seq_state == PULL_IN)) begin
+      fail($sformatf("Doppler set outside an acquisition entry, %0d -> %0d", state_prev, seq_state
+           ));
+    end
+    state_prev  <= seq_state;
+    centre_prev <= reg_dop_centre;
+    srst_prev   <= reg_srst;
   end
 
   initial begin

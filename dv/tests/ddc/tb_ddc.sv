@@ -32,6 +32,8 @@ module tb_ddc;
   logic [31:0] fqa_dop_delta = '0;
   logic loop_dop_wr_valid = 1'b0;
   logic [31:0] loop_dop_word = '0;
+  logic seq_dop_set_valid = 1'b0;
+  logic [31:0] seq_dop_set_word = '0;
   logic [2:0] stb = '0;
   logic ddc_early_valid, ddc_prompt_valid, ddc_late_valid, ddc_fq_valid;
   logic [17:0] ddc_early_i, ddc_early_q, ddc_prompt_i, ddc_prompt_q, ddc_late_i, ddc_late_q;
@@ -52,6 +54,8 @@ module tb_ddc;
       .fqa_dop_delta(fqa_dop_delta),
       .loop_dop_wr_valid(loop_dop_wr_valid),
       .loop_dop_word(loop_dop_word),
+      .seq_dop_set_valid(seq_dop_set_valid),
+      .seq_dop_set_word(seq_dop_set_word),
       .trk_early_stb(stb[0]),
       .trk_prompt_stb(stb[1]),
       .trk_late_stb(stb[2]),
@@ -181,9 +185,15 @@ module tb_ddc;
       // Doppler writes, owner changes and the model's word for this cycle
       fqa_dop_add_valid = 1'b0;
       loop_dop_wr_valid = 1'b0;
+      seq_dop_set_valid = 1'b0;
       if ($urandom_range(0, 2999) == 0) seq_dop_owner = 2'($urandom_range(0, 2));
       dop_next = dop_exp;
-      if (seq_dop_owner == 2'd1 && $urandom_range(0, 99) == 0) begin
+      if ($urandom_range(0, 499) == 0) begin
+        // a sequencer set under any owner
+        seq_dop_set_valid = 1'b1;
+        seq_dop_set_word = $urandom();
+        dop_next = seq_dop_set_word;
+      end else if (seq_dop_owner == 2'd1 && $urandom_range(0, 99) == 0) begin
         fqa_dop_add_valid = 1'b1;
         fqa_dop_delta = $urandom();
         dop_next = dop_exp + fqa_dop_delta;

@@ -1,16 +1,33 @@
 // Frequency acquisition with the FFT engine: tones on the 5.12 Msps ports
-`timescale 1ns/1ps
+`timescale 1ns / 1ps
 
 module tb_freq_acq;
 
-  import "DPI-C" function void fqa_set_tone(input int chan, input real carrier_hz, input real amp,
-                                            input real noise, input int seed);
-  import "DPI-C" function int fqa_sample_i(input int chan, input int n);
-  import "DPI-C" function int fqa_sample_q(input int chan, input int n);
+  import "DPI-C" function void fqa_set_tone(
+    input int  chan,
+    input real carrier_hz,
+    input real amp,
+    input real noise,
+    input int  seed
+  );
+  import "DPI-C" function int fqa_sample_i(
+    input int chan,
+    input int n
+  );
+  import "DPI-C" function int fqa_sample_q(
+    input int chan,
+    input int n
+  );
   import "DPI-C" function void fqa_cap_reset();
-  import "DPI-C" function void fqa_cap_push(input int i, input int q);
+  import "DPI-C" function void fqa_cap_push(
+    input int i,
+    input int q
+  );
   import "DPI-C" function int fqa_cap_count();
-  import "DPI-C" function void fqa_cap_expect(input int weight, input int bound);
+  import "DPI-C" function void fqa_cap_expect(
+    input int weight,
+    input int bound
+  );
   import "DPI-C" function int fqa_exp_delta();
   import "DPI-C" function int fqa_exp_estimate();
   import "DPI-C" function int fqa_exp_in_bound();
@@ -35,6 +52,7 @@ module tb_freq_acq;
   reg [NCH-1:0] seq_abort = '0;
   reg [NCH*9-1:0] reg_fll_weight = {9'd256, 9'd192};
   reg [NCH*8-1:0] reg_fll_lock_bound = {8'd8, 8'd8};
+  reg [NCH*3-1:0] reg_fll_peak_log2 = {3'd0, 3'd0};
   reg [NCH-1:0] ddc_fq_valid = '0;
   reg [NCH*16-1:0] ddc_fq_i = '0;
   reg [NCH*16-1:0] ddc_fq_q = '0;
@@ -134,6 +152,7 @@ module tb_freq_acq;
       .rst_n(rst_n),
       .reg_fll_weight(reg_fll_weight),
       .reg_fll_lock_bound(reg_fll_lock_bound),
+      .reg_fll_peak_log2(reg_fll_peak_log2),
       .seq_abort(seq_abort),
       .ddc_fq_valid(ddc_fq_valid),
       .ddc_fq_i(ddc_fq_i),
@@ -170,10 +189,11 @@ module tb_freq_acq;
 
   always @(posedge clk) begin
     if (cap_on && ddc_fq_valid[cap_chan] && fqa_cap_count() < 16384) begin
-      fqa_cap_push(int'($signed(ddc_fq_i[cap_chan*16+:16])), int'($signed(ddc_fq_q[cap_chan*16+:16])));
+      fqa_cap_push(int'($signed(ddc_fq_i[cap_chan*16+:16])), int'($signed(ddc_fq_q[cap_chan*16+:16]
+                   )));
     end
     if (fft_fll_grant && !seq_abort[fft_grant_chan]) begin
-      cap_on <= 1'b1;
+      cap_on   <= 1'b1;
       cap_chan <= int'(fft_grant_chan);
       fqa_cap_reset();
     end
@@ -213,7 +233,7 @@ module tb_freq_acq;
   // one FLL update on a channel, checked against the model and the true offset
   task automatic run_update(input int chan, input real carrier_hz, input real amp, input real noise,
                             input int weight, input int bound);
-    int count_was;
+    int  count_was;
     real truth;
     real est_bins;
     fqa_set_tone(chan, carrier_hz, amp, noise, 11 + chan);
@@ -230,8 +250,9 @@ module tb_freq_acq;
     fqa_cap_expect(weight, bound);
     truth = carrier_hz / BIN_HZ;
     est_bins = real'(got_estimate) / LSB_PER_BIN;
-    $display("channel %0d tone %0.3f Hz (%0.3f bins): peak %0d estimate %0d (%0.4f bins) step %0d in bound %0d",
-             chan, carrier_hz, truth, fqa_exp_peak(), got_estimate, est_bins, got_delta, got_in_bound);
+    $display(
+        "channel %0d tone %0.3f Hz (%0.3f bins): peak %0d estimate %0d (%0.4f bins) step %0d in bound %0d",
+        chan, carrier_hz, truth, fqa_exp_peak(), got_estimate, est_bins, got_delta, got_in_bound);
     if (got_delta != fqa_exp_delta() || got_estimate != fqa_exp_estimate() ||
         got_in_bound != fqa_exp_in_bound()) begin
       $error("channel %0d: step %0d estimate %0d in bound %0d, model %0d %0d %0d", chan, got_delta,
@@ -249,7 +270,7 @@ module tb_freq_acq;
     int ups;
     int dops;
     int waited;
-    ups = upd_count[chan];
+    ups  = upd_count[chan];
     dops = dop_count[chan];
     fqa_set_tone(chan, 1000.0, 8000.0, 0.0, 5);
     @(posedge clk);

@@ -70,13 +70,15 @@ int regs_table_build(int nch, int weak_en) {
     GB_TTC_CH_SF_MASK, GB_TTC_CH_SRCH_MASK, GB_TTC_CH_THETA_MASK, GB_TTC_CH_SRCH_CODE_MASK,
     GB_TTC_CH_FLL_MASK, GB_TTC_CH_LOOP0_MASK, GB_TTC_CH_LOOP1_MASK, GB_TTC_CH_LOOP2_MASK,
     GB_TTC_CH_TRK_MASK, GB_TTC_CH_FRAME_MASK, GB_TTC_CH_AOS_MASK};
-  static const unsigned direct_ofs[4] = {
-    GB_TTC_CH_CODE_TAPS, GB_TTC_CH_CODE_INIT, GB_TTC_CH_AGC, GB_TTC_CH_LIMITS};
-  static const unsigned direct_rst[4] = {
-    GB_TTC_CH_CODE_TAPS_RST, GB_TTC_CH_CODE_INIT_RST, GB_TTC_CH_AGC_RST, GB_TTC_CH_LIMITS_RST};
-  static const unsigned direct_mask[4] = {
+  static const unsigned direct_ofs[5] = {
+    GB_TTC_CH_CODE_TAPS, GB_TTC_CH_CODE_INIT, GB_TTC_CH_AGC, GB_TTC_CH_LIMITS,
+    GB_TTC_CH_DOP_CENTRE};
+  static const unsigned direct_rst[5] = {
+    GB_TTC_CH_CODE_TAPS_RST, GB_TTC_CH_CODE_INIT_RST, GB_TTC_CH_AGC_RST, GB_TTC_CH_LIMITS_RST,
+    GB_TTC_CH_DOP_CENTRE_RST};
+  static const unsigned direct_mask[5] = {
     GB_TTC_CH_CODE_TAPS_MASK, GB_TTC_CH_CODE_INIT_MASK, GB_TTC_CH_AGC_MASK,
-    GB_TTC_CH_LIMITS_MASK};
+    GB_TTC_CH_LIMITS_MASK, GB_TTC_CH_DOP_CENTRE_MASK};
   static const unsigned ro_ofs[6] = {
     GB_TTC_CH_STATUS, GB_TTC_CH_DOPPLER, GB_TTC_CH_CODE_RATE, GB_TTC_CH_CODE_PHASE,
     GB_TTC_CH_SRCH_RESULT, GB_TTC_CH_AGC_GAIN};
@@ -113,7 +115,7 @@ int regs_table_build(int nch, int weak_en) {
     add(GB_TTC_CH(ch, GB_TTC_CH_CTRL), KIND_CTRL, GB_TTC_CH_CTRL_RST, GB_TTC_CH_CTRL_MASK, ch, 0);
     for (k = 0; k < 11; k++)
       add(GB_TTC_CH(ch, shadow_ofs[k]), KIND_SHADOW, shadow_rst[k], shadow_mask[k], ch, k);
-    for (k = 0; k < 4; k++)
+    for (k = 0; k < 5; k++)
       add(GB_TTC_CH(ch, direct_ofs[k]), KIND_RW, direct_rst[k], direct_mask[k], ch,
           OUT_CODE_TAPS + k);
     for (k = 0; k < 6; k++)

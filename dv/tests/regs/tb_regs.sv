@@ -90,7 +90,7 @@ module tb_regs;
   wire  [    MAXCH*8-1:0] reg_ch_ctrl     [DUTS];
   wire  [      MAXCH-1:0] reg_commit_apply[DUTS];
   wire  [MAXCH*11*32-1:0] active_out      [DUTS];
-  wire  [ MAXCH*4*32-1:0] direct_out      [DUTS];
+  wire  [ MAXCH*5*32-1:0] direct_out      [DUTS];
   wire                    reg_dma_enable  [DUTS];
   wire                    reg_dma_stop    [DUTS];
   wire  [       3*32-1:0] reg_ring_base   [DUTS];
@@ -104,7 +104,7 @@ module tb_regs;
 
   // large build
   wire [2*32-1:0] l_sf, l_srch, l_theta, l_srch_code, l_fll, l_loop0, l_loop1, l_loop2;
-  wire [2*32-1:0] l_trk, l_frame, l_aos, l_code_taps, l_code_init, l_agc, l_limits;
+  wire [2*32-1:0] l_trk, l_frame, l_aos, l_code_taps, l_code_init, l_agc, l_limits, l_dop_centre;
 
   gb_regs #(
       .NCH(2),
@@ -139,6 +139,7 @@ module tb_regs;
       .reg_ch_agc(l_agc),
       .reg_ch_trk(l_trk),
       .reg_ch_limits(l_limits),
+      .reg_ch_dop_centre(l_dop_centre),
       .reg_ch_frame(l_frame),
       .reg_ch_aos(l_aos),
       .seq_state(seq_state[0]),
@@ -172,7 +173,7 @@ module tb_regs;
 
   // small build
   wire [31:0] s_sf, s_srch, s_theta, s_srch_code, s_fll, s_loop0, s_loop1, s_loop2;
-  wire [31:0] s_trk, s_frame, s_aos, s_code_taps, s_code_init, s_agc, s_limits;
+  wire [31:0] s_trk, s_frame, s_aos, s_code_taps, s_code_init, s_agc, s_limits, s_dop_centre;
   wire [7:0] s_ctrl;
   wire s_apply;
 
@@ -209,6 +210,7 @@ module tb_regs;
       .reg_ch_agc(s_agc),
       .reg_ch_trk(s_trk),
       .reg_ch_limits(s_limits),
+      .reg_ch_dop_centre(s_dop_centre),
       .reg_ch_frame(s_frame),
       .reg_ch_aos(s_aos),
       .seq_state(seq_state[1][2:0]),
@@ -266,10 +268,12 @@ module tb_regs;
     l_sf[31:0]
   };
   assign direct_out[0] = {
+    l_dop_centre[63:32],
     l_limits[63:32],
     l_agc[63:32],
     l_code_init[63:32],
     l_code_taps[63:32],
+    l_dop_centre[31:0],
     l_limits[31:0],
     l_agc[31:0],
     l_code_init[31:0],
@@ -289,7 +293,9 @@ module tb_regs;
     s_srch,
     s_sf
   };
-  assign direct_out[1] = {{(4 * 32) {1'b0}}, s_limits, s_agc, s_code_init, s_code_taps};
+  assign direct_out[1] = {
+    {(5 * 32) {1'b0}}, s_dop_centre, s_limits, s_agc, s_code_init, s_code_taps
+  };
   assign reg_ch_ctrl[1] = {8'h00, s_ctrl};
   assign reg_commit_apply[1] = {1'b0, s_apply};
 
@@ -484,7 +490,7 @@ module tb_regs;
           4: check32(name, reg_ring_base[d][unit*32+:32], exp_val[d][w]);
           5: check32(name, reg_ring_size[d][unit*32+:32], exp_val[d][w]);
           6: check32(name, reg_ring_rptr[d][unit*32+:32], exp_val[d][w]);
-          default: check32(name, direct_out[d][(unit*4+index-10)*32+:32], exp_val[d][w]);
+          default: check32(name, direct_out[d][(unit*5+index-10)*32+:32], exp_val[d][w]);
         endcase
       end else if (tab_kind[d][w] == KIND_CTRL) begin
         check32(name, {24'd0, reg_ch_ctrl[d][unit*8+:8]}, exp_val[d][w]);
