@@ -95,6 +95,8 @@ function automatic void build_map();
     add(ch_reg(c, REG_CH_CODE_RATE), $sformatf("CH%0d_CODE_RATE", c), K_RO, 0, '1, 0);
     add(ch_reg(c, REG_CH_CODE_PHASE), $sformatf("CH%0d_CODE_PHASE", c), K_RO, 0, '1, 0);
     add(ch_reg(c, REG_CH_SRCH_RESULT), $sformatf("CH%0d_SRCH_RESULT", c), K_RO, 0, '1, 0);
+    add(ch_reg(c, REG_CH_DOP_CENTRE), $sformatf("CH%0d_DOP_CENTRE", c), K_RW, REG_CH_DOP_CENTRE_RST,
+        REG_CH_DOP_CENTRE_MASK, '1);
     add(ch_reg(c, REG_CH_AGC_GAIN), $sformatf("CH%0d_AGC_GAIN", c), K_RO, 0, '1, 0);
     add(ch_reg(c, REG_CH_CNT_FRAMES), $sformatf("CH%0d_CNT_FRAMES", c), K_RO, 0, '1, '1);
     add(ch_reg(c, REG_CH_CNT_CRC_FAIL), $sformatf("CH%0d_CNT_CRC_FAIL", c), K_RO, 0, '1, '1);
