@@ -106,12 +106,14 @@ typedef struct {
     int32_t delta;    /* Doppler step, FCW LSBs */
     int32_t estimate; /* unweighted, FCW LSBs */
     int in_bound;
+    int accepted;     /* peak at least 2^L times the mean bin power */
     uint32_t p0;
+    uint64_t sum;     /* every bin power, 46 bits */
 } gb_fqa_result_t;
 
 void gb_fqa_square(int32_t i, int32_t q, int32_t *re, int32_t *im);
 void gb_fqa_update(const int32_t *bin_re, const int32_t *bin_im, int weight, int bound,
-                   gb_fqa_result_t *res);
+                   int peak_log2, gb_fqa_result_t *res);
 
 /* N-segment search */
 typedef struct {

@@ -188,16 +188,18 @@ void gb_fqa_square(int32_t i, int32_t q, int32_t *re, int32_t *im)
 
 /* peak search, interpolation and update from the 16,384 bins */
 void gb_fqa_update(const int32_t *bin_re, const int32_t *bin_im, int weight, int bound,
-                   gb_fqa_result_t *res)
+                   int peak_log2, gb_fqa_result_t *res)
 {
     const int n = 16384;
     uint32_t p0, pl, pr, pn;
     int k, k0 = 0, side = 0, j = 0, m;
     int64_t f, mag;
     uint32_t best = 0;
+    uint64_t sum = 0;
 
     for (k = 0; k < n; k++) {
         uint32_t p = (uint32_t)((int64_t)bin_re[k] * bin_re[k] + (int64_t)bin_im[k] * bin_im[k]);
+        sum += p;
         if (k == 0 || p > best) {
             best = p;
             k0 = k;
@@ -233,6 +235,10 @@ void gb_fqa_update(const int32_t *bin_re, const int32_t *bin_im, int weight, int
     res->offset = (int32_t)f;
     res->delta = (int32_t)(((int64_t)weight * f + 1) >> 1);
     res->estimate = (int32_t)(f * 128);
-    res->in_bound = mag < 4 * (int64_t)bound;
     res->p0 = p0;
+    res->sum = sum;
+
+    /* peak against the mean bin power, exact in 64 bits */
+    res->accepted = ((uint64_t)p0 << 14) >= (sum << (peak_log2 & 7));
+    res->in_bound = res->accepted && mag < 4 * (int64_t)bound;
 }

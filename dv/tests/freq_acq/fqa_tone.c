@@ -12,7 +12,8 @@ int fqa_sample_q(int chan, int n);
 void fqa_cap_reset(void);
 void fqa_cap_push(int i, int q);
 int fqa_cap_count(void);
-void fqa_cap_expect(int weight, int bound);
+void fqa_cap_expect(int weight, int bound, int peak_log2);
+int fqa_exp_accepted(void);
 int fqa_exp_delta(void);
 int fqa_exp_estimate(void);
 int fqa_exp_in_bound(void);
@@ -88,14 +89,14 @@ int fqa_cap_count(void)
     return cap_count;
 }
 
-void fqa_cap_expect(int weight, int bound)
+void fqa_cap_expect(int weight, int bound, int peak_log2)
 {
     static int32_t in_re[FQA_POINTS], in_im[FQA_POINTS], out_re[FQA_POINTS], out_im[FQA_POINTS];
     int n, mask = 0, sat = 0;
     for (n = 0; n < FQA_POINTS; n++)
         gb_fqa_square(cap_i[n], cap_q[n], &in_re[n], &in_im[n]);
     gb_fft_model(in_re, in_im, out_re, out_im, 14, 0, 0, &mask, &sat);
-    gb_fqa_update(out_re, out_im, weight, bound, &expected);
+    gb_fqa_update(out_re, out_im, weight, bound, peak_log2, &expected);
 }
 
 int fqa_exp_delta(void)
@@ -111,6 +112,11 @@ int fqa_exp_estimate(void)
 int fqa_exp_in_bound(void)
 {
     return expected.in_bound;
+}
+
+int fqa_exp_accepted(void)
+{
+    return expected.accepted;
 }
 
 int fqa_exp_peak(void)

@@ -26,8 +26,10 @@ module tb_freq_acq;
   import "DPI-C" function int fqa_cap_count();
   import "DPI-C" function void fqa_cap_expect(
     input int weight,
-    input int bound
+    input int bound,
+    input int peak_log2
   );
+  import "DPI-C" function int fqa_exp_accepted();
   import "DPI-C" function int fqa_exp_delta();
   import "DPI-C" function int fqa_exp_estimate();
   import "DPI-C" function int fqa_exp_in_bound();
@@ -206,6 +208,7 @@ module tb_freq_acq;
   int upd_count[NCH];
   int dop_count[NCH];
   reg [NCH-1:0] dop_seen = '0;
+  int got_step;
 
   always @(posedge clk) begin
     for (int c = 0; c < NCH; c++) begin
@@ -214,10 +217,7 @@ module tb_freq_acq;
         dop_count[c] <= dop_count[c] + 1;
       end
       if (fqa_upd_valid[c]) begin
-        if (!dop_seen[c]) begin
-          $error("channel %0d: report without a Doppler step in the cycle count_was", c);
-          errors++;
-        end
+        got_step <= int'(dop_seen[c]);
         if (!fqa_release) begin
           $error("channel %0d: report without release", c);
           errors++;
@@ -232,13 +232,14 @@ module tb_freq_acq;
 
   // one FLL update on a channel, checked against the model and the true offset
   task automatic run_update(input int chan, input real carrier_hz, input real amp, input real noise,
-                            input int weight, input int bound);
+                            input int weight, input int bound, input int peak_log2 = 0);
     int  count_was;
     real truth;
     real est_bins;
     fqa_set_tone(chan, carrier_hz, amp, noise, 11 + chan);
     reg_fll_weight[chan*9+:9] = 9'(weight);
     reg_fll_lock_bound[chan*8+:8] = 8'(bound);
+    reg_fll_peak_log2[chan*3+:3] = 3'(peak_log2);
     count_was = upd_count[chan];
     @(posedge clk);
     seq_fll_req[chan] <= 1'b1;
@@ -247,19 +248,25 @@ module tb_freq_acq;
       if (fqa_upd_valid[chan]) seq_fll_req[chan] <= 1'b0;
     end
     @(posedge clk);
-    fqa_cap_expect(weight, bound);
+    fqa_cap_expect(weight, bound, peak_log2);
     truth = carrier_hz / BIN_HZ;
     est_bins = real'(got_estimate) / LSB_PER_BIN;
     $display(
         "channel %0d tone %0.3f Hz (%0.3f bins): peak %0d estimate %0d (%0.4f bins) step %0d in bound %0d",
         chan, carrier_hz, truth, fqa_exp_peak(), got_estimate, est_bins, got_delta, got_in_bound);
-    if (got_delta != fqa_exp_delta() || got_estimate != fqa_exp_estimate() ||
+    // a rejected update sends no step, so got_delta keeps the last one
+    if (got_step != fqa_exp_accepted()) begin
+      $error("channel %0d: Doppler step sent %0d, model accepts %0d (L = %0d)", chan, got_step, fqa_exp_accepted(),
+             peak_log2);
+      errors++;
+    end
+    if (fqa_exp_accepted() && got_delta != fqa_exp_delta() || got_estimate != fqa_exp_estimate() ||
         got_in_bound != fqa_exp_in_bound()) begin
       $error("channel %0d: step %0d estimate %0d in bound %0d, model %0d %0d %0d", chan, got_delta,
              got_estimate, got_in_bound, fqa_exp_delta(), fqa_exp_estimate(), fqa_exp_in_bound());
       errors++;
     end
-    if (est_bins - truth > 0.05 || truth - est_bins > 0.05) begin
+    if (amp > 0.0 && (est_bins - truth > 0.05 || truth - est_bins > 0.05)) begin
       $error("channel %0d: estimate %0.4f bins, tone at %0.4f bins", chan, est_bins, truth);
       errors++;
     end
@@ -350,6 +357,19 @@ module tb_freq_acq;
 
     // large offset with noise
     run_update(1, 700000.0, 6000.0, 3000.0, 128, 8);
+
+    // peak test at the reset L = 6: a clear tone passes, noise alone is
+    // rejected and still reports, out of bound
+    run_update(0, 41.25 * BIN_HZ, 6000.0, 1500.0, 192, 8, 6);
+    if (!fqa_exp_accepted()) begin
+      $error("tone rejected by the peak test at L = 6");
+      errors++;
+    end
+    run_update(1, 0.0, 0.0, 3000.0, 192, 255, 6);
+    if (fqa_exp_accepted() || got_step || got_in_bound) begin
+      $error("noise alone passed the peak test at L = 6 (step %0d, in bound %0d)", got_step, got_in_bound);
+      errors++;
+    end
 
     // aborts in capture and in transform
     abort_job(1, 5000, 1'b0);

@@ -30,6 +30,7 @@ module tb_target_fll;
   real chip_snr_db = -10.0;
   int weight = 192;
   int lock_bound = 8;
+  int peak_log2 = 6;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -171,6 +172,7 @@ module tb_target_fll;
       .rst_n(rst_n),
       .reg_fll_weight({9'd256, 9'(weight)}),
       .reg_fll_lock_bound({8'd8, 8'(lock_bound)}),
+      .reg_fll_peak_log2({3'd6, 3'(peak_log2)}),
       .seq_abort(2'b00),
       .ddc_fq_valid({1'b0, ddc_fq_valid}),
       .ddc_fq_i({16'd0, ddc_fq_i}),
@@ -311,9 +313,10 @@ module tb_target_fll;
     void'($value$plusargs("trials=%d", trial_count));
     void'($value$plusargs("full=%d", full_run));
     void'($value$plusargs("snr=%f", chip_snr_db));
+    void'($value$plusargs("peak_log2=%d", peak_log2));
 
-    $display("FLL target: chip SNR %0.1f dB, weight %0d/256, Doppler +-%0.0f Hz, limit %0d updates, lock +-%0.0f Hz held for %0d more updates, trials %0d from %0d, seed %0d",
-             chip_snr_db, weight, DOPPLER_MAX_HZ, UPDATE_LIMIT, LOCK_HZ, HOLD_UPDATES, trial_count, first_trial, seed);
+    $display("FLL target: chip SNR %0.1f dB, weight %0d/256, Doppler +-%0.0f Hz, limit %0d updates, lock +-%0.0f Hz held for %0d more updates, peak test 2^%0d, trials %0d from %0d, seed %0d",
+             chip_snr_db, weight, DOPPLER_MAX_HZ, UPDATE_LIMIT, LOCK_HZ, HOLD_UPDATES, peak_log2, trial_count, first_trial, seed);
     if (full_run == 0) $display("Reduced run of %0d trials for regression, not the target measurement", trial_count);
 
     for (int t = first_trial; t < first_trial + trial_count; t++) run_trial(t);
