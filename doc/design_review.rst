@@ -139,3 +139,73 @@ covers each finding. A finding whose test does not exist yet says so.
        start.
      - ``srch`` (N, K, theta and code start changed mid-pass) and ``regs``
        (shadow and commit).
+
+Second review
+-------------
+
+A second reading of the plan, again with nothing run, raised the cases below.
+Each has a directed test or a rule in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - A tracked signal fades and the channel returns to FREQ_ACQ. In noise
+       the largest bin lies anywhere, so every FLL update moves the Doppler
+       word by hundreds of kHz and nothing brings it back. After many
+       attempts a returning signal lies outside the decimated band and is
+       reacquired only by chance.
+     - High
+     - An FLL update is applied only when its peak is at least
+       ``2^PEAK_LOG2`` times the mean bin power (64 at reset), so noise
+       updates are rejected. Every attempt, in FREQ_ACQ and in WEAK_SEARCH,
+       starts from a programmed centre word (``CH_DOP_CENTRE``), except the
+       first one after a loss of lock in TRACK, which resumes from the word
+       held at the loss.
+     - ``top_fll_restart_small``, ``chan_seq``, ``freq_acq``.
+   * - DR-14
+     - The 140 MHz IF aliases spectrally inverted, so an FLL that settles
+       on the alias gives a Doppler word of the opposite sign to the RF
+       Doppler. Carrier aiding with that sign slows the code when it should
+       speed it, and at 800 kHz the code slips 0.8 chip per code period.
+     - High
+     - The Doppler word keeps the sign of the alias, as the specification
+       states, and the aiding term is subtracted, so positive RF Doppler
+       speeds the code. The model builds its stimulus from the 140 MHz IF.
+     - ``top_doppler_sign_small`` (±800 kHz through acquisition and
+       tracking with the loop's own aiding).
+   * - DR-15
+     - With only the weak search on the FFT engine, the job of bit 0 still
+       owns the memory for its transforms when bit 1 starts, so bit 1 is
+       skipped, and so is every second bit.
+     - Medium
+     - The next bit is stored in the other half of the memory while the
+       previous bit is transformed, unless an FLL job is waiting, and the
+       memory is released after both halves.
+     - Not covered, because the weak search is not built yet. The rule and
+       its tests are in the weak-search section of the specification.
+   * - DR-16
+     - No register, state machine or memory is protected against upsets.
+       One flipped code-tap bit makes every search fail, and the channel
+       cycles between FREQ_ACQ and CODE_SEARCH until software rewrites it.
+     - High
+     - The state whose upset persists is listed in the specification with
+       the protection intended for each class.
+     - Not covered. The protection is not built, and the fault-injection
+       test is in the test plan only.
+   * - DR-17
+     - With ``|T|²/4`` in the chain, the plan's normalized value
+       ``R_N·L/(M·A²)`` is 0.25 for a perfect signal, below the threshold of
+       0.3.
+     - High
+     - The magnitude table holds twice the magnitude, so the test
+       ``R_N·2^(20+n) ≥ theta·A²`` equals ``4·R_N·L/(M·A²) ≥ theta``, and a
+       perfect signal gives about 1.0 (0.889 for levels of 1 and 1, because
+       the table rounds 2·√2 to 3).
+     - ``srch_norm``.

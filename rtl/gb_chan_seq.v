@@ -319,8 +319,10 @@ module gb_chan_seq #(
     end
   end
 
-  // Every attempt starts from the centre word.
-  wire centre_set = take && ((next_state == GB_SEQ_FREQ_ACQ) || (next_state == GB_SEQ_WEAK_SEARCH));
+  // Every attempt starts from the centre word, except the first one after a
+  // loss of lock in TRACK, which resumes from the word held at the loss.
+  wire centre_set = take && (state_q != GB_SEQ_TRACK) &&
+      ((next_state == GB_SEQ_FREQ_ACQ) || (next_state == GB_SEQ_WEAK_SEARCH));
 
   wire [GROUP_W-1:0] group_now = group_of(state_q);
   wire leave_job = (group_now != GROUP_NONE) && (group_of(next_state) != group_now);

@@ -574,7 +574,7 @@ no abort.
    * - TRACK
      - code lock or carrier lock low
      - reacquisition
-     - ``seq_evt_lock_loss``, centre set
+     - ``seq_evt_lock_loss``, no centre set
    * - HOLDOFF
      - LIMIT_HOLDOFF expired
      - FREQ_ACQ, or WEAK_SEARCH for select WEAK
@@ -594,13 +594,17 @@ Doppler centre
 ~~~~~~~~~~~~~~
 
 Every acquisition attempt starts from the channel's Doppler centre word
-``reg_dop_centre`` (register ``CH_DOP_CENTRE``). "Centre set" in the table
+``reg_dop_centre`` (register ``CH_DOP_CENTRE``), except the first attempt
+after a loss of lock in TRACK. That one resumes from the Doppler word held at
+the loss, which is the best estimate there is, and FLL updates in noise are
+rejected by the peak test, so the word cannot walk. If that attempt fails, the
+next one, after HOLDOFF or a failed search, starts from the centre word. "Centre set" in the table
 means that on the transition the sequencer sends ``seq_dop_set_valid`` with
 ``seq_dop_set_word = reg_dop_centre`` for one cycle. The pulse comes one cycle
 after the transition, in the first cycle in which ``seq_state`` shows the new
 state, and the word is the value ``reg_dop_centre`` had in the cycle of the
-transition. So it is sent on every entry into FREQ_ACQ and into WEAK_SEARCH,
-whatever the state it comes from, and no entry into any other state sends it.
+transition. So it is sent on every entry into FREQ_ACQ and into WEAK_SEARCH
+except an entry from TRACK, and no entry into any other state sends it.
 No set is sent while ``reg_srst`` is high.
 
 The set always comes before the first FLL update or weak job of the new
@@ -613,7 +617,9 @@ returning signal then falls outside the decimated band.
 
 For example, software that knows the pass's predicted Doppler writes it to
 ``CH_DOP_CENTRE`` and enables the channel. The word is set to it on the way
-into FREQ_ACQ, and again every time lock is lost or HOLDOFF expires.
+into FREQ_ACQ, and again every time HOLDOFF expires, a search fails or a
+pull-in times out. After a loss of lock in TRACK the channel first tries again
+from the Doppler it was tracking.
 
 Frequency acquisition
 ~~~~~~~~~~~~~~~~~~~~~

@@ -55,10 +55,21 @@ module gb_chan_seq_chk (
       seq_state
   )) && (seq_state == FREQ_ACQ || seq_state == WEAK_SEARCH) && !$past(
       reg_srst
-  ) |-> seq_dop_set_valid && seq_dop_set_word == $past(
+  ) && ($past(
+      seq_state
+  ) != TRACK) |-> seq_dop_set_valid && seq_dop_set_word == $past(
       reg_dop_centre
   ))
   else $error("acquisition entered without the Doppler centre set");
+
+  // after a loss of lock in TRACK the word held at the loss is kept
+  a_resume_after_track :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_state != $past(
+      seq_state
+  )) && ($past(
+      seq_state
+  ) == TRACK) |-> !seq_dop_set_valid)
+  else $error("Doppler word set on the way out of TRACK");
 
   // requests follow the state
   a_fll_req_state :

@@ -430,8 +430,9 @@ module tb_chan_seq;
     end
     if (centre_from[IDLE] == 0 || centre_from[HOLDOFF] == 0 || centre_from[CODE_SEARCH] == 0)
       fail("centre set not seen from IDLE, HOLDOFF and a failed search");
-    if (centre_from[PULL_IN] + centre_from[TRACK] == 0)
-      fail("centre set not seen after loss of lock");
+    if (centre_from[PULL_IN] == 0) fail("centre set not seen after a pull-in timeout");
+    if (centre_from[TRACK] != 0) fail("centre set after a loss of lock in TRACK");
+    if (resume_from_track == 0) fail("no loss of lock in TRACK resumed from the held word");
     if (centre_from[FREQ_ACQ] == 0) fail("centre set not seen on entry into WEAK_SEARCH");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
@@ -440,6 +441,7 @@ module tb_chan_seq;
 
   // centre set on every acquisition entry, with a new centre after each one
   int centre_from[7];
+  int resume_from_track;
   logic [2:0] state_prev;
   logic [31:0] centre_prev;
   logic srst_prev;
@@ -447,7 +449,10 @@ module tb_chan_seq;
 
   always @(posedge clk) begin
     set_seen = seq_dop_set_valid;
-    if (rst_n && seq_state != state_prev && !srst_prev && (seq_state == FREQ_ACQ || seq_state == WEAK_SEARCH)) begin
+    if (rst_n && seq_state != state_prev && !srst_prev && state_prev == TRACK) begin
+      if (set_seen) fail($sformatf("Doppler set on the way out of TRACK, -> %0d", seq_state));
+      resume_from_track++;
+    end else if (rst_n && seq_state != state_prev && !srst_prev && (seq_state == FREQ_ACQ || seq_state == WEAK_SEARCH)) begin
       if (!set_seen || seq_dop_set_word != centre_prev)
         fail($sformatf("entry %0d -> %0d without the centre set", state_prev, seq_state));
       centre_from[state_prev]++;

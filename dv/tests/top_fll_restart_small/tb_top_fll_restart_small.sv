@@ -1,4 +1,4 @@
-// Top level, small build: every acquisition attempt starts from the Doppler centre word
+// Top level, small build: acquisition attempts start from the Doppler centre word
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 36000000
 module tb_top_fll_restart_small;
@@ -73,6 +73,42 @@ module tb_top_fll_restart_small;
                      limit_cycles));
   endtask
 
+  // first attempt after the loss: held word kept, not the centre, and no walk
+  task automatic resume_after_loss(input logic [31:0] tracked, input logic [31:0] centre);
+    logic [31:0] status;
+    logic [31:0] word;
+    logic [31:0] held;
+    longint unsigned start = cycle;
+    longint drift;
+    int state;
+    bit entered = 0;
+    while (cycle - start < 6000000) begin
+      read_status(0, status);
+      state = int'(status[2:0]);
+      apb.read(ch_reg(0, REG_CH_DOPPLER), word);
+      if (!entered && state == ST_FREQ_ACQ) begin
+        entered = 1;
+        held = word;
+        drift = longint'($signed(word)) - longint'($signed(tracked));
+        if (drift < 0) drift = -drift;
+        $display("cycle %0d: FREQ_ACQ after loss of lock, CH_DOPPLER %0d, tracked %0d", cycle, $signed(word),
+                 $signed(tracked));
+        if (word === centre) fail("the first attempt after a loss of lock started from the centre word");
+        // 5 kHz is 262,144 LSB: the PLL may move a little in noise before lock drops
+        if (drift > 262144) fail($sformatf("held word %0d LSB from the tracked word", drift));
+      end else if (entered && state == ST_FREQ_ACQ && word !== held) begin
+        fail($sformatf("cycle %0d: CH_DOPPLER %0d walked from the held word %0d in noise", cycle, $signed(word),
+                       $signed(held)));
+      end
+      if (entered && state == ST_HOLDOFF) return;
+      if (state == ST_PULL_IN || state == ST_TRACK) begin
+        if (entered) fail("PULL_IN or TRACK reached with noise only");
+      end
+      repeat (POLL) @(posedge clk);
+    end
+    fail("no FREQ_ACQ attempt followed by HOLDOFF after the loss of lock");
+  endtask
+
   initial begin
     logic [31:0] centre;
     logic [31:0] centre_late;
@@ -134,10 +170,15 @@ module tb_top_fll_restart_small;
       if (int'(data[2:0]) != ST_TRACK) fail($sformatf("cycle %0d: left TRACK after the centre write", cycle));
     end
 
-    // lose the signal: the next attempt starts from the new centre
+    // Lose the signal. The first attempt after a loss of lock in TRACK
+    // resumes from the word held at the loss, and noise updates are
+    // rejected, so the word stays put; the attempt after HOLDOFF starts from
+    // the new centre.
+    apb.read(ch_reg(0, REG_CH_DOPPLER), word);
     source[0] = noise;
-    prev_state = ST_TRACK;
-    watch_attempts("after loss of lock", centre_late, 1, 1'b0, 3000000, entries, max_step);
+    resume_after_loss(word, centre_late);
+    prev_state = ST_HOLDOFF;
+    watch_attempts("after HOLDOFF", centre_late, 1, 1'b0, 3000000, entries, max_step);
 
     check_probes();
     finish_test();
