@@ -25,8 +25,10 @@ not built yet (see the known issues below).
 - Per-channel DDC with a 32-bit carrier NCO, early, prompt and late chip
   dumps, AGC to 4-bit chips, code NCO with a programmable Gold code generator.
 - Frequency acquisition by squaring a 5.12 Msps stream and a 16,384-point FFT
-  with peak interpolation and a weighted FLL update. The FFT engine is shared
-  and runs 128 to 16,384 points over four single-port SRAM banks.
+  with peak interpolation and a weighted FLL update, applied only when the peak
+  stands out of the mean bin power. Acquisition attempts start from a
+  programmed Doppler centre word. The FFT engine is shared and runs 128 to
+  16,384 points over four single-port SRAM banks.
 - N-segment code search with L = 256, N from 1 to 64 at run time, a
   time-shared correlator, normalized threshold and verification on recurrence.
 - Shared loop processor: early-minus-late DLL with carrier aiding,
@@ -86,10 +88,10 @@ Figures measured on this tree. Targets are the requirements' figures.
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
 | Search multipliers | ≤ 80 at N = 32 | 11 multipliers and 32 sign multipliers, 43 in all, the same at every N | `make srch-mults` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,021,180 µm² / 1,483,405 µm² = 1.363, without the weak-signal search, which is not built | `make synth` |
-| Clock | 81.92 MHz at the slow and fast corners | slow corner only: met with 0.19 ns to spare in both builds by the synthesis estimate of the layout; no layout run, no fast corner | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,042,356 µm² / 1,497,599 µm² = 1.364, without the weak-signal search, which is not built | `make synth` |
+| Clock | 81.92 MHz at the slow and fast corners | slow corner only: met with 0.21 ns (small) and 0.17 ns (large) to spare by the synthesis estimate of the layout; no layout run, no fast corner | `make synth` |
 
-In CI, `make test` runs every test (41 tests and the NumPy check of the
+In CI, `make test` runs every test (44 tests and the NumPy check of the
 model's FFT, none of them listed as failing), and `make mutants` runs the 30 faults of the mutant table: 28 are
 killed by their tests, one is proved equivalent (`make mutant-proofs`) and one
 is waived with its reason in `dv/mutants/waivers.txt`. `target_fll` and
