@@ -129,6 +129,35 @@ Offset    Name             Access Reset         Contents
 0x048+16r ``RING_WPTR``    RO     0x00000000    Ring r write pointer, from the DMA
 0x04C+16r ``RING_RPTR``    RW     0x00000000    Ring r read pointer, from software
 0x070+4r  ``RING_DROP``    RO     0x00000000    Ring r drop counter
+0x028     ``SEU_PARITY``   RO     0x00000000    Parity errors, see Upset status
+0x02C     ``SEU_ILLEGAL``  W1C    0x00000000    Illegal states, one bit a unit
+0x030     ``SEU_ILLEGAL_CNT`` RO  0x00000000    Illegal states detected
+0x034     ``SEU_BUF_ERR_CNT`` RO  0x00000000    Frames whose slot failed the CRC
+                                                recomputed by the DMA
+0x080     ``MEAS_CTRL``    RW     0x00000000    [0] PERIODIC, [1] EXTERNAL
+0x084     ``MEAS_PERIOD``  RW     0x00014000    Epoch period in samples
+0x088     ``MEAS_TRIG``    W1P    --            [0] take a record
+0x08C     ``MEAS_DROP_CNT`` RO    0x00000000    Triggers dropped, queue full
+0x090     ``MEAS_SEQ``     RO     0x00000000    [15:0] sequence number of the
+                                                snapshot
+0x0C0+4i  ``MEAS_SNAP``    RO     0x00000000    Word i (0 to 15) of the last
+                                                record latched
+0x300     ``TX_CTRL``      RW     0x00000000    [0] ENABLE, [1] SRST,
+                                                [2] COMMIT (W1P), [3] SLAVE_EN,
+                                                [4] SLAVE_CH
+0x304     ``TX_STATUS``    RO     --            Return-link status
+0x308     ``TX_SF``        RW sh  0x000007FE    [14:0] spreading factor
+0x30C     ``TX_FRAME``     RW sh  0x00000400    [10:0] frame length in bytes
+0x310     ``TX_CODE_TAPS`` RW     0x03A60204    Gold code taps, as ``CH_CODE_TAPS``
+0x314     ``TX_CODE_INIT`` RW     0x015503FF    Gold code initial states
+0x318     ``TX_AMP``       RW     0x00000400    [10:0] DAC amplitude
+0x31C     ``TX_FIFO_DATA`` WO     --            Next frame word, reads 0
+0x320     ``TX_CNT_FRAMES`` RO    0x00000000    Data frames sent
+0x324     ``TX_CNT_IDLE``  RO     0x00000000    Idle frames sent
+0x328     ``TX_CNT_REFUSED`` RO   0x00000000    FIFO writes refused
+0x32C     ``TX_CODE_PHASE`` RO    --            [9:0] chip, [23:16] fraction
+                                                in 1/256 chip, [31] SLAVED
+0x330     ``TX_EPOCH``     RO     --            Return-link code epoch count
 ========= ================ ====== ============= ===============================
 
 ``BUILD`` holds the channel count in bits [1:0], the weak-search option in bit 4
@@ -183,7 +212,28 @@ Offset Name               Access Reset      Mask       Notes
 0x6C   ``CNT_DROP_SLOT``  RO     0x00000000 --         Frames dropped, no slot
 0x70   ``CNT_DROP_LOCK``  RO     0x00000000 --         Frames dropped on lock loss
 0x74   ``CNT_DROP_FAIL``  RO     0x00000000 --         Failed frames dropped
+0x5C   ``CH_WEAK_RESULT`` RO     --         --         Last weak-search result
+0x78   ``CH_WEAK0``       RW sh  0x05002080 0xFFFFFFFF [7:0] PARTS (P),
+                                                       [15:8] BITS (Q),
+                                                       [31:16] ALPHA
+0x7C   ``CH_WEAK1``       RW sh  0x01040000 0x0F3F3F3F [5:0] BLOCKS,
+                                                       [13:8] BLOCK_START,
+                                                       [21:16] SUBBANDS,
+                                                       [27:24] VERIFY
+0x80   ``CH_WEAK2``       RW sh  0x0099999A 0xFFFFFFFF Sub-band step, Doppler
+                                                       word LSBs
+0x84   ``CH_WEAK_PEAK``   RO     --         --         Largest cell of the
+                                                       last dwell
+0x88   ``CH_WEAK_MEAN``   RO     --         --         Cell mean of the last
+                                                       dwell
+0x8C   ``CH_WEAK_SPREAD`` RO     --         --         Cell mean absolute
+                                                       deviation of the last
+                                                       dwell
 ====== ================== ====== ========== ========== ========================
+
+The weak-search registers exist in the large build only, and their addresses
+are unmapped in the small build. Their fields are defined in the weak-signal
+search specification.
 
 The fields of the configuration registers are defined in the unit
 specifications and in ``sw/gb_ttc_regs.h``. ``CH_DOP_CENTRE`` holds a
@@ -289,9 +339,15 @@ n = 7 ``SRST_DONE``           Every abort of a soft reset is acknowledged
 17    ``MEAS_RING_ERROR``     An AXI error response halted the measurement ring
 18    ``MEAS_DROP``           A measurement was dropped
 19    ``DMA_IDLE``            ``DMA_STATUS.IDLE`` rose while ``DMA_CTRL.STOP`` was set
+20    ``PARITY``              A register word failed its parity check
+21    ``ILLEGAL_STATE``       A state register held an illegal value
+22    ``BUF_ERROR``           The DMA found a frame slot whose CRC no longer
+                              matches
+23    ``TX_SLOT_FREE``        A data frame has been sent and its TX FIFO slot
+                              is free
 ===== ======================= ================================================
 
-Bits 8 to 15 never set in the small build, and bits 20 to 23 never set.
+Bits 8 to 15 never set in the small build.
 
 DMA quiesce and hard reset
 --------------------------
@@ -312,6 +368,63 @@ interconnect, and software must quiesce the DMA before a planned reset:
 A ring that receives an error response halts and shows it in its bit of
 ``DMA_STATUS.HALT``. How a halted ring is restarted is given in the back-end
 specification.
+
+Measurement record
+------------------
+
+A measurement record carries 16 payload words, so its DMA record is 72 bytes
+(the two header words and the payload). The same 16 words are readable as
+``MEAS_SNAP0`` to ``MEAS_SNAP15``. Every field refers to one ADC sample, as
+the measurement specification states. Channel c's five words start at word
+2 + 5·c. In the small build the channel 1 words read zero.
+
+====== ======= ===========================================================
+Word   Bits    Content
+====== ======= ===========================================================
+0      31:0    Sample counter, bits 31:0
+1      15:0    Sample counter, bits 47:32
+1      16      Periodic trigger
+1      17      External trigger
+1      18      Register trigger
+c+0    31:0    Code epoch count of channel c
+c+1    9:0     Chip index, 0 to 1,022
+c+1    23:16   Chip fraction in 1/256 chip
+c+1    26:24   Sequencer state, as ``CH_STATUS``
+c+1    27      Code lock
+c+1    28      Carrier lock
+c+1    29      Frame lock
+c+1    30      Channel in soft reset
+c+1    31      Channel present in the build
+c+2    31:0    Doppler phase, integer cycles
+c+3    31:0    Doppler phase, fraction of a cycle
+c+4    31:0    Doppler word
+12     9:0     Return-link chip index
+12     23:16   Return-link chip fraction in 1/256 chip
+12     31      Return link slaved to its receive channel
+13     31:0    Return-link code epoch count
+14     15:0    Triggers dropped so far, low 16 bits
+15     15:0    Sequence number, records latched since reset, modulo 65,536
+====== ======= ===========================================================
+
+Upset status
+------------
+
+``SEU_PARITY`` shows the register words whose parity fails. Bits [4:0] hold
+one sticky bit per word group (0 global, 1 rings, 2 channel 0, 3 channel 1,
+4 return link), set while any word of the group has failed since it was last
+written. Bits [13:8] and [18:16] give the word and group of the first word
+that failed while no group bit was set, and bit 31 says that they are valid.
+A rewrite of every failing word of a group clears its bit. The numbering of
+words in a group is given in the upset specification.
+
+``SEU_ILLEGAL`` has one W1C bit for each checked state machine: 0 and 1 the
+sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3
+frequency acquisition, 4 the N-segment search, 5 the weak search, 6 the loop
+processor, 7 the Viterbi decoder, 8 frame sync, 9 the DMA, 10 the
+measurement latch, 11 the return link and 12 the register block.
+``SEU_ILLEGAL_CNT`` counts every detection. ``DMA_STATUS`` bits [10:8] show
+the rings halted by the address range check and bits [14:12] the rings
+halted by a parity error on their base, size or read pointer.
 
 Collisions
 ----------
@@ -365,5 +478,9 @@ Unit specifications
 .. include:: spec/stimulus.rst
 
 .. include:: spec/weak_search.rst
+
+.. include:: spec/measurement.rst
+
+.. include:: spec/return_link.rst
 
 .. include:: spec/upsets.rst

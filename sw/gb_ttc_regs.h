@@ -242,6 +242,178 @@ extern "C" {
 #define GB_TTC_CH_DOP_CENTRE_MASK 0xFFFFFFFFu
 #define GB_TTC_CH_DOP_CENTRE_RST 0x00000000u
 
+/* upset protection status */
+#define GB_TTC_SEU_PARITY                 0x028u
+#define GB_TTC_SEU_ILLEGAL                0x02Cu
+#define GB_TTC_SEU_ILLEGAL_CNT            0x030u
+#define GB_TTC_SEU_BUF_ERR_CNT            0x034u
+
+/* SEU_PARITY fields and parity word groups */
+#define GB_TTC_SEU_PARITY_GROUP_LSB       0
+#define GB_TTC_SEU_PARITY_GROUP_W         5
+#define GB_TTC_SEU_PARITY_WORD_LSB        8
+#define GB_TTC_SEU_PARITY_WORD_W          6
+#define GB_TTC_SEU_PARITY_FIRST_GROUP_LSB 16
+#define GB_TTC_SEU_PARITY_FIRST_GROUP_W   3
+#define GB_TTC_SEU_PARITY_FIRST_VALID     31
+#define GB_TTC_PAR_GROUP_GLOBAL           0
+#define GB_TTC_PAR_GROUP_RINGS            1
+#define GB_TTC_PAR_GROUP_CH0              2
+#define GB_TTC_PAR_GROUP_CH1              3
+#define GB_TTC_PAR_GROUP_TX               4
+
+/* SEU_ILLEGAL bits, one per checked state machine */
+#define GB_TTC_SEU_UNIT_W                 13
+#define GB_TTC_SEU_UNIT_SEQ0              0
+#define GB_TTC_SEU_UNIT_SEQ1              1
+#define GB_TTC_SEU_UNIT_FFT               2
+#define GB_TTC_SEU_UNIT_FQA               3
+#define GB_TTC_SEU_UNIT_SRCH              4
+#define GB_TTC_SEU_UNIT_WEAK              5
+#define GB_TTC_SEU_UNIT_LOOP              6
+#define GB_TTC_SEU_UNIT_VIT               7
+#define GB_TTC_SEU_UNIT_FSY               8
+#define GB_TTC_SEU_UNIT_DMA               9
+#define GB_TTC_SEU_UNIT_MEAS              10
+#define GB_TTC_SEU_UNIT_TX                11
+#define GB_TTC_SEU_UNIT_REGS              12
+
+/* DMA_STATUS fields added by the upset protection */
+#define GB_TTC_DMA_STATUS_RANGE_LSB       8
+#define GB_TTC_DMA_STATUS_PARITY_LSB      12
+
+/* frame status bit set by the DMA when the slot's CRC no longer matches */
+#define GB_TTC_FRAME_STATUS_BUF_ERROR     9
+
+/* measurement latch */
+#define GB_TTC_MEAS_CTRL                  0x080u
+#define GB_TTC_MEAS_PERIOD                0x084u
+#define GB_TTC_MEAS_TRIG                  0x088u
+#define GB_TTC_MEAS_DROP_CNT              0x08Cu
+#define GB_TTC_MEAS_SEQ                   0x090u
+#define GB_TTC_MEAS_SNAP0                 0x0C0u
+#define GB_TTC_MEAS_WORDS                 16
+#define GB_TTC_MEAS_REC_W                 512
+#define GB_TTC_MEAS_CTRL_MASK             0x00000003u
+#define GB_TTC_MEAS_CTRL_RST              0x00000000u
+#define GB_TTC_MEAS_CTRL_PERIODIC         0
+#define GB_TTC_MEAS_CTRL_EXTERNAL         1
+#define GB_TTC_MEAS_PERIOD_MASK           0xFFFFFFFFu
+#define GB_TTC_MEAS_PERIOD_RST            0x00014000u
+#define GB_TTC_MEAS_TRIG_GO               0
+
+/* measurement record payload words and fields */
+#define GB_TTC_MREC_TIME_LO               0
+#define GB_TTC_MREC_TIME_HI               1
+#define GB_TTC_MREC_CH0                   2
+#define GB_TTC_MREC_CH_WORDS              5
+#define GB_TTC_MREC_TX_PHASE              12
+#define GB_TTC_MREC_TX_EPOCH              13
+#define GB_TTC_MREC_DROPS                 14
+#define GB_TTC_MREC_SEQ                   15
+#define GB_TTC_MREC_SRC_PERIODIC          16
+#define GB_TTC_MREC_SRC_EXTERNAL          17
+#define GB_TTC_MREC_SRC_REGISTER          18
+#define GB_TTC_MREC_CH_EPOCH              0
+#define GB_TTC_MREC_CH_PHASE              1
+#define GB_TTC_MREC_CH_DPH_CYCLES         2
+#define GB_TTC_MREC_CH_DPH_FRAC           3
+#define GB_TTC_MREC_CH_DOPPLER            4
+#define GB_TTC_MREC_PH_CHIP_LSB           0
+#define GB_TTC_MREC_PH_FRAC_LSB           16
+#define GB_TTC_MREC_PH_STATE_LSB          24
+#define GB_TTC_MREC_PH_CODE_LOCK          27
+#define GB_TTC_MREC_PH_CARR_LOCK          28
+#define GB_TTC_MREC_PH_FRAME_LOCK         29
+#define GB_TTC_MREC_PH_SRST               30
+#define GB_TTC_MREC_PH_PRESENT            31
+#define GB_TTC_MREC_TX_SLAVED             31
+
+/* return link */
+#define GB_TTC_TX_CTRL                    0x300u
+#define GB_TTC_TX_STATUS                  0x304u
+#define GB_TTC_TX_SF                      0x308u
+#define GB_TTC_TX_FRAME                   0x30Cu
+#define GB_TTC_TX_CODE_TAPS               0x310u
+#define GB_TTC_TX_CODE_INIT               0x314u
+#define GB_TTC_TX_AMP                     0x318u
+#define GB_TTC_TX_FIFO_DATA               0x31Cu
+#define GB_TTC_TX_CNT_FRAMES              0x320u
+#define GB_TTC_TX_CNT_IDLE                0x324u
+#define GB_TTC_TX_CNT_REFUSED             0x328u
+#define GB_TTC_TX_CODE_PHASE              0x32Cu
+#define GB_TTC_TX_EPOCH                   0x330u
+
+#define GB_TTC_TX_CTRL_MASK               0x0000001Bu
+#define GB_TTC_TX_CTRL_RST                0x00000000u
+#define GB_TTC_TX_CTRL_ENABLE             0
+#define GB_TTC_TX_CTRL_SRST               1
+#define GB_TTC_TX_CTRL_COMMIT             2
+#define GB_TTC_TX_CTRL_SLAVE_EN           3
+#define GB_TTC_TX_CTRL_SLAVE_CH           4
+#define GB_TTC_TX_STATUS_SLAVED           0
+#define GB_TTC_TX_STATUS_STEERING         1
+#define GB_TTC_TX_STATUS_IN_RESET         2
+#define GB_TTC_TX_STATUS_COMMIT_PENDING   3
+#define GB_TTC_TX_STATUS_FRAMES_LSB       4
+#define GB_TTC_TX_STATUS_FRAMES_W         2
+#define GB_TTC_TX_STATUS_IDLE_FRAME       6
+#define GB_TTC_TX_STATUS_WORDS_LSB        16
+#define GB_TTC_TX_STATUS_WORDS_W          9
+#define GB_TTC_TX_SF_MASK                 0x00007FFFu
+#define GB_TTC_TX_SF_RST                  0x000007FEu
+#define GB_TTC_TX_FRAME_MASK              0x000007FFu
+#define GB_TTC_TX_FRAME_RST               0x00000400u
+#define GB_TTC_TX_CODE_TAPS_MASK          0x03FF03FFu
+#define GB_TTC_TX_CODE_TAPS_RST           0x03A60204u
+#define GB_TTC_TX_CODE_INIT_MASK          0x03FF03FFu
+#define GB_TTC_TX_CODE_INIT_RST           0x015503FFu
+#define GB_TTC_TX_AMP_MASK                0x000007FFu
+#define GB_TTC_TX_AMP_RST                 0x00000400u
+#define GB_TTC_TX_PHASE_CHIP_LSB          0
+#define GB_TTC_TX_PHASE_FRAC_LSB          16
+#define GB_TTC_TX_PHASE_SLAVED            31
+
+/* weak-signal search, per channel, large build only */
+#define GB_TTC_CH_WEAK_RESULT             0x5Cu
+#define GB_TTC_CH_WEAK0                   0x78u
+#define GB_TTC_CH_WEAK1                   0x7Cu
+#define GB_TTC_CH_WEAK2                   0x80u
+#define GB_TTC_CH_WEAK_PEAK               0x84u
+#define GB_TTC_CH_WEAK_MEAN               0x88u
+#define GB_TTC_CH_WEAK_SPREAD             0x8Cu
+#define GB_TTC_CH_WEAK0_MASK              0xFFFFFFFFu
+#define GB_TTC_CH_WEAK0_RST               0x05002080u
+#define GB_TTC_WEAK0_PARTS_LSB            0
+#define GB_TTC_WEAK0_PARTS_W              8
+#define GB_TTC_WEAK0_BITS_LSB             8
+#define GB_TTC_WEAK0_BITS_W               8
+#define GB_TTC_WEAK0_ALPHA_LSB            16
+#define GB_TTC_WEAK0_ALPHA_W              16
+#define GB_TTC_CH_WEAK1_MASK              0x0F3F3F3Fu
+#define GB_TTC_CH_WEAK1_RST               0x01040000u
+#define GB_TTC_WEAK1_BLOCKS_LSB           0
+#define GB_TTC_WEAK1_BLOCKS_W             6
+#define GB_TTC_WEAK1_BLOCK_START_LSB      8
+#define GB_TTC_WEAK1_BLOCK_START_W        6
+#define GB_TTC_WEAK1_SUBBANDS_LSB         16
+#define GB_TTC_WEAK1_SUBBANDS_W           6
+#define GB_TTC_WEAK1_VERIFY_LSB           24
+#define GB_TTC_WEAK1_VERIFY_W             4
+#define GB_TTC_CH_WEAK2_MASK              0xFFFFFFFFu
+#define GB_TTC_CH_WEAK2_RST               0x0099999Au
+#define GB_TTC_WEAK_RES_CHIP_LSB          0
+#define GB_TTC_WEAK_RES_FRAC_LSB          16
+#define GB_TTC_WEAK_RES_BIN_LSB           24
+#define GB_TTC_WEAK_RES_BIN_W             7
+#define GB_TTC_WEAK_RES_FOUND             31
+
+/* interrupt sources added by the upset protection and the return link */
+#define GB_TTC_IRQ_PARITY                 20
+#define GB_TTC_IRQ_ILLEGAL_STATE          21
+#define GB_TTC_IRQ_BUF_ERROR              22
+#define GB_TTC_IRQ_TX_SLOT_FREE           23
+
 #ifdef __cplusplus
 }
 #endif

@@ -98,16 +98,15 @@ holds the acknowledgement until ``seq_abort[c]`` falls. The core ANDs the
 acknowledgements of every shared unit into ``core_abort_ack[c]``, and the
 sequencer releases the channel only after it.
 
-Units that land later
----------------------
+Ports of the later units
+------------------------
 
-The weak-signal search, the measurement latch and the return link are not
-built yet. Their ports are fixed here so that the units around them do not
-change when they arrive. Until then the core ties their inputs to the other
-units to zero, the weak search acknowledges every abort at once, and the DAC
-outputs are zero.
+The weak-signal search, the measurement latch and the return link have the
+ports below, and the core wires them as listed. A signal that a unit takes
+from one channel chosen by a register (the return link's slave channel) is
+selected in the core.
 
-``gb_weak_search`` (parameter ``NCH``):
+``gb_weak_search`` (parameter ``NCH``, large build only):
 
 .. list-table::
    :header-rows: 1
@@ -123,25 +122,32 @@ outputs are zero.
      -
    * - ``reg_weak_cfg``
      - in
-     - NCH*64
-     - per channel: partial sums per bit, bits per dwell, CFAR factor,
-       sub-band and hypothesis block
+     - NCH*96
+     - active ``CH_WEAK0``, ``CH_WEAK1``, ``CH_WEAK2`` of each channel
    * - ``reg_sf``
      - in
      - NCH*15
-     - spreading factor, for the bit length
+     - active spreading factor
+   * - ``reg_aid_ratio``
+     - in
+     - NCH*16
+     - ``CH_LOOP2.AID_RATIO``, code-to-carrier rate ratio for the drift shift
+   * - ``reg_dop_centre``
+     - in
+     - NCH*32
+     - Doppler centre word
    * - ``seq_weak_req``, ``seq_abort``
      - in
      - NCH
-     - request while in WEAK_SEARCH, abort
+     - level while in WEAK_SEARCH, abort
    * - ``agc_prompt_valid``, ``agc_early_valid``
      - in
      - NCH
-     - chip strobes of the two grids
-   * - ``agc_prompt_i/q``, ``agc_early_i/q``
+     - chip strobes of the prompt and early grids
+   * - ``agc_prompt_i``, ``agc_prompt_q``, ``agc_early_i``, ``agc_early_q``
      - in
      - NCH*4
-     - chip codes of the prompt and early grids (half-chip hypotheses)
+     - 4-bit chip codes of the two grids
    * - ``trk_code_valid``, ``trk_code_bit``
      - in
      - NCH
@@ -154,9 +160,10 @@ outputs are zero.
      - out
      - 10
      - first chip of the local code
-   * - ``weak_req``, ``weak_release``, ``weak_wr_*``, ``weak_start``,
-       ``weak_log2n``, ``weak_base``, ``weak_scale_fixed``, ``weak_sched``,
-       ``weak_rd_*``
+   * - ``weak_req``, ``weak_release``, ``weak_wr_valid``, ``weak_wr_addr``,
+       ``weak_wr_data``, ``weak_start``, ``weak_log2n``, ``weak_base``,
+       ``weak_scale_fixed``, ``weak_sched``, ``weak_rd_valid``,
+       ``weak_rd_addr``
      - out
      -
      - FFT client port, as in ``gb_fft``
@@ -169,16 +176,39 @@ outputs are zero.
    * - ``weak_grant``, ``weak_done``
      - out
      - NCH
-     - serving, finished
+     - serving the channel; one-cycle pulse when its search ends
    * - ``weak_found``, ``weak_target_chip``, ``weak_target_frac``,
        ``weak_dop_word``
      - out
      - 1, 10, 8, 32
-     - handoff of code phase and Doppler word
+     - with ``weak_done``: found, and the handoff code phase and Doppler word
+   * - ``weak_dop_set_valid``, ``weak_dop_set_word``
+     - out
+     - NCH, 32
+     - Doppler word of the next sub-band, written while the channel is in
+       WEAK_SEARCH (owner ``GB_DOP_OWN_WEAK``)
+   * - ``weak_stat``
+     - out
+     - NCH*128
+     - ``CH_WEAK_RESULT``, ``CH_WEAK_PEAK``, ``CH_WEAK_MEAN`` and
+       ``CH_WEAK_SPREAD``, word 0 in the low bits
+   * - ``weak_illegal``, ``weak_fault``
+     - out
+     - 1, NCH
+     - upset check, see below
    * - ``weak_abort_ack``
      - out
      - NCH
      - abort acknowledgement
+
+``gb_rx_chan`` gains the outputs ``agc_prompt_valid``, ``agc_early_valid``,
+``agc_prompt_i/q``, ``agc_early_i/q``, ``trk_code_chip`` (10),
+``trk_code_frac`` (32) and ``seq_srst`` (the channel is in soft reset), and
+the inputs ``weak_grant``, ``weak_done``, ``weak_found``,
+``weak_target_chip``, ``weak_target_frac``, ``weak_dop_word``,
+``weak_dop_set_valid``, ``weak_dop_set_word``, ``reg_ch_weak_en`` (the build
+has the weak search) and ``core_fault`` (a shared unit lost the channel's
+job to an upset).
 
 ``gb_meas`` (parameter ``NCH``):
 
@@ -194,50 +224,66 @@ outputs are zero.
      - in
      - 1
      -
-   * - ``reg_meas_cfg``
+   * - ``reg_meas_ctrl``
      - in
-     - 64
-     - epoch period, trigger enables
+     - 2
+     - periodic and external trigger enables
+   * - ``reg_meas_period``
+     - in
+     - 32
+     - epoch period in samples
    * - ``reg_meas_trig``
      - in
      - 1
-     - register trigger pulse
+     - register trigger, one-cycle pulse
    * - ``core_meas_trig``
      - in
      - 1
-     - external pulse after the synchronizer
+     - external pulse after the synchronizer, a level
    * - ``trk_code_epoch``, ``trk_code_chip``, ``trk_code_frac``
      - in
      - NCH*32, NCH*10, NCH*32
      - code phase of every channel
-   * - ``ddc_dop_phase``
+   * - ``ddc_dop_phase``, ``ddc_doppler_fcw``
      - in
-     - NCH*64
-     - Doppler phase of every channel
-   * - ``seq_state``, ``loop_code_lock``, ``loop_carr_lock``
+     - NCH*64, NCH*32
+     - Doppler phase and Doppler word of every channel
+   * - ``seq_state``, ``seq_srst``
      - in
-     - NCH*3, NCH, NCH
-     - channel and lock state
-   * - ``tx_code_chip``, ``tx_code_frac``, ``tx_slaved``
+     - NCH*3, NCH
+     - sequencer state, channel in soft reset
+   * - ``loop_code_lock``, ``loop_carr_lock``, ``fsy_lock``
      - in
-     - 10, 32, 1
+     - NCH
+     - lock states
+   * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
+     - in
+     - 10, 32, 32, 1
      - return-link code phase and whether it is slaved
    * - ``meas_rec_valid``, ``meas_rec_data``
      - out
-     - 1, 256
-     - record to the DMA, held until ``dma_meas_ready``
+     - 1, 512
+     - record payload to the DMA, held until ``dma_meas_ready``
    * - ``dma_meas_ready``
      - in
      - 1
      - record taken
    * - ``meas_snapshot``
      - out
-     - 256
-     - last record with its sequence number, for APB reads
+     - 512
+     - last record latched, for ``MEAS_SNAP``
+   * - ``meas_seq``, ``meas_drop_count``
+     - out
+     - 16, 32
+     - ``MEAS_SEQ`` and ``MEAS_DROP_CNT``
    * - ``meas_evt_record``, ``meas_evt_drop``
      - out
      - 1
      - record latched, trigger dropped with the queue full
+   * - ``meas_illegal``
+     - out
+     - 1
+     - upset check
 
 ``gb_tx_mod``:
 
@@ -253,14 +299,34 @@ outputs are zero.
      - in
      - 1
      -
-   * - ``reg_tx_cfg``
+   * - ``reg_tx_ctrl``
      - in
-     - 64
-     - enable, slave channel, code taps and initial states, frame length
+     - 5
+     - ``TX_CTRL`` (COMMIT reads 0 here)
+   * - ``reg_tx_sf``, ``reg_tx_frame_len``
+     - in
+     - 15, 11
+     - active ``TX_SF`` and ``TX_FRAME``
+   * - ``reg_tx_code_taps``, ``reg_tx_code_init``
+     - in
+     - 32, 32
+     - Gold code taps and initial states
+   * - ``reg_tx_amp``
+     - in
+     - 11
+     - DAC amplitude
+   * - ``reg_code_fcw``
+     - in
+     - 32
+     - nominal code rate word
    * - ``reg_tx_wr_valid``, ``reg_tx_wr_data``
      - in
      - 1, 32
-     - TX frame FIFO write from APB
+     - TX FIFO write from APB, only when ``tx_wr_ready`` is high
+   * - ``tx_wr_ready``
+     - out
+     - 1
+     - a write would be taken (not full, not in reset)
    * - ``trk_code_chip``, ``trk_code_frac``, ``trk_code_epoch``
      - in
      - 10, 32, 32
@@ -271,17 +337,42 @@ outputs are zero.
      - code-rate offset of the slave channel
    * - ``seq_track``, ``loop_code_lock``
      - in
-     - 1
-     - slave channel in TRACK with code lock
-   * - ``tx_fifo_level``
+     - 1, 1
+     - slave channel in TRACK, and its code lock
+   * - ``tx_frame_boundary``
      - out
-     - 12
-     - words in the TX FIFO
+     - 1
+     - one-cycle pulse where a commit of ``TX_SF`` and ``TX_FRAME`` may apply
+   * - ``tx_status``
+     - out
+     - 32
+     - ``TX_STATUS`` without COMMIT_PENDING
+   * - ``tx_evt_frame``, ``tx_evt_idle``, ``tx_evt_slot_free``
+     - out
+     - 1
+     - data frame sent, idle frame sent, a slot freed
    * - ``dac_i``, ``dac_q``
      - out
      - 12
      - return-link samples
-   * - ``tx_code_chip``, ``tx_code_frac``, ``tx_slaved``
+   * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
      - out
-     - 10, 32, 1
-     - return-link code phase for the measurement
+     - 10, 32, 32, 1
+     - return-link code phase for the measurement and ``TX_CODE_PHASE``
+   * - ``tx_illegal``
+     - out
+     - 1
+     - upset check
+
+Upset check ports
+-----------------
+
+Every unit with a checked state register has an output ``<prefix>_illegal``,
+a one-cycle pulse in the cycle it finds an illegal value and forces the state
+back to idle. A shared unit that serves channels also has
+``<prefix>_fault[c]``, a one-cycle pulse for each channel whose job it was
+holding (every channel if it cannot tell). The core ORs the faults of a
+channel into ``core_fault[c]``, and the channel's sequencer then aborts and
+reacquires as after a loss of lock. ``gb_regs`` takes the pulses as
+``core_illegal`` (one bit a unit, in ``SEU_ILLEGAL`` order) and
+``dma_evt_buf_err``.

@@ -54,6 +54,7 @@ localparam GB_DOP_OWN_W = 2;
 localparam GB_DOP_OWN_NONE = 2'd0;
 localparam GB_DOP_OWN_FQA = 2'd1;
 localparam GB_DOP_OWN_LOOP = 2'd2;
+localparam GB_DOP_OWN_WEAK = 2'd3;
 
 // frames and DMA
 localparam GB_FRAME_LEN_W = 11;

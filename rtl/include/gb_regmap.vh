@@ -224,4 +224,176 @@ localparam AOS_CHECK_EN = 16;
 localparam REG_CH_DOP_CENTRE_MASK = 32'hFFFF_FFFF;
 localparam REG_CH_DOP_CENTRE_RST = 32'd0;
 
+// upset protection status
+localparam REG_SEU_PARITY = 12'h028;
+localparam REG_SEU_ILLEGAL = 12'h02C;
+localparam REG_SEU_ILLEGAL_CNT = 12'h030;
+localparam REG_SEU_BUF_ERR_CNT = 12'h034;
+
+// SEU_PARITY fields and parity word groups
+localparam SEU_PARITY_GROUP_LSB = 0;
+localparam SEU_PARITY_GROUP_W = 5;
+localparam SEU_PARITY_WORD_LSB = 8;
+localparam SEU_PARITY_WORD_W = 6;
+localparam SEU_PARITY_FIRST_GROUP_LSB = 16;
+localparam SEU_PARITY_FIRST_GROUP_W = 3;
+localparam SEU_PARITY_FIRST_VALID = 31;
+localparam PAR_GROUP_GLOBAL = 0;
+localparam PAR_GROUP_RINGS = 1;
+localparam PAR_GROUP_CH0 = 2;
+localparam PAR_GROUP_CH1 = 3;
+localparam PAR_GROUP_TX = 4;
+
+// SEU_ILLEGAL bits, one per checked state machine
+localparam SEU_UNIT_W = 13;
+localparam SEU_UNIT_SEQ0 = 0;
+localparam SEU_UNIT_SEQ1 = 1;
+localparam SEU_UNIT_FFT = 2;
+localparam SEU_UNIT_FQA = 3;
+localparam SEU_UNIT_SRCH = 4;
+localparam SEU_UNIT_WEAK = 5;
+localparam SEU_UNIT_LOOP = 6;
+localparam SEU_UNIT_VIT = 7;
+localparam SEU_UNIT_FSY = 8;
+localparam SEU_UNIT_DMA = 9;
+localparam SEU_UNIT_MEAS = 10;
+localparam SEU_UNIT_TX = 11;
+localparam SEU_UNIT_REGS = 12;
+
+// DMA_STATUS fields added by the upset protection
+localparam DMA_STATUS_RANGE_LSB = 8;
+localparam DMA_STATUS_PARITY_LSB = 12;
+
+// frame status bit set by the DMA when the slot's CRC no longer matches
+localparam FRAME_STATUS_BUF_ERROR = 9;
+
+// measurement latch
+localparam REG_MEAS_CTRL = 12'h080;
+localparam REG_MEAS_PERIOD = 12'h084;
+localparam REG_MEAS_TRIG = 12'h088;
+localparam REG_MEAS_DROP_CNT = 12'h08C;
+localparam REG_MEAS_SEQ = 12'h090;
+localparam REG_MEAS_SNAP0 = 12'h0C0;
+localparam MEAS_WORDS = 16;
+localparam MEAS_REC_W = 512;
+localparam REG_MEAS_CTRL_MASK = 32'h0000_0003;
+localparam REG_MEAS_CTRL_RST = 32'h0000_0000;
+localparam MEAS_CTRL_PERIODIC = 0;
+localparam MEAS_CTRL_EXTERNAL = 1;
+localparam REG_MEAS_PERIOD_MASK = 32'hFFFF_FFFF;
+localparam REG_MEAS_PERIOD_RST = 32'd81920;
+localparam MEAS_TRIG_GO = 0;
+
+// measurement record payload words and fields
+localparam MREC_TIME_LO = 0;
+localparam MREC_TIME_HI = 1;
+localparam MREC_CH0 = 2;
+localparam MREC_CH_WORDS = 5;
+localparam MREC_TX_PHASE = 12;
+localparam MREC_TX_EPOCH = 13;
+localparam MREC_DROPS = 14;
+localparam MREC_SEQ = 15;
+localparam MREC_SRC_PERIODIC = 16;
+localparam MREC_SRC_EXTERNAL = 17;
+localparam MREC_SRC_REGISTER = 18;
+localparam MREC_CH_EPOCH = 0;
+localparam MREC_CH_PHASE = 1;
+localparam MREC_CH_DPH_CYCLES = 2;
+localparam MREC_CH_DPH_FRAC = 3;
+localparam MREC_CH_DOPPLER = 4;
+localparam MREC_PH_CHIP_LSB = 0;
+localparam MREC_PH_FRAC_LSB = 16;
+localparam MREC_PH_STATE_LSB = 24;
+localparam MREC_PH_CODE_LOCK = 27;
+localparam MREC_PH_CARR_LOCK = 28;
+localparam MREC_PH_FRAME_LOCK = 29;
+localparam MREC_PH_SRST = 30;
+localparam MREC_PH_PRESENT = 31;
+localparam MREC_TX_SLAVED = 31;
+
+// return link
+localparam REG_TX_CTRL = 12'h300;
+localparam REG_TX_STATUS = 12'h304;
+localparam REG_TX_SF = 12'h308;
+localparam REG_TX_FRAME = 12'h30C;
+localparam REG_TX_CODE_TAPS = 12'h310;
+localparam REG_TX_CODE_INIT = 12'h314;
+localparam REG_TX_AMP = 12'h318;
+localparam REG_TX_FIFO_DATA = 12'h31C;
+localparam REG_TX_CNT_FRAMES = 12'h320;
+localparam REG_TX_CNT_IDLE = 12'h324;
+localparam REG_TX_CNT_REFUSED = 12'h328;
+localparam REG_TX_CODE_PHASE = 12'h32C;
+localparam REG_TX_EPOCH = 12'h330;
+
+localparam REG_TX_CTRL_MASK = 32'h0000_001B;
+localparam REG_TX_CTRL_RST = 32'h0000_0000;
+localparam TX_CTRL_ENABLE = 0;
+localparam TX_CTRL_SRST = 1;
+localparam TX_CTRL_COMMIT = 2;
+localparam TX_CTRL_SLAVE_EN = 3;
+localparam TX_CTRL_SLAVE_CH = 4;
+localparam TX_STATUS_SLAVED = 0;
+localparam TX_STATUS_STEERING = 1;
+localparam TX_STATUS_IN_RESET = 2;
+localparam TX_STATUS_COMMIT_PENDING = 3;
+localparam TX_STATUS_FRAMES_LSB = 4;
+localparam TX_STATUS_FRAMES_W = 2;
+localparam TX_STATUS_IDLE_FRAME = 6;
+localparam TX_STATUS_WORDS_LSB = 16;
+localparam TX_STATUS_WORDS_W = 9;
+localparam REG_TX_SF_MASK = 32'h0000_7FFF;
+localparam REG_TX_SF_RST = 32'd2046;
+localparam REG_TX_FRAME_MASK = 32'h0000_07FF;
+localparam REG_TX_FRAME_RST = 32'd1024;
+localparam REG_TX_CODE_TAPS_MASK = 32'h03FF_03FF;
+localparam REG_TX_CODE_TAPS_RST = 32'h03A6_0204;
+localparam REG_TX_CODE_INIT_MASK = 32'h03FF_03FF;
+localparam REG_TX_CODE_INIT_RST = 32'h0155_03FF;
+localparam REG_TX_AMP_MASK = 32'h0000_07FF;
+localparam REG_TX_AMP_RST = 32'd1024;
+localparam TX_PHASE_CHIP_LSB = 0;
+localparam TX_PHASE_FRAC_LSB = 16;
+localparam TX_PHASE_SLAVED = 31;
+
+// weak-signal search, per channel, large build only
+localparam REG_CH_WEAK_RESULT = 8'h5C;
+localparam REG_CH_WEAK0 = 8'h78;
+localparam REG_CH_WEAK1 = 8'h7C;
+localparam REG_CH_WEAK2 = 8'h80;
+localparam REG_CH_WEAK_PEAK = 8'h84;
+localparam REG_CH_WEAK_MEAN = 8'h88;
+localparam REG_CH_WEAK_SPREAD = 8'h8C;
+localparam REG_CH_WEAK0_MASK = 32'hFFFF_FFFF;
+localparam REG_CH_WEAK0_RST = 32'h0500_2080;
+localparam WEAK0_PARTS_LSB = 0;
+localparam WEAK0_PARTS_W = 8;
+localparam WEAK0_BITS_LSB = 8;
+localparam WEAK0_BITS_W = 8;
+localparam WEAK0_ALPHA_LSB = 16;
+localparam WEAK0_ALPHA_W = 16;
+localparam REG_CH_WEAK1_MASK = 32'h0F3F_3F3F;
+localparam REG_CH_WEAK1_RST = 32'h0104_0000;
+localparam WEAK1_BLOCKS_LSB = 0;
+localparam WEAK1_BLOCKS_W = 6;
+localparam WEAK1_BLOCK_START_LSB = 8;
+localparam WEAK1_BLOCK_START_W = 6;
+localparam WEAK1_SUBBANDS_LSB = 16;
+localparam WEAK1_SUBBANDS_W = 6;
+localparam WEAK1_VERIFY_LSB = 24;
+localparam WEAK1_VERIFY_W = 4;
+localparam REG_CH_WEAK2_MASK = 32'hFFFF_FFFF;
+localparam REG_CH_WEAK2_RST = 32'd10066330;
+localparam WEAK_RES_CHIP_LSB = 0;
+localparam WEAK_RES_FRAC_LSB = 16;
+localparam WEAK_RES_BIN_LSB = 24;
+localparam WEAK_RES_BIN_W = 7;
+localparam WEAK_RES_FOUND = 31;
+
+// interrupt sources added by the upset protection and the return link
+localparam IRQ_PARITY = 20;
+localparam IRQ_ILLEGAL_STATE = 21;
+localparam IRQ_BUF_ERROR = 22;
+localparam IRQ_TX_SLOT_FREE = 23;
+
 // verilator lint_on UNUSEDPARAM
