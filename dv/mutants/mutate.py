@@ -155,8 +155,9 @@ def cmd_draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     test_map = load_test_map()
+    units = set(args.units) if args.units else set(test_map)
     files = sorted("rtl/" + name for name in os.listdir(os.path.join(ROOT, "rtl"))
-                   if name.endswith(".v") and unit_of(name, test_map) in test_map)
+                   if name.endswith(".v") and unit_of(name, test_map) in units)
     control, data = candidate_lines(files)
     control = [entry for entry in control if (entry[0], entry[1]) not in taken]
     data = [entry for entry in data if (entry[0], entry[1]) not in taken]
@@ -324,6 +325,7 @@ def main():
     draw.add_argument("--control", type=int, default=15)
     draw.add_argument("--data", type=int, default=15)
     draw.add_argument("--seed", type=int, default=7)
+    draw.add_argument("units", nargs="*")
     run = sub.add_parser("run")
     run.add_argument("--build-cmd", required=True)
     run.add_argument("--sim-cmd", required=True)
