@@ -1,0 +1,121 @@
+// Measurement queue, record handshake and sample counter checks
+module gb_meas_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic meas_take,
+    input logic meas_push,
+    input logic meas_pop,
+    input logic [1:0] meas_queue_count,
+    input logic meas_rec_valid,
+    input logic [511:0] meas_rec_data,
+    input logic dma_meas_ready,
+    input logic meas_evt_record,
+    input logic meas_evt_drop,
+    input logic meas_illegal,
+    input logic [15:0] meas_seq,
+    input logic [31:0] meas_drop_count,
+    input logic [47:0] meas_time,
+    input logic [47:0] meas_time_a,
+    input logic [47:0] meas_time_b,
+    input logic [47:0] meas_time_c
+);
+
+  // records held, counted from pushes and pops
+  logic [2:0] held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held <= 3'd0;
+    else if (meas_illegal) held <= 3'd0;
+    else held <= held + 3'(meas_push) - 3'(meas_pop);
+  end
+
+  a_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= 3'd2)
+  else $error("measurement queue holds more than two records");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !meas_illegal |-> held == 3'(meas_queue_count))
+  else $error("queue state does not match the records pushed and taken");
+
+  a_illegal_recovers :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_queue_count > 2'd2 |-> meas_illegal && !meas_rec_valid)
+  else $error("illegal queue state not flagged");
+
+  a_illegal_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_illegal |=> meas_queue_count == 2'd0)
+  else $error("illegal queue state not cleared");
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_push |-> meas_queue_count < 2'd2)
+  else $error("record pushed into a full queue");
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_rec_valid && !dma_meas_ready |=> meas_illegal || (meas_rec_valid && $stable(
+      meas_rec_data
+  )))
+  else $error("record changed before the DMA took it");
+
+  a_take_ends_once :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_take |=> meas_evt_record != meas_evt_drop)
+  else $error("trigger neither recorded nor dropped, or both");
+
+  a_event_has_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !meas_take |=> !meas_evt_record && !meas_evt_drop)
+  else $error("record or drop event without a trigger");
+
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_evt_record |-> meas_seq == $past(
+      meas_seq
+  ) + 16'd1)
+  else $error("sequence number did not step with a record");
+
+  a_seq_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !meas_evt_record |-> $stable(meas_seq))
+  else $error("sequence number moved without a record");
+
+  a_drop_step :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_evt_drop |-> meas_drop_count == $past(
+      meas_drop_count
+  ) + 32'd1)
+  else $error("drop count did not step with a drop");
+
+  a_drop_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !meas_evt_drop |-> $stable(meas_drop_count))
+  else $error("drop count moved without a drop");
+
+  a_time_step :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_time != 48'd0 |-> meas_time == $past(
+      meas_time
+  ) + 48'd1)
+  else $error("sample counter skipped");
+
+  a_copies_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_time_a != meas_time_b || meas_time_a != meas_time_c |=>
+      meas_time_a == meas_time_b && meas_time_a == meas_time_c)
+  else $error("sample counter copies still disagree");
+
+endmodule
+
+bind gb_meas gb_meas_chk u_meas_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .meas_take(meas_take),
+    .meas_push(meas_push),
+    .meas_pop(meas_pop),
+    .meas_queue_count(meas_queue_count),
+    .meas_rec_valid(meas_rec_valid),
+    .meas_rec_data(meas_rec_data),
+    .dma_meas_ready(dma_meas_ready),
+    .meas_evt_record(meas_evt_record),
+    .meas_evt_drop(meas_evt_drop),
+    .meas_illegal(meas_illegal),
+    .meas_seq(meas_seq),
+    .meas_drop_count(meas_drop_count),
+    .meas_time(meas_time),
+    .meas_time_a(meas_time_a),
+    .meas_time_b(meas_time_b),
+    .meas_time_c(meas_time_c)
+);

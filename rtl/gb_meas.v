@@ -1,0 +1,267 @@
+// Measurement latch. A periodic epoch, the synchronized external pulse and the
+// register pulse are detected in one cycle, and in the next cycle every field
+// of the record is registered at once from the inputs of that cycle. Records
+// wait in a two-slot queue for the DMA, and the slot written last is also the
+// APB snapshot. The sample counter is kept in three voted copies.
+module gb_meas #(
+    parameter NCH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [1:0] reg_meas_ctrl,
+    input wire [31:0] reg_meas_period,
+    input wire reg_meas_trig,
+    input wire core_meas_trig,
+    input wire [NCH*32-1:0] trk_code_epoch,
+    input wire [NCH*10-1:0] trk_code_chip,
+    input wire [NCH*32-1:0] trk_code_frac,
+    input wire [NCH*64-1:0] ddc_dop_phase,
+    input wire [NCH*32-1:0] ddc_doppler_fcw,
+    input wire [NCH*3-1:0] seq_state,
+    input wire [NCH-1:0] seq_srst,
+    input wire [NCH-1:0] loop_code_lock,
+    input wire [NCH-1:0] loop_carr_lock,
+    input wire [NCH-1:0] fsy_lock,
+    input wire [9:0] tx_code_chip,
+    input wire [31:0] tx_code_frac,
+    input wire [31:0] tx_code_epoch,
+    input wire tx_slaved,
+    output wire meas_rec_valid,
+    output wire [511:0] meas_rec_data,
+    input wire dma_meas_ready,
+    output wire [511:0] meas_snapshot,
+    output wire [15:0] meas_seq,
+    output wire [31:0] meas_drop_count,
+    output wire meas_evt_record,
+    output wire meas_evt_drop,
+    output wire meas_illegal
+);
+
+  // The shared headers are included whole, so most of their names are unused.
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  `include "gb_regmap.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam WORD_W = 32;
+  localparam REC_W = MEAS_REC_W;
+  localparam REC_CH_MAX = 2;
+  localparam TIME_W = 48;
+  localparam PERIOD_W = 32;
+  localparam SEQ_W = 16;
+  localparam DROP_W = 32;
+  localparam DROP_FIELD_W = 16;
+  localparam SRC_W = 3;
+  localparam SRC_PERIODIC = 0;
+  localparam SRC_EXTERNAL = 1;
+  localparam SRC_REGISTER = 2;
+  localparam FRAC_OUT_W = 8;
+  localparam STATE_W = GB_SEQ_W;
+  localparam [TIME_W-1:0] TIME_ONE = 48'd1;
+
+  localparam QUEUE_W = 2;
+  localparam [QUEUE_W-1:0] QUEUE_EMPTY = 2'd0;
+  localparam [QUEUE_W-1:0] QUEUE_ONE = 2'd1;
+  localparam [QUEUE_W-1:0] QUEUE_FULL = 2'd2;
+
+  // Only the top byte of each code fraction goes into the record.
+  // verilator lint_off UNUSEDSIGNAL
+  wire meas_unused = &{1'b0, trk_code_frac, tx_code_frac};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Sample counter, three copies voted every cycle
+  // The copies always hold the same value, so synthesis must be told to keep
+  // them apart rather than merge them into one register.
+  reg [TIME_W-1:0] meas_time_a;
+  reg [TIME_W-1:0] meas_time_b;
+  reg [TIME_W-1:0] meas_time_c;
+  wire [TIME_W-1:0] meas_time = (meas_time_a & meas_time_b) | (meas_time_a & meas_time_c) |
+      (meas_time_b & meas_time_c);
+  wire [TIME_W-1:0] meas_time_next = meas_time + TIME_ONE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_time_a <= {TIME_W{1'b0}};
+      meas_time_b <= {TIME_W{1'b0}};
+      meas_time_c <= {TIME_W{1'b0}};
+    end else begin
+      meas_time_a <= meas_time_next;
+      meas_time_b <= meas_time_next;
+      meas_time_c <= meas_time_next;
+    end
+  end
+
+  // Periodic epoch
+  reg [PERIOD_W-1:0] meas_period_count;
+  wire meas_periodic_en = reg_meas_ctrl[MEAS_CTRL_PERIODIC];
+  wire [PERIOD_W:0] meas_period_step = {1'b0, meas_period_count} + {{PERIOD_W{1'b0}}, 1'b1};
+  wire meas_epoch = meas_periodic_en && (meas_period_step >= {1'b0, reg_meas_period});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_period_count <= {PERIOD_W{1'b0}};
+    end else if (!meas_periodic_en || meas_epoch) begin
+      meas_period_count <= {PERIOD_W{1'b0}};
+    end else begin
+      meas_period_count <= meas_period_step[PERIOD_W-1:0];
+    end
+  end
+
+  // External pulse, rising edge of the synchronized level
+  reg  meas_ext_s1;
+  wire meas_ext_edge = reg_meas_ctrl[MEAS_CTRL_EXTERNAL] && core_meas_trig && !meas_ext_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_ext_s1 <= 1'b0;
+    end else begin
+      meas_ext_s1 <= core_meas_trig;
+    end
+  end
+
+  // Detect cycle to take cycle
+  wire [SRC_W-1:0] meas_src;
+  reg  [SRC_W-1:0] meas_src_s1;
+
+  assign meas_src[SRC_PERIODIC] = meas_epoch;
+  assign meas_src[SRC_EXTERNAL] = meas_ext_edge;
+  assign meas_src[SRC_REGISTER] = reg_meas_trig;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_src_s1 <= {SRC_W{1'b0}};
+    end else begin
+      meas_src_s1 <= meas_src;
+    end
+  end
+
+  wire meas_take = |meas_src_s1;
+
+  // Queue state with its legal-value check
+  reg [QUEUE_W-1:0] meas_queue_count;
+  reg meas_queue_head;
+  reg meas_last_slot;
+  wire meas_queue_bad = (meas_queue_count > QUEUE_FULL);
+  wire meas_queue_busy = (meas_queue_count >= QUEUE_FULL);
+  wire meas_queue_tail = meas_queue_head ^ meas_queue_count[0];
+  wire meas_push = meas_take && !meas_queue_busy;
+  wire meas_drop = meas_take && meas_queue_busy;
+  wire meas_pop = meas_rec_valid && dma_meas_ready;
+
+  assign meas_rec_valid = (meas_queue_count == QUEUE_ONE) || (meas_queue_count == QUEUE_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_queue_count <= QUEUE_EMPTY;
+      meas_queue_head  <= 1'b0;
+      meas_last_slot   <= 1'b1;
+    end else if (meas_queue_bad) begin
+      meas_queue_count <= QUEUE_EMPTY;
+    end else begin
+      if (meas_push && !meas_pop) meas_queue_count <= meas_queue_count + QUEUE_ONE;
+      else if (meas_pop && !meas_push) meas_queue_count <= meas_queue_count - QUEUE_ONE;
+      if (meas_pop) meas_queue_head <= !meas_queue_head;
+      if (meas_push) meas_last_slot <= meas_queue_tail;
+    end
+  end
+
+  // Counters and events
+  reg [SEQ_W-1:0] meas_seq_count;
+  reg [DROP_W-1:0] meas_drop_total;
+  reg meas_evt_record_s2;
+  reg meas_evt_drop_s2;
+  wire [SEQ_W-1:0] meas_seq_next = meas_seq_count + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_seq_count <= {SEQ_W{1'b0}};
+      meas_drop_total <= {DROP_W{1'b0}};
+      meas_evt_record_s2 <= 1'b0;
+      meas_evt_drop_s2 <= 1'b0;
+    end else begin
+      if (meas_push) meas_seq_count <= meas_seq_next;
+      if (meas_drop) meas_drop_total <= meas_drop_total + {{(DROP_W - 1) {1'b0}}, 1'b1};
+      meas_evt_record_s2 <= meas_push;
+      meas_evt_drop_s2   <= meas_drop;
+    end
+  end
+
+  // Record fields from the inputs of the take cycle
+  wire [REC_W-1:0] meas_record;
+
+  assign meas_record[MREC_TIME_LO*WORD_W+:WORD_W] = meas_time[WORD_W-1:0];
+  assign meas_record[MREC_TIME_HI*WORD_W+:WORD_W] = {
+    {(WORD_W - MREC_SRC_REGISTER - 1) {1'b0}},
+    meas_src_s1[SRC_REGISTER],
+    meas_src_s1[SRC_EXTERNAL],
+    meas_src_s1[SRC_PERIODIC],
+    meas_time[TIME_W-1:WORD_W]
+  };
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < REC_CH_MAX; ch = ch + 1) begin : g_chan
+      localparam BASE = (MREC_CH0 + MREC_CH_WORDS * ch) * WORD_W;
+      if (ch < NCH) begin : g_present
+        wire meas_srst = seq_srst[ch];
+        wire [STATE_W-1:0] meas_state = seq_state[ch*STATE_W+:STATE_W];
+        wire [FRAC_OUT_W-1:0] meas_frac = trk_code_frac[(ch+1)*GB_CODE_FRAC_W-FRAC_OUT_W+:FRAC_OUT_W];
+        wire [GB_DPHASE_W-1:0] meas_phase = ddc_dop_phase[ch*GB_DPHASE_W+:GB_DPHASE_W];
+
+        assign meas_record[BASE+MREC_CH_EPOCH*WORD_W+:WORD_W] = trk_code_epoch[ch*GB_EPOCH_W+:GB_EPOCH_W];
+        assign meas_record[BASE+MREC_CH_PHASE*WORD_W+:WORD_W] = {
+          1'b1,
+          meas_srst,
+          fsy_lock[ch] && !meas_srst,
+          loop_carr_lock[ch] && !meas_srst,
+          loop_code_lock[ch] && !meas_srst,
+          meas_state,
+          meas_frac,
+          {(MREC_PH_FRAC_LSB - GB_CHIP_W) {1'b0}},
+          trk_code_chip[ch*GB_CHIP_W+:GB_CHIP_W]
+        };
+        assign meas_record[BASE+MREC_CH_DPH_CYCLES*WORD_W+:WORD_W] = meas_phase[GB_DPHASE_W-1:WORD_W];
+        assign meas_record[BASE+MREC_CH_DPH_FRAC*WORD_W+:WORD_W] = meas_phase[WORD_W-1:0];
+        assign meas_record[BASE+MREC_CH_DOPPLER*WORD_W+:WORD_W] = ddc_doppler_fcw[ch*GB_DOP_W+:GB_DOP_W];
+      end else begin : g_absent
+        assign meas_record[BASE+:MREC_CH_WORDS*WORD_W] = {(MREC_CH_WORDS * WORD_W) {1'b0}};
+      end
+    end
+  endgenerate
+
+  assign meas_record[MREC_TX_PHASE*WORD_W+:WORD_W] = {
+    tx_slaved,
+    {(MREC_TX_SLAVED - MREC_PH_FRAC_LSB - FRAC_OUT_W) {1'b0}},
+    tx_code_frac[31-:FRAC_OUT_W],
+    {(MREC_PH_FRAC_LSB - GB_CHIP_W) {1'b0}},
+    tx_code_chip
+  };
+  assign meas_record[MREC_TX_EPOCH*WORD_W+:WORD_W] = tx_code_epoch;
+  assign meas_record[MREC_DROPS*WORD_W+:WORD_W] = {
+    {(WORD_W - DROP_FIELD_W) {1'b0}}, meas_drop_total[DROP_FIELD_W-1:0]
+  };
+  assign meas_record[MREC_SEQ*WORD_W+:WORD_W] = {{(WORD_W - SEQ_W) {1'b0}}, meas_seq_next};
+
+  // Record slots
+  reg [REC_W-1:0] meas_slot0;
+  reg [REC_W-1:0] meas_slot1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_slot0 <= {REC_W{1'b0}};
+      meas_slot1 <= {REC_W{1'b0}};
+    end else if (meas_push) begin
+      if (meas_queue_tail) meas_slot1 <= meas_record;
+      else meas_slot0 <= meas_record;
+    end
+  end
+
+  assign meas_rec_data = meas_queue_head ? meas_slot1 : meas_slot0;
+  assign meas_snapshot = meas_last_slot ? meas_slot1 : meas_slot0;
+  assign meas_seq = meas_seq_count;
+  assign meas_drop_count = meas_drop_total;
+  assign meas_evt_record = meas_evt_record_s2;
+  assign meas_evt_drop = meas_evt_drop_s2;
+  assign meas_illegal = meas_queue_bad;
+
+endmodule
