@@ -2,7 +2,9 @@
 // the code or weak search and pull-in to tracking, and back to acquisition on
 // loss of lock, with a limit on every state that waits. Leaving a state that
 // holds a shared job runs the four-phase abort handshake first, and the new
-// state raises no request until the handshake is over.
+// state raises no request until the handshake is over. An illegal state or
+// handshake value, or a job lost by a shared unit, restarts the channel
+// through the same handshake.
 module gb_chan_seq #(
     parameter WEAK_EN = 1,
     parameter TICK_LOG2 = 20,
@@ -14,11 +16,14 @@ module gb_chan_seq #(
     input wire reg_srst,
     input wire [1:0] reg_acq_sel,
     input wire reg_weak_fallback,
+    input wire reg_weak_en,
+    input wire [14:0] reg_sf,
     input wire [3:0] reg_fll_lock_count,
     input wire [7:0] reg_fll_update_limit,
     input wire [31:0] reg_limits,
     input wire [31:0] reg_dop_centre,
     input wire core_abort_ack,
+    input wire core_fault,
     input wire fqa_upd_valid,
     input wire fqa_upd_in_bound,
     input wire srch_grant,
@@ -43,6 +48,7 @@ module gb_chan_seq #(
     output wire seq_fll_req,
     output wire seq_srch_req,
     output wire seq_weak_req,
+    output wire seq_half_chip,
     output wire seq_abort,
     output wire seq_chan_clear,
     output wire seq_slew_valid,
@@ -56,7 +62,8 @@ module gb_chan_seq #(
     output wire seq_evt_track,
     output wire seq_evt_lock_loss,
     output wire seq_evt_search_fail,
-    output wire seq_evt_holdoff
+    output wire seq_evt_holdoff,
+    output wire seq_illegal
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -94,6 +101,11 @@ module gb_chan_seq #(
   localparam [HS_W-1:0] HS_FALL = 2'd2;
 
   localparam WEAK_ON = (WEAK_EN != 0);
+  localparam [GB_SF_W-1:0] WEAK_SF_MIN = 15'd2046;
+
+  // The weak request waits this many cycles after the handshake, so that the
+  // half-chip grid spacing has reached the early chips first.
+  localparam [TIMER_W-1:0] WEAK_SETTLE = 16;
 
   function [GROUP_W-1:0] group_of;
     input [STATE_W-1:0] state;
@@ -131,6 +143,11 @@ module gb_chan_seq #(
   wire hs_idle = (hs_q == HS_IDLE);
   wire active = hs_idle & ~clear_q;
 
+  // legal-value check
+  wire state_bad = (state_q > GB_SEQ_HOLDOFF);
+  wire hs_bad = (hs_q != HS_IDLE) && (hs_q != HS_RAISE) && (hs_q != HS_FALL);
+  wire seq_bad = state_bad | hs_bad;
+
   // limits, zero counts as 256
   wire [COUNT_W-1:0] limit_pull_in = {
     (reg_limits[LIMIT_PULL_IN_LSB+:LIMIT_W] == 0), reg_limits[LIMIT_PULL_IN_LSB+:LIMIT_W]
@@ -153,13 +170,18 @@ module gb_chan_seq #(
   wire [TIMER_W-1:0] holdoff_end = {{(TIMER_W - COUNT_W) {1'b0}}, limit_holdoff} << TICK_LOG2;
   wire [TIMER_W-1:0] weak_end = {{(TIMER_W - COUNT_W) {1'b0}}, limit_weak} << WEAK_TICK_LOG2;
 
+  // The weak search is open only in a build that has it and at an active SF
+  // of 2,046 or more. Otherwise every route into it takes the N-segment path.
+  wire weak_ok = WEAK_ON && reg_weak_en && (reg_sf >= WEAK_SF_MIN);
+  wire weak_fallback = weak_ok && reg_weak_fallback;
+
   // reacquisition path
-  wire select_weak = WEAK_ON && (reg_acq_sel == ACQ_SEL_WEAK);
+  wire select_weak = weak_ok && (reg_acq_sel == ACQ_SEL_WEAK);
   reg [STATE_W-1:0] reacq_state;
   always @(*) begin
     case (reg_acq_sel)
-      ACQ_SEL_LAST: reacq_state = (WEAK_ON && last_weak_q) ? GB_SEQ_WEAK_SEARCH : GB_SEQ_FREQ_ACQ;
-      ACQ_SEL_WEAK: reacq_state = WEAK_ON ? GB_SEQ_WEAK_SEARCH : GB_SEQ_FREQ_ACQ;
+      ACQ_SEL_LAST: reacq_state = (weak_ok && last_weak_q) ? GB_SEQ_WEAK_SEARCH : GB_SEQ_FREQ_ACQ;
+      ACQ_SEL_WEAK: reacq_state = weak_ok ? GB_SEQ_WEAK_SEARCH : GB_SEQ_FREQ_ACQ;
       default: reacq_state = GB_SEQ_FREQ_ACQ;
     endcase
   end
@@ -201,6 +223,7 @@ module gb_chan_seq #(
   reg search_failed;
   reg search_passed;
   reg freq_locked;
+  reg restart;
   wire both_locks = loop_code_lock & loop_carr_lock;
   wire [LOCK_COUNT_W-1:0] bound_count_next = fqa_upd_in_bound ? bound_count_q + 1'b1 : {LOCK_COUNT_W{1'b0}};
   wire [COUNT_W-1:0] update_count_next = update_count_q + 1'b1;
@@ -218,12 +241,19 @@ module gb_chan_seq #(
     search_failed = 1'b0;
     search_passed = 1'b0;
     freq_locked = 1'b0;
+    restart = 1'b0;
     if (active) begin
       if (!reg_enable) begin
         if (state_q != GB_SEQ_IDLE) begin
           next_state = GB_SEQ_IDLE;
           take = 1'b1;
         end
+      end else if (core_fault && (group_of(state_q) != GROUP_NONE)) begin
+        // a shared unit dropped the job, so restart as after a loss of lock
+        take = 1'b1;
+        restart = 1'b1;
+        next_state = reacq_state;
+        next_evt_lock_loss = (group_of(state_q) == GROUP_LOOP);
       end else begin
         case (state_q)
           GB_SEQ_IDLE: begin
@@ -238,7 +268,7 @@ module gb_chan_seq #(
                 freq_locked = 1'b1;
               end else if (update_count_next == update_limit) begin
                 take = 1'b1;
-                if (WEAK_ON && reg_weak_fallback) begin
+                if (weak_fallback) begin
                   next_state = GB_SEQ_WEAK_SEARCH;
                 end else begin
                   next_state = GB_SEQ_HOLDOFF;
@@ -257,7 +287,9 @@ module gb_chan_seq #(
               end else begin
                 search_failed = 1'b1;
                 next_evt_search_fail = 1'b1;
-                if (fail_count_next == limit_searches) begin
+                if (weak_fallback) begin
+                  next_state = GB_SEQ_WEAK_SEARCH;
+                end else if (fail_count_next == limit_searches) begin
                   next_state = GB_SEQ_HOLDOFF;
                   next_evt_holdoff = 1'b1;
                 end else begin
@@ -325,7 +357,7 @@ module gb_chan_seq #(
       ((next_state == GB_SEQ_FREQ_ACQ) || (next_state == GB_SEQ_WEAK_SEARCH));
 
   wire [GROUP_W-1:0] group_now = group_of(state_q);
-  wire leave_job = (group_now != GROUP_NONE) && (group_of(next_state) != group_now);
+  wire leave_job = ((group_now != GROUP_NONE) && (group_of(next_state) != group_now)) || restart;
 
   // state, handshake and counters
   always @(posedge clk or negedge rst_n) begin
@@ -340,6 +372,17 @@ module gb_chan_seq #(
       last_weak_q <= 1'b0;
       freq_lock_q <= 1'b0;
       search_fail_q <= 1'b0;
+    end else if (seq_bad) begin
+      // Back to IDLE through the abort. An acknowledge that is already high
+      // belongs to an abort that has cleared the channel, so it is only
+      // waited out.
+      state_q <= GB_SEQ_IDLE;
+      hs_q <= core_abort_ack ? HS_FALL : HS_RAISE;
+      timer_q <= {TIMER_W{1'b0}};
+      update_count_q <= {COUNT_W{1'b0}};
+      bound_count_q <= {LOCK_COUNT_W{1'b0}};
+      fail_count_q <= {COUNT_W{1'b0}};
+      freq_lock_q <= 1'b0;
     end else if (reg_srst || clear_q) begin
       state_q <= GB_SEQ_IDLE;
       timer_q <= {TIMER_W{1'b0}};
@@ -383,7 +426,7 @@ module gb_chan_seq #(
 
       if (search_passed) fail_count_q <= {COUNT_W{1'b0}};
       else if (search_failed) begin
-        if (next_state == GB_SEQ_HOLDOFF) fail_count_q <= {COUNT_W{1'b0}};
+        if (next_state != GB_SEQ_FREQ_ACQ) fail_count_q <= {COUNT_W{1'b0}};
         else fail_count_q <= fail_count_next;
       end
 
@@ -441,12 +484,15 @@ module gb_chan_seq #(
   // grants and the fraction are not needed here
   wire unused_grants = srch_grant | weak_grant | (|trk_code_frac);
 
+  wire weak_req = active && (state_q == GB_SEQ_WEAK_SEARCH) && (timer_q >= WEAK_SETTLE);
+
   reg [OWN_W-1:0] owner;
   always @(*) begin
     owner = GB_DOP_OWN_NONE;
     if (active) begin
       case (state_q)
         GB_SEQ_FREQ_ACQ: owner = GB_DOP_OWN_FQA;
+        GB_SEQ_WEAK_SEARCH: owner = weak_req ? GB_DOP_OWN_WEAK : GB_DOP_OWN_NONE;
         GB_SEQ_PULL_IN, GB_SEQ_TRACK: owner = GB_DOP_OWN_LOOP;
         default: owner = GB_DOP_OWN_NONE;
       endcase
@@ -457,7 +503,8 @@ module gb_chan_seq #(
   assign seq_dop_owner = owner;
   assign seq_fll_req = active & (state_q == GB_SEQ_FREQ_ACQ);
   assign seq_srch_req = active & (state_q == GB_SEQ_CODE_SEARCH);
-  assign seq_weak_req = active & (state_q == GB_SEQ_WEAK_SEARCH);
+  assign seq_weak_req = weak_req;
+  assign seq_half_chip = (state_q == GB_SEQ_WEAK_SEARCH);
   assign seq_abort = (hs_q == HS_RAISE);
   assign seq_chan_clear = clear_q;
   assign seq_slew_valid = slew_valid_q;
@@ -472,5 +519,6 @@ module gb_chan_seq #(
   assign seq_evt_lock_loss = evt_lock_loss_q;
   assign seq_evt_search_fail = evt_search_fail_q;
   assign seq_evt_holdoff = evt_holdoff_q;
+  assign seq_illegal = seq_bad;
 
 endmodule

@@ -16,6 +16,8 @@ module gb_ddc (
     input wire [31:0] loop_dop_word,
     input wire seq_dop_set_valid,
     input wire [31:0] seq_dop_set_word,
+    input wire weak_dop_set_valid,
+    input wire [31:0] weak_dop_set_word,
     input wire trk_early_stb,
     input wire trk_prompt_stb,
     input wire trk_late_stb,
@@ -327,32 +329,55 @@ module gb_ddc (
   endfunction
 
   // Doppler word and phase accumulators
+  localparam CYCLES_W = GB_DPHASE_W - GB_NCO_W;
   reg [GB_DOP_W-1:0] ddc_dop_word;
   reg [GB_NCO_W-1:0] ddc_phase;
-  reg [GB_DPHASE_W-1:0] ddc_dop_acc;
+  reg [GB_NCO_W-1:0] ddc_dop_frac;
   wire ddc_fqa_write = fqa_dop_add_valid && (seq_dop_owner == GB_DOP_OWN_FQA);
   wire ddc_loop_write = loop_dop_wr_valid && (seq_dop_owner == GB_DOP_OWN_LOOP);
+  wire ddc_weak_write = weak_dop_set_valid && (seq_dop_owner == GB_DOP_OWN_WEAK);
+
+  // Whole cycles of the Doppler phase in three copies. The vote is written
+  // back to every copy each cycle, so one upset lasts one cycle.
+  reg [CYCLES_W-1:0] ddc_dop_cycles0;
+  reg [CYCLES_W-1:0] ddc_dop_cycles1;
+  reg [CYCLES_W-1:0] ddc_dop_cycles2;
+  wire [CYCLES_W-1:0] ddc_dop_cycles = (ddc_dop_cycles0 & ddc_dop_cycles1) |
+      (ddc_dop_cycles0 & ddc_dop_cycles2) | (ddc_dop_cycles1 & ddc_dop_cycles2);
+  wire [GB_NCO_W:0] ddc_dop_frac_sum = {1'b0, ddc_dop_frac} + {1'b0, ddc_dop_word};
+  wire [CYCLES_W-1:0] ddc_dop_cycles_next = ddc_dop_cycles +
+      {CYCLES_W{ddc_dop_word[GB_DOP_W-1]}} + {{(CYCLES_W - 1) {1'b0}}, ddc_dop_frac_sum[GB_NCO_W]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ddc_dop_word <= {GB_DOP_W{1'b0}};
       ddc_phase <= {GB_NCO_W{1'b0}};
-      ddc_dop_acc <= {GB_DPHASE_W{1'b0}};
+      ddc_dop_frac <= {GB_NCO_W{1'b0}};
+      ddc_dop_cycles0 <= {CYCLES_W{1'b0}};
+      ddc_dop_cycles1 <= {CYCLES_W{1'b0}};
+      ddc_dop_cycles2 <= {CYCLES_W{1'b0}};
     end else if (reg_srst) begin
       ddc_dop_word <= {GB_DOP_W{1'b0}};
       ddc_phase <= {GB_NCO_W{1'b0}};
-      ddc_dop_acc <= {GB_DPHASE_W{1'b0}};
+      ddc_dop_frac <= {GB_NCO_W{1'b0}};
+      ddc_dop_cycles0 <= {CYCLES_W{1'b0}};
+      ddc_dop_cycles1 <= {CYCLES_W{1'b0}};
+      ddc_dop_cycles2 <= {CYCLES_W{1'b0}};
     end else begin
       if (seq_dop_set_valid) ddc_dop_word <= seq_dop_set_word;
       else if (ddc_fqa_write) ddc_dop_word <= ddc_dop_word + fqa_dop_delta;
       else if (ddc_loop_write) ddc_dop_word <= loop_dop_word;
+      else if (ddc_weak_write) ddc_dop_word <= weak_dop_set_word;
       ddc_phase <= ddc_phase + reg_if_fcw + ddc_dop_word;
-      ddc_dop_acc <= ddc_dop_acc + {{(GB_DPHASE_W - GB_DOP_W) {ddc_dop_word[GB_DOP_W-1]}}, ddc_dop_word};
+      ddc_dop_frac <= ddc_dop_frac_sum[GB_NCO_W-1:0];
+      ddc_dop_cycles0 <= ddc_dop_cycles_next;
+      ddc_dop_cycles1 <= ddc_dop_cycles_next;
+      ddc_dop_cycles2 <= ddc_dop_cycles_next;
     end
   end
 
   assign ddc_doppler_fcw = ddc_dop_word;
-  assign ddc_dop_phase   = ddc_dop_acc;
+  assign ddc_dop_phase   = {ddc_dop_cycles, ddc_dop_frac};
 
   // Table addresses
   reg signed [GB_ADC_W-1:0] ddc_x_s1;

@@ -23,7 +23,9 @@ module gb_rx_chan #(
     input wire [31:0] reg_ch_limits,
     // verilator lint_on UNUSEDSIGNAL
     input wire [31:0] reg_ch_dop_centre,
+    input wire reg_ch_weak_en,
     input wire core_abort_ack,
+    input wire core_fault,
     input wire fqa_dop_add_valid,
     input wire [31:0] fqa_dop_delta,
     input wire fqa_upd_valid,
@@ -43,6 +45,14 @@ module gb_rx_chan #(
     input wire srch_found,
     input wire [9:0] srch_target_chip,
     input wire [7:0] srch_target_frac,
+    input wire weak_grant,
+    input wire weak_done,
+    input wire weak_found,
+    input wire [9:0] weak_target_chip,
+    input wire [7:0] weak_target_frac,
+    input wire [31:0] weak_dop_word,
+    input wire weak_dop_set_valid,
+    input wire [31:0] weak_dop_set_word,
     input wire vit_node_lock,
     input wire fsy_lock,
     input wire fsy_polarity,
@@ -60,6 +70,12 @@ module gb_rx_chan #(
     output wire [15:0] ddc_fq_q,
     output wire [31:0] ddc_doppler_fcw,
     output wire [63:0] ddc_dop_phase,
+    output wire agc_early_valid,
+    output wire [3:0] agc_early_i,
+    output wire [3:0] agc_early_q,
+    output wire agc_prompt_valid,
+    output wire [3:0] agc_prompt_i,
+    output wire [3:0] agc_prompt_q,
     output wire trk_chip_valid,
     output wire [3:0] trk_chip_i,
     output wire [3:0] trk_chip_q,
@@ -73,6 +89,8 @@ module gb_rx_chan #(
     output wire [23:0] trk_prompt_q,
     output wire [23:0] trk_late_i,
     output wire [23:0] trk_late_q,
+    output wire [9:0] trk_code_chip,
+    output wire [31:0] trk_code_frac,
     output wire [31:0] trk_code_epoch,
     output wire sym_boundary,
     output wire sym_valid,
@@ -83,6 +101,8 @@ module gb_rx_chan #(
     output wire seq_weak_req,
     output wire seq_abort,
     output wire seq_track,
+    output wire seq_srst,
+    output wire seq_illegal,
     output wire [191:0] rx_ch_ro,
     output wire [5:0] rx_cnt_evt,
     output wire [7:0] rx_irq_evt
@@ -105,12 +125,6 @@ module gb_rx_chan #(
   wire [17:0] ddc_late_i;
   wire [17:0] ddc_late_q;
 
-  wire agc_early_valid;
-  wire [3:0] agc_early_i;
-  wire [3:0] agc_early_q;
-  wire agc_prompt_valid;
-  wire [3:0] agc_prompt_i;
-  wire [3:0] agc_prompt_q;
   wire agc_late_valid;
   wire [3:0] agc_late_i;
   wire [3:0] agc_late_q;
@@ -122,13 +136,12 @@ module gb_rx_chan #(
   wire trk_desp_valid;
   wire [4:0] trk_desp_i;
   wire [4:0] trk_desp_q;
-  wire [9:0] trk_code_chip;
-  wire [31:0] trk_code_frac;
 
   wire sym_lock;
 
   wire [1:0] seq_dop_owner;
   wire seq_chan_clear;
+  wire seq_half_chip;
   wire seq_slew_valid;
   wire [10:0] seq_slew_chips;
   wire [7:0] seq_slew_frac;
@@ -155,6 +168,8 @@ module gb_rx_chan #(
       .loop_dop_word(loop_dop_word),
       .seq_dop_set_valid(seq_dop_set_valid),
       .seq_dop_set_word(seq_dop_set_word),
+      .weak_dop_set_valid(weak_dop_set_valid),
+      .weak_dop_set_word(weak_dop_set_word),
       .trk_early_stb(trk_early_stb),
       .trk_prompt_stb(trk_prompt_stb),
       .trk_late_stb(trk_late_stb),
@@ -215,6 +230,7 @@ module gb_rx_chan #(
       .reg_g2_init(reg_ch_code_init[CODE_G2_LSB+:GB_LFSR_W]),
       .reg_spacing(reg_ch_trk[TRK_SPACING_LSB+:GB_SPACING_W]),
       .reg_dump_len(reg_ch_trk[TRK_DUMP_LEN_LSB+:TRK_DUMP_LEN_W]),
+      .seq_half_chip(seq_half_chip),
       .loop_code_valid(loop_code_valid),
       .loop_code_offset(loop_code_offset),
       .seq_slew_valid(seq_slew_valid),
@@ -281,11 +297,14 @@ module gb_rx_chan #(
       .reg_srst(reg_ch_ctrl[CH_CTRL_SRST]),
       .reg_acq_sel(reg_ch_ctrl[CH_CTRL_ACQ_SEL_LSB+:CH_CTRL_ACQ_SEL_W]),
       .reg_weak_fallback(reg_ch_ctrl[CH_CTRL_WEAK_FALLBACK]),
+      .reg_weak_en(reg_ch_weak_en),
+      .reg_sf(reg_ch_sf[SF_LSB+:GB_SF_W]),
       .reg_fll_lock_count(reg_ch_fll[FLL_LOCK_COUNT_LSB+:FLL_LOCK_COUNT_W]),
       .reg_fll_update_limit(reg_ch_fll[FLL_UPDATE_LIMIT_LSB+:FLL_UPDATE_LIMIT_W]),
       .reg_limits(reg_ch_limits),
       .reg_dop_centre(reg_ch_dop_centre),
       .core_abort_ack(core_abort_ack),
+      .core_fault(core_fault),
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),
       .srch_grant(srch_grant),
@@ -295,12 +314,12 @@ module gb_rx_chan #(
       .srch_found(srch_found),
       .srch_target_chip(srch_target_chip),
       .srch_target_frac(srch_target_frac),
-      .weak_grant(1'b0),
-      .weak_done(1'b0),
-      .weak_found(1'b0),
-      .weak_target_chip(10'd0),
-      .weak_target_frac(8'd0),
-      .weak_dop_word(32'd0),
+      .weak_grant(weak_grant),
+      .weak_done(weak_done),
+      .weak_found(weak_found),
+      .weak_target_chip(weak_target_chip),
+      .weak_target_frac(weak_target_frac),
+      .weak_dop_word(weak_dop_word),
       .trk_code_chip(trk_code_chip),
       .trk_code_frac(trk_code_frac),
       .loop_code_lock(loop_code_lock),
@@ -310,6 +329,7 @@ module gb_rx_chan #(
       .seq_fll_req(seq_fll_req),
       .seq_srch_req(seq_srch_req),
       .seq_weak_req(seq_weak_req),
+      .seq_half_chip(seq_half_chip),
       .seq_abort(seq_abort),
       .seq_chan_clear(seq_chan_clear),
       .seq_slew_valid(seq_slew_valid),
@@ -323,10 +343,12 @@ module gb_rx_chan #(
       .seq_evt_track(seq_evt_track),
       .seq_evt_lock_loss(seq_evt_lock_loss),
       .seq_evt_search_fail(seq_evt_search_fail),
-      .seq_evt_holdoff(seq_evt_holdoff)
+      .seq_evt_holdoff(seq_evt_holdoff),
+      .seq_illegal(seq_illegal)
   );
 
   assign seq_track = (seq_state == GB_SEQ_TRACK);
+  assign seq_srst  = seq_chan_clear;
 
   // search result snapshot
   reg [31:0] rx_srch_result;

@@ -14,6 +14,7 @@ module gb_trk_code (
     input wire [9:0] reg_g1_init,
     input wire [9:0] reg_g2_init,
     input wire [4:0] reg_spacing,
+    input wire seq_half_chip,
     input wire loop_code_valid,
     input wire [31:0] loop_code_offset,
     input wire seq_slew_valid,
@@ -56,6 +57,7 @@ module gb_trk_code (
   localparam GRIDS = 3;
   localparam LOAD_W = 9;
   localparam [LOAD_W-1:0] LOAD_LEN = 9'd256;
+  localparam [GB_CODE_FRAC_W-1:0] HALF_CHIP = 32'h8000_0000;
 
   // LFSR helpers
   function [GB_LFSR_W-1:0] lfsr_step;
@@ -98,15 +100,14 @@ module gb_trk_code (
       trk_delta_over <= 1'b0;
     end else begin
       if (loop_code_valid) trk_offset <= loop_code_offset;
-      trk_delta <= trk_delta_full[GB_CODE_FRAC_W-1:0];
-      trk_delta_over <= |trk_delta_full[DELTA_W-1:GB_CODE_FRAC_W];
+      trk_delta <= seq_half_chip ? HALF_CHIP : trk_delta_full[GB_CODE_FRAC_W-1:0];
+      trk_delta_over <= ~seq_half_chip & (|trk_delta_full[DELTA_W-1:GB_CODE_FRAC_W]);
     end
   end
 
   // Code NCO next phase
   reg [GB_CHIP_W-1:0] trk_chip;
   reg [GB_CODE_FRAC_W-1:0] trk_frac;
-  reg [GB_EPOCH_W-1:0] trk_epoch;
   reg trk_early_carry;
   reg trk_late_carry;
   wire [GB_CODE_FRAC_W-1:0] trk_slew_frac_word =
@@ -123,6 +124,14 @@ module gb_trk_code (
   wire [STEP_W-1:0] trk_target = {{(STEP_W - GB_CHIP_W) {1'b0}}, trk_chip} + trk_advance;
   reg [GB_CHIP_W-1:0] trk_chip_next;
   reg [GB_EPOCH_W-1:0] trk_epoch_next;
+
+  // Epoch count in three copies. The vote is written back to every copy each
+  // cycle, so one upset lasts one cycle and never reaches the outputs.
+  reg [GB_EPOCH_W-1:0] trk_epoch0;
+  reg [GB_EPOCH_W-1:0] trk_epoch1;
+  reg [GB_EPOCH_W-1:0] trk_epoch2;
+  wire [GB_EPOCH_W-1:0] trk_epoch = (trk_epoch0 & trk_epoch1) | (trk_epoch0 & trk_epoch2) |
+      (trk_epoch1 & trk_epoch2);
 
   always @(*) begin
     if (!trk_target[STEP_W-1] && (trk_target >= CODE_LEN2)) begin
@@ -163,7 +172,9 @@ module gb_trk_code (
     if (!rst_n) begin
       trk_chip <= {GB_CHIP_W{1'b0}};
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
-      trk_epoch <= {GB_EPOCH_W{1'b0}};
+      trk_epoch0 <= {GB_EPOCH_W{1'b0}};
+      trk_epoch1 <= {GB_EPOCH_W{1'b0}};
+      trk_epoch2 <= {GB_EPOCH_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
       trk_early_stb_q <= 1'b0;
@@ -172,7 +183,9 @@ module gb_trk_code (
     end else if (reg_srst) begin
       trk_chip <= {GB_CHIP_W{1'b0}};
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
-      trk_epoch <= {GB_EPOCH_W{1'b0}};
+      trk_epoch0 <= {GB_EPOCH_W{1'b0}};
+      trk_epoch1 <= {GB_EPOCH_W{1'b0}};
+      trk_epoch2 <= {GB_EPOCH_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
       trk_early_stb_q <= 1'b0;
@@ -181,7 +194,9 @@ module gb_trk_code (
     end else begin
       trk_chip <= trk_chip_next;
       trk_frac <= trk_frac_next;
-      trk_epoch <= trk_epoch_next;
+      trk_epoch0 <= trk_epoch_next;
+      trk_epoch1 <= trk_epoch_next;
+      trk_epoch2 <= trk_epoch_next;
       trk_early_carry <= trk_early_carry_next;
       trk_late_carry <= trk_late_carry_next;
       trk_early_stb_q <= trk_early_cross;

@@ -156,11 +156,14 @@ time, chosen by ``seq_dop_owner``:
    * - LOOP (2)
      - ``loop_dop_wr_valid``
      - ``D = loop_dop_word``
+   * - WEAK (3)
+     - ``weak_dop_set_valid``
+     - ``D = weak_dop_set_word``
 
 A write in cycle *k* is seen on ``ddc_doppler_fcw`` from cycle *k + 1*, so
 the step from ``θ[k+1]`` to ``θ[k+2]`` is the first to use it. A write from
 a unit that is not the owner is ignored, and the unit's checker flags it.
-Owner NONE (0) or 3 accepts no writes. The word wraps modulo 2^32 and never
+Owner NONE (0) accepts no writes. The word wraps modulo 2^32 and never
 saturates.
 
 The sequencer has its own port, ``seq_dop_set_valid`` with
@@ -181,7 +184,9 @@ every cycle
 
 ``P[s+1] = (P[s] + sign_extend_64(D[s])) mod 2^64``.
 
-The output in cycle *s* is ``P[s]``. Only a hard or soft reset clears it. A
+The output in cycle *s* is ``P[s]``. Only a hard or soft reset clears it.
+The whole cycles, bits 63:32, are held in three copies (see the upset
+protection below). A
 change of owner, rate or sequencer state never reloads it, nor the carrier
 NCO.
 
@@ -306,7 +311,10 @@ code phase:
 
 ``δ = reg_spacing * reg_code_fcw`` (2^-32 chip units),
 
-which is ``reg_spacing`` samples at the nominal chip rate. δ must be less than
+which is ``reg_spacing`` samples at the nominal chip rate. While
+``seq_half_chip`` is high (the channel is in WEAK_SEARCH), δ is exactly half
+a chip (0x8000_0000) whatever ``reg_spacing`` holds, so the early and prompt
+grids give the weak search its hypotheses at half-chip spacing. δ must be less than
 one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
 reset value 13 gives 0.487 chip. δ is registered, so it follows a change of
 either register one cycle later. The early and late strobes of the first
@@ -421,3 +429,112 @@ compares each dump with seven multiples of the step (42 comparators of 17
 bits). The tracking channel has one 5 by 32 multiplier for δ, which only
 changes with the registers, and two generators that step up to four chips per
 cycle.
+
+
+Phase outputs and their latency
+-------------------------------
+
+The measurement latch and the return link take the channel's phase from the
+outputs of ``gb_rx_chan`` and need to know which ADC sample each value
+belongs to. The core wires the ADC pins straight to ``adc_data`` of each
+channel, and nothing between ``adc_data`` and the outputs below is
+registered on the way out of ``gb_rx_chan``, so every value seen in cycle *s*
+refers to sample *s*, the ``adc_data`` value of the same cycle. The latency
+is 0 cycles for all of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - output in cycle *s*
+     - latency
+     - meaning
+   * - ``trk_code_epoch``
+     - 0
+     - E of the prompt code phase of sample *s*
+   * - ``trk_code_chip``
+     - 0
+     - n of the prompt code phase of sample *s*
+   * - ``trk_code_frac``
+     - 0
+     - f of the prompt code phase of sample *s*, bits 31:24 in 1/256 chip
+   * - ``ddc_dop_phase``
+     - 0
+     - P[s], the Doppler part of the phase θ[s] with which sample *s* is
+       mixed
+   * - ``ddc_doppler_fcw``
+     - 0
+     - D[s], the Doppler step from sample *s* to sample *s + 1*
+
+The prompt code phase of sample *s* in chips is
+``Φ[s] = 1023 E + n + f / 2^32``, so a latch taken in cycle *s* gives the
+code phase of the sample that was on the ADC pins in that cycle, with no
+correction, to 2^-32 chip. Sample *s* is the first sample of chip n exactly
+when ``trk_code_chip`` changed between cycles *s - 1* and *s*, and a code
+epoch of the local code is the cycle in which ``trk_code_epoch`` steps, with
+``trk_code_chip`` 0. In TRACK this is the received code epoch at the pins to
+within the loop's tracking error. With ``reg_if_fcw`` constant since reset, the carrier phase of sample *s* is
+``θ[s] = (P[s] + s * reg_if_fcw) mod 2^32``, because θ and P take the same
+Doppler word in every cycle and both start at 0.
+
+The chip codes come later. The strobe of a grid is high in the cycle of the
+first sample of a new chip, the dump of the chip before it appears on
+``ddc_<grid>_valid`` 4 cycles later, and its code appears on
+``agc_<grid>_valid`` with ``agc_<grid>_i/q`` 5 cycles later. So a chip code
+seen in cycle *c* is the sum of the samples of one chip, the last of which
+is sample *c - 6*, and sample *c - 5* begins the grid's next chip.
+``trk_chip_valid`` and ``trk_chip_index`` follow one cycle after
+``agc_prompt_valid``. The test ``rx_phase`` checks all of these against a
+code NCO and a mixer computed in its testbench from the formulas of this
+section.
+
+
+Upset protection
+----------------
+
+An upset in the sample path, the NCO accumulators or a correlator sum passes
+with the data and is repaired by the loops. Three kinds of front-end state
+would keep an upset, so they are protected:
+
+* The code epoch count E and the whole cycles of the Doppler phase are held
+  in three copies each. Every cycle the bitwise majority of the copies is
+  what the logic and the outputs use, and the next value computed from it is
+  written to all three copies. One flipped bit in one copy is outvoted in
+  the cycle it appears and overwritten at the next edge, so it never shows
+  on ``trk_code_epoch`` or ``ddc_dop_phase``.
+* The tracking generator is loaded from ``reg_g1_init`` and ``reg_g2_init``
+  every time it passes chip 1,022, so a flipped LFSR bit gives wrong code
+  bits for at most the rest of that code period.
+* The search's replay generator is loaded from the initial states at every
+  ``srch_code_req``, so a flipped bit spoils at most the load in progress.
+
+Synthesis would merge identical copies, so the copies have their own
+registers, and the synthesis script keeps them by name. Fault-injection tests
+name them too. The paths below are inside ``gb_rx_chan``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 14 34
+
+   * - register
+     - bits
+     - protection
+   * - ``u_trk.u_code.trk_epoch0``, ``trk_epoch1``, ``trk_epoch2``
+     - 32 each
+     - three copies, vote written back
+   * - ``u_ddc.ddc_dop_cycles0``, ``ddc_dop_cycles1``, ``ddc_dop_cycles2``
+     - 32 each
+     - three copies, vote written back
+   * - ``u_trk.u_code.trk_gen1``, ``trk_gen2``
+     - 10 each
+     - reloaded at every code period
+   * - ``u_trk.u_code.trk_load1``, ``trk_load2``
+     - 10 each
+     - reloaded at every load
+
+The test ``rx_upset`` flips one bit of one copy for one cycle, 60 times at
+seeded random cycles, and checks the code and Doppler phase of every sample
+against its own NCO model. It flips one bit of each tracking LFSR in the
+middle of a code period and checks that prompt chips are despread wrongly
+until the reload and correctly for the whole next period, and it does the
+same for each replay LFSR during a load and the load after it.

@@ -531,6 +531,11 @@ no abort.
      - ``reg_enable`` low
      - IDLE
      -
+   * - FREQ_ACQ to TRACK
+     - ``core_fault``
+     - reacquisition
+     - abort even into the same state, centre set as below,
+       ``seq_evt_lock_loss`` from PULL_IN or TRACK
    * - IDLE
      - ``reg_enable`` high
      - FREQ_ACQ
@@ -549,8 +554,10 @@ no abort.
      - slew to the target
    * - CODE_SEARCH
      - ``srch_done`` without ``srch_found``
-     - FREQ_ACQ, or HOLDOFF at the search limit
+     - WEAK_SEARCH if fallback enabled, else FREQ_ACQ, or HOLDOFF at the
+       search limit
      - ``seq_evt_search_fail``, ``seq_search_fail``, centre set for FREQ_ACQ
+       and WEAK_SEARCH
    * - WEAK_SEARCH
      - ``weak_done`` and ``weak_found``
      - PULL_IN
@@ -581,14 +588,29 @@ no abort.
      - centre set
 
 Rows are checked in table order, so in FREQ_ACQ an update that reaches the
-lock count and the update limit at once gives lock. With ``WEAK_EN = 0`` the
-sequencer never enters WEAK_SEARCH: the WEAK select behaves as NSEG and the
-fallback goes to HOLDOFF.
+lock count and the update limit at once gives lock.
+
+The weak search is open to a channel only when the build has it
+(``WEAK_EN = 1`` and ``reg_weak_en`` high) and the active SF
+(``reg_sf``, the applied ``CH_SF``) is at least 2,046. The test is made in
+the cycle of each transition, on every route. When it fails the sequencer
+behaves exactly as a build without the weak search: the WEAK select behaves
+as NSEG, the fallback after the update limit goes to HOLDOFF, the fallback
+after a failed search is not taken, and reacquisition and HOLDOFF go to
+FREQ_ACQ. At SF 12 one bit's 32 transforms would take about 90 bits, so
+the N-segment path is the only useful one there. A commit that lowers the SF
+while the channel is already in WEAK_SEARCH does not end the state, because
+the search latches its settings per dwell and the state has its own limit.
 
 Reacquisition goes to the path set by ``reg_acq_sel``. LAST returns to the
 path that last reached PULL_IN (FREQ_ACQ when that was the N-segment search,
 WEAK_SEARCH when it was the weak search, FREQ_ACQ after reset). NSEG goes to
-FREQ_ACQ, WEAK goes to WEAK_SEARCH, and the value 3 behaves as NSEG.
+FREQ_ACQ, WEAK goes to WEAK_SEARCH, and the value 3 behaves as NSEG. Both
+go to FREQ_ACQ when the weak search is not open.
+
+For example, a channel acquired by the weak search at SF 2,046 with select
+LAST loses lock after software has committed SF 12. It goes to FREQ_ACQ,
+not back to WEAK_SEARCH, and on frequency lock to CODE_SEARCH.
 
 Doppler centre
 ~~~~~~~~~~~~~~
@@ -665,12 +687,36 @@ back to FREQ_ACQ. The count is also cleared when a search succeeds. The
 sticky ``seq_search_fail`` is cleared on entry to PULL_IN and by the channel
 clear.
 
-The weak search works the same way through ``weak_grant``, ``weak_done``,
-``weak_found`` and ``weak_target_*``, with the chips taken from
-``weak_target_chip`` and ``weak_target_frac`` sent as ``seq_slew_frac``, an
-offset from the NCO's fractional phase. On success ``seq_dop_set_valid`` and
-``seq_dop_set_word = weak_dop_word`` are sent with the slew, one cycle after
-``weak_done``, through the same DDC port as the centre set.
+Weak search and handoff
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In WEAK_SEARCH ``seq_half_chip`` is high from the first cycle of the state,
+and the tracking channel puts the early and late grids exactly half a chip
+from prompt whatever ``CH_TRK.SPACING`` holds. The grid spacing register
+follows one cycle later and the chip codes five cycles after that, so
+``seq_weak_req`` rises 16 cycles after the handshake is over (or after the
+entry, when no handshake runs), once every early chip code is on the new
+grid. It stays high until the state is left, and while it is high the
+Doppler owner is WEAK, so the search's ``weak_dop_set_valid`` writes the
+word. The centre set on entry comes before the request.
+
+The search ends with a one-cycle ``weak_done``. With ``weak_found`` the
+handoff works as for the N-segment search: the whole chips are taken from
+``weak_target_chip`` against ``trk_code_chip`` in the ``weak_done`` cycle,
+and ``weak_target_frac`` is sent as ``seq_slew_frac``, an offset from the
+NCO's fractional phase. ``seq_dop_set_valid`` with
+``seq_dop_set_word = weak_dop_word`` is sent with the slew, one cycle after
+``weak_done``, through the same DDC port as the centre set. The channel
+enters PULL_IN, ``seq_half_chip`` falls and the programmed spacing returns.
+Without ``weak_found`` the channel goes to HOLDOFF with
+``seq_evt_search_fail``, ``seq_search_fail`` and ``seq_evt_holdoff``.
+
+The test ``chan_seq`` takes every route into WEAK_SEARCH at SF 2,045 and
+2,046 and checks the handoff, and ``rx_weak_grid`` checks the early chip
+boundaries of a whole channel against a code NCO model at half a chip in
+WEAK_SEARCH, with the spacing register changed to 0, 5, 26 and 13 there, and
+at the programmed spacing again after the handoff.
+
 
 Limits
 ~~~~~~
@@ -724,7 +770,38 @@ next cycle the state follows the table from IDLE.
 Status and events
 ~~~~~~~~~~~~~~~~~
 
-``seq_dop_owner`` is FQA in FREQ_ACQ, LOOP in PULL_IN and TRACK, and NONE in
-every other state and during a handshake. The events ``seq_evt_track``,
+``seq_dop_owner`` is FQA in FREQ_ACQ, WEAK while ``seq_weak_req`` is high,
+LOOP in PULL_IN and TRACK, and NONE in every other state and during a
+handshake. ``gb_rx_chan`` shows the channel clear as ``seq_srst``. The events ``seq_evt_track``,
 ``seq_evt_lock_loss``, ``seq_evt_search_fail`` and ``seq_evt_holdoff`` are
 one-cycle pulses in the cycle the new state is entered.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+Two registers of the sequencer are checked for legal values every cycle: the
+state ``u_seq.state_q`` (IDLE to HOLDOFF, codes 0 to 6) and the abort
+handshake ``u_seq.hs_q`` (idle, raise and fall, codes 0 to 2). In the cycle
+either holds another value, ``seq_illegal`` is high for that one cycle and
+the next edge puts the state to IDLE and starts the abort handshake, because
+any shared unit may still hold a job of the channel. If ``core_abort_ack``
+is already high, the acknowledged abort has cleared the channel, so the
+sequencer only waits for it to fall. The counts and the frequency lock
+status are cleared as on leaving a job. From IDLE the channel then
+reacquires by itself through FREQ_ACQ, with the centre set, and needs no
+software. The core counts the pulse in ``SEU_ILLEGAL`` (bit ``SEQ0`` or
+``SEQ1``). The state can still be flipped to another legal value, and then
+the state's own limit or the lock detectors bring the channel back.
+
+``core_fault`` is a one-cycle pulse from the core when a shared unit has
+dropped this channel's job after an upset of its own. In any job-holding
+state, with no handshake running, the sequencer then takes the
+reacquisition transition exactly as for a loss of lock, and runs the abort
+handshake even when the new state is the old one (FREQ_ACQ back to
+FREQ_ACQ, for example), so every unit clears the channel's context before
+the new request. A fault during a handshake needs nothing, because the
+abort is already on its way.
+
+The test ``chan_seq`` writes an illegal value into each register for one
+cycle from the testbench and sends a fault in each job-holding state, and
+``rx_upset`` does the same for the state at the channel's ports.

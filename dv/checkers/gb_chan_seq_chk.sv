@@ -4,11 +4,16 @@ module gb_chan_seq_chk (
     input logic rst_n,
     input logic reg_srst,
     input logic core_abort_ack,
+    input logic core_fault,
+    input logic reg_weak_en,
+    input logic [14:0] reg_sf,
     input logic [2:0] seq_state,
     input logic [1:0] seq_dop_owner,
     input logic seq_fll_req,
     input logic seq_srch_req,
     input logic seq_weak_req,
+    input logic seq_half_chip,
+    input logic seq_illegal,
     input logic seq_abort,
     input logic seq_chan_clear,
     input logic seq_srst_ack,
@@ -30,7 +35,10 @@ module gb_chan_seq_chk (
   localparam logic [2:0] WEAK_SEARCH = 3'd3;
   localparam logic [2:0] PULL_IN = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [2:0] HOLDOFF = 3'd6;
   localparam logic [1:0] OWN_NONE = 2'd0;
+  localparam logic [1:0] OWN_WEAK = 2'd3;
+  localparam logic [14:0] WEAK_SF_MIN = 15'd2046;
 
   // four-phase abort
   a_abort_held :
@@ -84,9 +92,41 @@ module gb_chan_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_weak_req |-> seq_state == WEAK_SEARCH)
   else $error("weak request outside WEAK_SEARCH");
 
+  // an illegal state is flagged and gone after one cycle
   a_state_code :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_state <= 3'd6)
-  else $error("state code out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state > HOLDOFF |-> seq_illegal)
+  else $error("state code out of range without the illegal flag");
+
+  a_illegal_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_illegal |=> seq_state == IDLE && !seq_illegal)
+  else $error("illegal value not returned to IDLE");
+
+  // a lost job restarts the channel through the abort
+  a_fault_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_fault && !seq_abort && !core_abort_ack && !seq_chan_clear && !seq_illegal
+      && seq_state inside {FREQ_ACQ, CODE_SEARCH, WEAK_SEARCH, PULL_IN, TRACK}
+      |=> seq_abort || reg_srst)
+  else $error("fault from a shared unit did not abort the channel");
+
+  // weak search only above SF 2,046, with the half-chip grid
+  a_weak_entry_sf :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state == WEAK_SEARCH && $past(
+      seq_state
+  ) != WEAK_SEARCH |-> $past(
+      reg_sf
+  ) >= WEAK_SF_MIN && $past(
+      reg_weak_en
+  ))
+  else $error("WEAK_SEARCH entered below SF 2,046 or without the weak search");
+
+  a_half_chip_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_half_chip == (seq_state == WEAK_SEARCH))
+  else $error("half-chip grid spacing outside WEAK_SEARCH");
+
+  a_weak_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_weak_req |-> seq_dop_owner == OWN_WEAK)
+  else $error("weak request without the Doppler word");
 
   // channel clear
   a_clear_idle :
@@ -145,11 +185,16 @@ bind gb_chan_seq gb_chan_seq_chk u_chan_seq_chk (
     .rst_n(rst_n),
     .reg_srst(reg_srst),
     .core_abort_ack(core_abort_ack),
+    .core_fault(core_fault),
+    .reg_weak_en(reg_weak_en),
+    .reg_sf(reg_sf),
     .seq_state(seq_state),
     .seq_dop_owner(seq_dop_owner),
     .seq_fll_req(seq_fll_req),
     .seq_srch_req(seq_srch_req),
     .seq_weak_req(seq_weak_req),
+    .seq_half_chip(seq_half_chip),
+    .seq_illegal(seq_illegal),
     .seq_abort(seq_abort),
     .seq_chan_clear(seq_chan_clear),
     .seq_srst_ack(seq_srst_ack),

@@ -8,6 +8,7 @@ module gb_ddc_chk (
     input logic loop_dop_wr_valid,
     input logic seq_dop_set_valid,
     input logic [31:0] seq_dop_set_word,
+    input logic weak_dop_set_valid,
     input logic trk_early_stb,
     input logic trk_prompt_stb,
     input logic trk_late_stb,
@@ -20,6 +21,7 @@ module gb_ddc_chk (
 
   localparam logic [1:0] OWN_FQA = 2'd1;
   localparam logic [1:0] OWN_LOOP = 2'd2;
+  localparam logic [1:0] OWN_WEAK = 2'd3;
   localparam int FQ_PERIOD = 16;
 
   wire active = rst_n && !reg_srst;
@@ -33,18 +35,22 @@ module gb_ddc_chk (
   assert property (@(posedge clk) disable iff (!active) loop_dop_wr_valid |-> seq_dop_owner == OWN_LOOP)
   else $error("Doppler word write from the loop while it does not own the word");
 
+  weak_owns_write :
+  assert property (@(posedge clk) disable iff (!active) weak_dop_set_valid |-> seq_dop_owner == OWN_WEAK)
+  else $error("Doppler word write from the weak search while it does not own the word");
+
   word_needs_owner :
   assert property (@(posedge clk) disable iff (!active)
-      !((fqa_dop_add_valid && seq_dop_owner == OWN_FQA) || (loop_dop_wr_valid && seq_dop_owner == OWN_LOOP) || seq_dop_set_valid)
+      !((fqa_dop_add_valid && seq_dop_owner == OWN_FQA) || (loop_dop_wr_valid && seq_dop_owner == OWN_LOOP)
+        || (weak_dop_set_valid && seq_dop_owner == OWN_WEAK) || seq_dop_set_valid)
       |=> reg_srst || $stable(
       ddc_doppler_fcw
   ))
   else $error("Doppler word changed without an owner write");
 
   set_alone :
-  assert property (@(posedge clk) disable iff (!active) seq_dop_set_valid |-> !fqa_dop_add_valid && !loop_dop_wr_valid)
-  else
-    $error("Doppler write from frequency acquisition or the loop in the cycle of a sequencer set");
+  assert property (@(posedge clk) disable iff (!active) seq_dop_set_valid |-> !fqa_dop_add_valid && !loop_dop_wr_valid && !weak_dop_set_valid)
+  else $error("Doppler write from an owner in the cycle of a sequencer set");
 
   set_applies :
   assert property (@(posedge clk) disable iff (!active)
@@ -100,6 +106,7 @@ bind gb_ddc gb_ddc_chk u_gb_ddc_chk (
     .loop_dop_wr_valid(loop_dop_wr_valid),
     .seq_dop_set_valid(seq_dop_set_valid),
     .seq_dop_set_word(seq_dop_set_word),
+    .weak_dop_set_valid(weak_dop_set_valid),
     .trk_early_stb(trk_early_stb),
     .trk_prompt_stb(trk_prompt_stb),
     .trk_late_stb(trk_late_stb),

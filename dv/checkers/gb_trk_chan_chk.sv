@@ -7,6 +7,8 @@ module gb_trk_chan_chk (
     input logic agc_prompt_valid,
     input logic srch_code_req,
     input logic trk_delta_over,
+    input logic seq_half_chip,
+    input logic [31:0] trk_delta,
     input logic trk_request,
     input logic trk_late_wait,
     input logic trk_prompt_stb,
@@ -26,6 +28,10 @@ module gb_trk_chan_chk (
   spacing_below_chip :
   assert property (@(posedge clk) disable iff (!active) !trk_delta_over)
   else $error("grid spacing is a chip or more");
+
+  half_chip_spacing :
+  assert property (@(posedge clk) disable iff (!active) seq_half_chip |=> trk_delta == 32'h8000_0000)
+  else $error("grid spacing not half a chip in WEAK_SEARCH");
 
   boundary_between_chips :
   assert property (@(posedge clk) disable iff (!active) sym_boundary |-> !agc_prompt_valid)
@@ -87,6 +93,8 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .agc_prompt_valid(agc_prompt_valid),
     .srch_code_req(srch_code_req),
     .trk_delta_over(u_code.trk_delta_over),
+    .seq_half_chip(seq_half_chip),
+    .trk_delta(u_code.trk_delta),
     .trk_request(trk_request),
     .trk_late_wait(trk_late_wait),
     .trk_prompt_stb(trk_prompt_stb),

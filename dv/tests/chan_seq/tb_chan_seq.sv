@@ -3,7 +3,7 @@ module tb_chan_seq;
 
   localparam int TICK_LOG2 = 4;
   localparam int WEAK_TICK_LOG2 = 6;
-  localparam int WATCHDOG = 200000;
+  localparam int WATCHDOG = 400000;
 
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] FREQ_ACQ = 3'd1;
@@ -19,6 +19,9 @@ module tb_chan_seq;
   logic reg_srst = 1'b0;
   logic [1:0] reg_acq_sel = 2'd0;
   logic reg_weak_fallback = 1'b0;
+  logic reg_weak_en = 1'b1;
+  logic [14:0] reg_sf = 15'd2046;
+  logic core_fault = 1'b0;
   logic [3:0] reg_fll_lock_count = 4'd3;
   logic [7:0] reg_fll_update_limit = 8'd5;
   logic [31:0] reg_limits;
@@ -48,6 +51,8 @@ module tb_chan_seq;
   wire seq_fll_req;
   wire seq_srch_req;
   wire seq_weak_req;
+  wire seq_half_chip;
+  wire seq_illegal;
   wire seq_abort;
   wire seq_chan_clear;
   wire seq_slew_valid;
@@ -81,11 +86,14 @@ module tb_chan_seq;
       .reg_srst(reg_srst),
       .reg_acq_sel(reg_acq_sel),
       .reg_weak_fallback(reg_weak_fallback),
+      .reg_weak_en(reg_weak_en),
+      .reg_sf(reg_sf),
       .reg_fll_lock_count(reg_fll_lock_count),
       .reg_fll_update_limit(reg_fll_update_limit),
       .reg_limits(reg_limits),
       .reg_dop_centre(reg_dop_centre),
       .core_abort_ack(core_abort_ack),
+      .core_fault(core_fault),
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),
       .srch_grant(srch_grant),
@@ -110,6 +118,7 @@ module tb_chan_seq;
       .seq_fll_req(seq_fll_req),
       .seq_srch_req(seq_srch_req),
       .seq_weak_req(seq_weak_req),
+      .seq_half_chip(seq_half_chip),
       .seq_abort(seq_abort),
       .seq_chan_clear(seq_chan_clear),
       .seq_slew_valid(seq_slew_valid),
@@ -123,7 +132,8 @@ module tb_chan_seq;
       .seq_evt_track(seq_evt_track),
       .seq_evt_lock_loss(seq_evt_lock_loss),
       .seq_evt_search_fail(seq_evt_search_fail),
-      .seq_evt_holdoff(seq_evt_holdoff)
+      .seq_evt_holdoff(seq_evt_holdoff),
+      .seq_illegal(seq_illegal)
   );
 
   always #5 clk = ~clk;
@@ -271,6 +281,117 @@ module tb_chan_seq;
   endtask
 
   int d;
+
+  // wait out a running handshake
+  task automatic settle();
+    int n = 0;
+    step();
+    while ((seq_abort || core_abort_ack) && n < 100) begin
+      step();
+      n++;
+    end
+    // the acknowledge falls at the edge the sequencer samples it
+    step();
+  endtask
+
+  // soft reset, then a fresh start from IDLE into FREQ_ACQ
+  task automatic restart_channel();
+    reg_srst = 1'b1;
+    step();
+    while (!seq_srst_ack) step();
+    reg_srst = 1'b0;
+    wait_state(FREQ_ACQ, 10);
+    settle();
+  endtask
+
+  // the state entered next, and no other
+  task automatic expect_next(logic [2:0] from, logic [2:0] to, string route, int limit = 200);
+    int n = 0;
+    while (seq_state == from && n < limit) begin
+      step();
+      n++;
+    end
+    if (seq_state != to)
+      fail($sformatf("%s at SF %0d: state %0d, expected %0d", route, reg_sf, seq_state, to));
+    else $display("%s at SF %0d: state %0d", route, reg_sf, seq_state);
+    if (seq_state == WEAK_SEARCH && (reg_sf < 2046 || !reg_weak_en))
+      fail($sformatf("%s entered WEAK_SEARCH at SF %0d", route, reg_sf));
+  endtask
+
+  // weak search handoff, with a Doppler word written by the search first
+  task automatic weak_handoff(logic found, logic [9:0] chip, logic [7:0] frac, logic [31:0] word);
+    int n = 0;
+    int req_delay = 0;
+    if (!seq_half_chip) fail("no half-chip spacing in WEAK_SEARCH");
+    while (!seq_weak_req && n < 200) begin
+      step();
+      n++;
+    end
+    if (!seq_weak_req) fail("no weak request");
+    if (seq_dop_owner != 2'd3) fail("owner not WEAK while the weak request is high");
+    if (!seq_half_chip) fail("no half-chip spacing while the weak request is high");
+    step(9);
+    weak_done = 1'b1;
+    weak_found = found;
+    weak_target_chip = chip;
+    weak_target_frac = frac;
+    weak_dop_word = word;
+    d = handoff_slew(chip, frac);
+    step();
+    weak_done  = 1'b0;
+    weak_found = 1'b0;
+    if (found) begin
+      check_slew(d);
+      if (!seq_dop_set_valid || seq_dop_set_word != word) fail("weak Doppler word not set");
+      if (seq_state != PULL_IN) fail("no PULL_IN after the weak search");
+      if (seq_half_chip) fail("half-chip spacing kept in PULL_IN");
+    end else begin
+      if (seq_state != HOLDOFF) fail("no HOLDOFF after a failed weak search");
+      if (!seq_search_fail || !seq_evt_search_fail || !seq_evt_holdoff)
+        fail("failed weak search not reported");
+    end
+  endtask
+
+  task automatic lock_to_track();
+    settle();
+    loop_code_lock = 1'b1;
+    loop_carr_lock = 1'b1;
+    wait_state(TRACK, 10);
+    step(5);
+  endtask
+
+  task automatic drop_lock();
+    loop_code_lock = 1'b0;
+    step();
+    loop_carr_lock = 1'b0;
+  endtask
+
+  // one cycle of an illegal value in a state register, written from here
+  task automatic inject_state(logic [2:0] value);
+    u_dut.state_q = value;
+    #1;
+    if (!seq_illegal) fail("illegal state not flagged");
+    step();
+    if (seq_illegal) fail("illegal flag longer than a cycle");
+    if (seq_state != IDLE) fail("illegal state did not return to IDLE");
+  endtask
+
+  task automatic inject_handshake();
+    u_dut.hs_q = 2'd3;
+    #1;
+    if (!seq_illegal) fail("illegal handshake not flagged");
+    step();
+    if (seq_state != IDLE) fail("illegal handshake did not return to IDLE");
+  endtask
+
+  task automatic fault_pulse();
+    restart_seen = 1'b1;
+    core_fault   = 1'b1;
+    step();
+    core_fault = 1'b0;
+    if (!seq_abort && !core_abort_ack) fail("fault did not abort");
+  endtask
+
   int holdoff_seen;
 
   initial begin
@@ -423,6 +544,167 @@ module tb_chan_seq;
     step(5);
     if (seq_state != IDLE || seq_fll_req) fail("disable did not stay in IDLE");
 
+
+    // every route into WEAK_SEARCH, below and at SF 2,046
+    foreach (sf_case[i]) begin
+      reg_sf = sf_case[i];
+      weak_open = (reg_sf >= 2046);
+      reg_fll_update_limit = 8'd5;
+      reg_enable = 1'b1;
+
+      // select WEAK, frequency lock
+      reg_acq_sel = 2'd2;
+      reg_weak_fallback = 1'b0;
+      restart_channel();
+      repeat (2) fll_update(1'b1);
+      fqa_upd_valid = 1'b1;
+      fqa_upd_in_bound = 1'b1;
+      step();
+      fqa_upd_valid = 1'b0;
+      expect_next(FREQ_ACQ, weak_open ? WEAK_SEARCH : CODE_SEARCH, "select WEAK after lock");
+
+      // select WEAK, loss of lock in TRACK after a weak acquisition
+      reg_sf = 15'd2046;
+      restart_channel();
+      repeat (3) fll_update(1'b1);
+      wait_state(WEAK_SEARCH, 50);
+      weak_handoff(1'b1, 10'd700, 8'd128, 32'h0123_4567);
+      lock_to_track();
+      reg_sf = sf_case[i];
+      drop_lock();
+      expect_next(TRACK, weak_open ? WEAK_SEARCH : FREQ_ACQ, "select WEAK after loss of lock");
+      if (weak_open) begin
+        weak_handoff(1'b0, 10'd0, 8'd0, 32'd0);
+        check_timed_exit(HOLDOFF, WEAK_SEARCH, L_HOLDOFF, TICK_LOG2);
+      end
+
+      // select WEAK, HOLDOFF after the update limit
+      restart_channel();
+      repeat (4) fll_update(1'b0);
+      fqa_upd_valid = 1'b1;
+      fqa_upd_in_bound = 1'b0;
+      step();
+      fqa_upd_valid = 1'b0;
+      expect_next(FREQ_ACQ, HOLDOFF, "update limit without fallback");
+      expect_next(HOLDOFF, weak_open ? WEAK_SEARCH : FREQ_ACQ, "select WEAK after HOLDOFF", 2000);
+
+      // fallback after the update limit
+      reg_acq_sel = 2'd1;
+      reg_weak_fallback = 1'b1;
+      restart_channel();
+      repeat (4) fll_update(1'b0);
+      fqa_upd_valid = 1'b1;
+      fqa_upd_in_bound = 1'b0;
+      step();
+      fqa_upd_valid = 1'b0;
+      expect_next(FREQ_ACQ, weak_open ? WEAK_SEARCH : HOLDOFF, "fallback after the update limit");
+
+      // fallback after a failed N-segment search
+      restart_channel();
+      repeat (3) fll_update(1'b1);
+      wait_state(CODE_SEARCH, 50);
+      search_done(1'b0, 10'd0, 8'd0, d);
+      if (!seq_search_fail) fail("search failure before the fallback not reported");
+      expect_next(CODE_SEARCH, weak_open ? WEAK_SEARCH : FREQ_ACQ,
+                  "fallback after a failed search");
+
+      // LAST after a weak acquisition, loss of lock in TRACK and pull-in timeout
+      reg_acq_sel = 2'd0;
+      reg_sf = 15'd2046;
+      restart_channel();
+      repeat (5) fll_update(1'b0);
+      wait_state(WEAK_SEARCH, 50);
+      weak_handoff(1'b1, 10'd3, 8'd0, 32'hFFFF_0001);
+      lock_to_track();
+      reg_sf = sf_case[i];
+      drop_lock();
+      expect_next(TRACK, weak_open ? WEAK_SEARCH : FREQ_ACQ, "LAST after loss of lock");
+      reg_sf = 15'd2046;
+      settle();
+      if (seq_state == FREQ_ACQ) begin
+        repeat (5) fll_update(1'b0);
+        wait_state(WEAK_SEARCH, 50);
+      end
+      weak_handoff(1'b1, 10'd1000, 8'd1, 32'hFFFF_0002);
+      reg_sf = sf_case[i];
+      check_timed_exit(PULL_IN, weak_open ? WEAK_SEARCH : FREQ_ACQ, L_PULL_IN, TICK_LOG2);
+      if (seq_state != (weak_open ? WEAK_SEARCH : FREQ_ACQ)) fail("LAST after pull-in timeout");
+      else $display("LAST after pull-in timeout at SF %0d: state %0d", reg_sf, seq_state);
+    end
+
+    // a build without the weak search never enters it
+    reg_sf = 15'd30690;
+    reg_weak_en = 1'b0;
+    reg_acq_sel = 2'd2;
+    reg_weak_fallback = 1'b1;
+    restart_channel();
+    repeat (3) fll_update(1'b1);
+    expect_next(FREQ_ACQ, CODE_SEARCH, "select WEAK without the weak search");
+    reg_weak_en = 1'b1;
+    reg_weak_fallback = 1'b0;
+    reg_acq_sel = 2'd0;
+
+    // a job lost by a shared unit restarts the channel in every job state
+    restart_channel();
+    fault_pulse();
+    settle();
+    if (seq_state != FREQ_ACQ) fail("fault in FREQ_ACQ did not restart it");
+    if (seq_dop_set_valid) step();
+    settle();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    settle();
+    fault_pulse();
+    if (seq_state != FREQ_ACQ) fail("fault in CODE_SEARCH did not restart");
+    settle();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    search_done(1'b1, 10'd77, 8'd0, d);
+    settle();
+    d = evt_loss;
+    fault_pulse();
+    if (seq_state != FREQ_ACQ || evt_loss != d + 1) fail("fault in PULL_IN did not restart");
+    settle();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    search_done(1'b1, 10'd77, 8'd0, d);
+    lock_to_track();
+    fault_pulse();
+    if (seq_state != FREQ_ACQ) fail("fault in TRACK did not restart");
+    settle();
+    reg_acq_sel = 2'd2;
+    repeat (3) fll_update(1'b1);
+    wait_state(WEAK_SEARCH, 50);
+    settle();
+    fault_pulse();
+    if (seq_state != WEAK_SEARCH) fail("fault in WEAK_SEARCH did not restart it");
+    settle();
+    weak_handoff(1'b1, 10'd9, 8'd0, 32'd5);
+    reg_acq_sel  = 2'd1;
+
+    // illegal values in the state and handshake registers
+    illegal_seen = 0;
+    restart_channel();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    settle();
+    d = aborts;
+    inject_state(3'd7);
+    settle();
+    if (aborts != d + 1) fail("illegal state did not run the abort");
+    wait_state(FREQ_ACQ, 20);
+    settle();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    search_done(1'b1, 10'd500, 8'd0, d);
+    lock_to_track();
+    inject_handshake();
+    settle();
+    wait_state(FREQ_ACQ, 20);
+    settle();
+    if (illegal_seen != 2) fail($sformatf("%0d illegal pulses, expected 2", illegal_seen));
+    restart_seen = 1'b0;
+
     if (aborts < 10) fail($sformatf("only %0d abort handshakes", aborts));
     foreach (centre_from[from]) begin
       if (from inside {IDLE, FREQ_ACQ, CODE_SEARCH, PULL_IN, TRACK, HOLDOFF} && centre_from[from] == 0)
@@ -440,7 +722,12 @@ module tb_chan_seq;
   end
 
   // centre set on every acquisition entry, with a new centre after each one
-  int centre_from[7];
+  int centre_from[8];
+  logic [14:0] sf_case[2] = '{15'd2045, 15'd2046};
+  logic weak_open;
+  logic restart_seen = 1'b0;
+  int illegal_seen = 0;
+  always @(posedge clk) if (seq_illegal) illegal_seen++;
   int resume_from_track;
   logic [2:0] state_prev;
   logic [31:0] centre_prev;
@@ -457,7 +744,7 @@ module tb_chan_seq;
         fail($sformatf("entry %0d -> %0d without the centre set", state_prev, seq_state));
       centre_from[state_prev]++;
       reg_dop_centre <= $urandom();
-    end else if (set_seen && !(state_prev == WEAK_SEARCH && seq_state == PULL_IN)) begin
+    end else if (set_seen && !(state_prev == WEAK_SEARCH && seq_state == PULL_IN) && !restart_seen) begin
       fail($sformatf("Doppler set outside an acquisition entry, %0d -> %0d", state_prev, seq_state
            ));
     end

@@ -56,6 +56,8 @@ module tb_ddc;
       .loop_dop_word(loop_dop_word),
       .seq_dop_set_valid(seq_dop_set_valid),
       .seq_dop_set_word(seq_dop_set_word),
+      .weak_dop_set_valid(1'b0),
+      .weak_dop_set_word(32'd0),
       .trk_early_stb(stb[0]),
       .trk_prompt_stb(stb[1]),
       .trk_late_stb(stb[2]),

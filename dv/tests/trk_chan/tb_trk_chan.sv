@@ -73,6 +73,7 @@ module tb_trk_chan;
       .reg_g2_init(reg_g2_init),
       .reg_spacing(reg_spacing),
       .reg_dump_len(reg_dump_len),
+      .seq_half_chip(1'b0),
       .loop_code_valid(loop_code_valid),
       .loop_code_offset(loop_code_offset),
       .seq_slew_valid(seq_slew_valid),

@@ -75,6 +75,7 @@ module tb_trk_srst;
       .reg_g2_init(reg_g2_init),
       .reg_spacing(reg_spacing),
       .reg_dump_len(reg_dump_len),
+      .seq_half_chip(1'b0),
       .loop_code_valid(loop_code_valid),
       .loop_code_offset(loop_code_offset),
       .seq_slew_valid(seq_slew_valid),
@@ -600,7 +601,8 @@ module tb_trk_srst;
 
     $display("soft resets %0d (%0d mid-dump), first dumps checked %0d, dumps %0d (values %0d)",
              RESETS, midump_resets, first_checks, dump_checks, dump_values);
-    if (errors == 0 && first_checks == RESETS && midump_resets == RESETS / 3) $display("TEST PASSED");
+    if (errors == 0 && first_checks == RESETS && midump_resets == RESETS / 3)
+      $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
   end
