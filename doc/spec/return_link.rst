@@ -1,5 +1,511 @@
 Return link
 ===========
 
-The return-link modulator is not built yet. Its registers are given in the
-interface section above.
+The return-link modulator (``gb_tx_mod``) sends AOS transfer frames to the
+ground on a spread BPSK signal. Software writes whole frames, FECF included,
+into a two-slot frame FIFO over APB. The modulator puts the ASM in front of
+every frame, sends an idle frame whenever no data frame is waiting, runs the
+bit stream through the same rate 1/2, K = 7 convolutional code that the
+receive decoder undoes, spreads every coded symbol over SF chips of its own
+Gold code and puts one BPSK sample per clock on ``dac_i``. Its code NCO can
+be slaved to a receive channel, so the ground measures the two-way range from
+the transmitted code phase.
+
+Everything after the FIFO runs at the symbol rate or slower, so one bit-serial
+datapath does it. At SF 12 a coded symbol lasts 12 chips, about 320 cycles,
+and at SF 30,690 about 819,000 cycles.
+
+We number cycles as the front-end specification does, and the DAC sample of
+cycle *s* is the value on ``dac_i`` during cycle *s*.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``reg_tx_ctrl``
+     - in
+     - 5
+     - ``TX_CTRL``: [0] ENABLE, [1] SRST, [3] SLAVE_EN, [4] SLAVE_CH
+       (bit 2 is not used here)
+   * - ``reg_tx_sf``, ``reg_tx_frame_len``
+     - in
+     - 15, 11
+     - active ``TX_SF`` and ``TX_FRAME``
+   * - ``reg_tx_code_taps``, ``reg_tx_code_init``
+     - in
+     - 32, 32
+     - G1 in bits 9:0, G2 in bits 25:16, as for the receive code
+   * - ``reg_tx_amp``
+     - in
+     - 11
+     - DAC amplitude A
+   * - ``reg_code_fcw``
+     - in
+     - 32
+     - nominal code rate word, used until the first slaved cycle
+   * - ``reg_tx_wr_valid``, ``reg_tx_wr_data``
+     - in
+     - 1, 32
+     - FIFO write, only in a cycle with ``tx_wr_ready`` high
+   * - ``tx_wr_ready``
+     - out
+     - 1
+     - a write in this cycle is taken
+   * - ``trk_code_chip``, ``trk_code_frac``, ``trk_code_epoch``
+     - in
+     - 10, 32, 32
+     - code phase of the slave channel (the epoch count is not used)
+   * - ``loop_code_offset``
+     - in
+     - 32
+     - not used, because the rate is taken from the phase
+   * - ``seq_track``, ``loop_code_lock``
+     - in
+     - 1, 1
+     - slave channel in TRACK, and its code lock
+   * - ``tx_frame_boundary``
+     - out
+     - 1
+     - a commit of ``TX_SF`` and ``TX_FRAME`` may be applied at the end of
+       this cycle
+   * - ``tx_status``
+     - out
+     - 32
+     - ``TX_STATUS`` with bit 3 at 0
+   * - ``tx_evt_frame``, ``tx_evt_idle``, ``tx_evt_slot_free``
+     - out
+     - 1
+     - one-cycle pulses, see "Frame events"
+   * - ``dac_i``, ``dac_q``
+     - out
+     - 12
+     - two's complement samples
+   * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
+     - out
+     - 10, 32, 32, 1
+     - transmit code phase and slave flag
+   * - ``tx_illegal``
+     - out
+     - 1
+     - upset check pulse
+
+The core selects ``trk_code_chip``, ``trk_code_frac``, ``trk_code_epoch``,
+``loop_code_offset``, ``seq_track`` and ``loop_code_lock`` of channel
+``TX_CTRL.SLAVE_CH`` (always channel 0 in the small build) with a plain
+multiplexer, without a register, so they reach the modulator in the cycle
+they describe. The delay below counts on that.
+
+TX frame FIFO
+-------------
+
+The FIFO has two slots of 1,024 bytes in one single-port RAM of 512 words of
+32 bits (``gb_ram_sp``). Slot *j* takes words 256 *j* to 256 *j* + 255.
+
+Frame length
+~~~~~~~~~~~~
+
+The frame length ``L`` in bytes is ``TX_FRAME`` clamped to 8 .. 1,024, as in
+the receiver. It counts the 6-byte AOS header and the 2-byte FECF and not the
+ASM. A frame takes ``W = ceil(L / 4)`` words.
+
+Writing a frame
+~~~~~~~~~~~~~~~
+
+Software writes a frame word by word at ``TX_FIFO_DATA``, first word first.
+Frame byte ``k`` is bits ``8(k mod 4) + 7 .. 8(k mod 4)`` of word
+``floor(k / 4)``, the byte order of the receive frame buffer. Lanes past the
+end of the frame in the last word are not sent. The FIFO keeps a write slot
+and a count of the words written into it. A write taken in a cycle stores the
+word at that count. When the count then reaches ``W`` for the active
+``TX_FRAME``, the frame is complete: the slot is marked full, it keeps the
+length ``L`` it was completed with, the write slot moves to the other slot
+and the count returns to 0. A full slot is sent with its own ``L`` even if
+``TX_FRAME`` changes meanwhile.
+
+``tx_wr_ready`` is high when the modulator is out of reset (hard or soft, and
+not in the first cycle after a hard reset) and the write slot is not full. A
+write with ``tx_wr_ready`` low is not taken. The register block then drops
+the word and counts it in ``TX_CNT_REFUSED``, and the interface section
+gives the APB response. Because the write slot is never full while it is
+being filled, only the first word of a frame can be refused for want of
+room, so a refused frame is refused whole as long as software retries the
+same word. For example, with two frames waiting, the first word of a third
+frame is refused until the frame in the read slot has been sent.
+
+Reading a frame
+~~~~~~~~~~~~~~~
+
+The modulator reads the slots in turn, starting with slot 0 after a reset.
+The read of a word waits while the port is taken by a write, and APB writes
+leave at least one free cycle between them, so every read completes within
+two cycles, far ahead of the bit that needs it. Words are read once, and the
+RAM keeps the last word read on its output.
+
+Bit stream
+----------
+
+The modulator sends frames back to back, each one the 32 bits of the ASM
+0x1ACFFC1D, most significant bit first, and then the ``8L`` bits of the frame,
+each byte most significant bit first. Bit ``b`` of the frame (0 .. 8L-1) is
+bit ``7 - (b mod 8)`` of frame byte ``floor(b / 8)``.
+
+At the start of every frame the modulator decides what it sends: the frame
+in the read slot if that slot is full, and otherwise an idle frame. The read
+slot moves to the other slot when a data frame ends. The
+decision is made in the cycle before the frame's first chip, so a frame
+completed by a write in that cycle waits for the next frame. A data frame and
+an idle frame therefore change places only between frames, and a frame is
+never cut short except by a reset or an upset of the control state.
+
+Idle frame
+~~~~~~~~~~
+
+An idle frame has the active length ``L`` and these bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - value
+     - meaning
+   * - 0, 1
+     - 0x40, 0x3F
+     - version 01 (AOS), spacecraft ID 0, VCID 63 (idle)
+   * - 2 .. 4
+     - 0x00
+     - VC frame count 0
+   * - 5
+     - 0x00
+     - signalling field
+   * - 6 .. L-3
+     - 0x55
+     - idle data
+   * - L-2, L-1
+     - FECF
+     - CRC-16 of bytes 0 .. L-3, high byte first
+
+The FECF is the CRC of the back-end specification (polynomial 0x1021,
+initial value 0xFFFF, no reflection, no final inversion). The modulator
+computes it bit by bit as it sends the idle frame, so an idle frame always
+passes the CRC check. For ``L = 8`` the frame is the header and the FECF,
+0x40 0x3F 0x00 0x00 0x00 0x00 and then the CRC of those six bytes. The
+ground tells idle frames from data by VCID 63. A data frame is sent exactly
+as written, so software computes its FECF.
+
+Convolutional code
+~~~~~~~~~~~~~~~~~~
+
+Every bit of the stream, ASM included, is encoded with the code of the
+back-end specification, "Code and trellis". With ``b[k]`` the bit and
+``u = b[k]*64 + b[k-1]*32 + ... + b[k-6]``, bit k gives two channel symbols
+in this order: first ``parity(u AND 0x79)`` (G1, 171 octal), then
+``NOT parity(u AND 0x5B)`` (G2, 133 octal, inverted). The encoder state holds
+the last six bits. It is all zeros after a hard or soft reset and then runs
+on across frames, idle frames and pauses of the transmitter, and nothing else
+clears it. The receive decoder assumes no starting state and frame sync
+resolves the polarity, so neither matters to a receiver.
+
+Symbols and chips
+-----------------
+
+A channel symbol lasts SF chips, with SF the active ``TX_SF`` clamped to
+12 .. 30,690. Symbol boundaries fall on chip boundaries. The modulator counts
+the chips of the current symbol from 0, and the symbol ends with its chip
+SF - 1, so the next chip starts the next symbol. The first symbol of a frame
+is the G1 symbol of ASM bit 0.
+
+Chip value and DAC sample
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Chip ``n`` of a symbol ``d`` carries ``v = c(n) XOR d``, with ``c(n)`` the
+code bit of code index ``n``. While frames are sent, the DAC sample of cycle
+*s + 1* is ``+A`` for ``v = 0`` and ``-A`` for ``v = 1``, where ``A`` is
+``TX_AMP`` (0 .. 2,047) in cycle *s* and ``v`` belongs to the chip of the
+code phase of cycle *s*. So code bit 0 and channel bit 0 are both +1, as the
+receiver expects. While no frame is sent, ``dac_i`` is 0. ``dac_q`` is always
+0, because BPSK puts everything on I and the DAC pair is driven at mid-scale
+on Q.
+
+Start, stop and frame boundaries
+--------------------------------
+
+The transmitter starts when ``TX_CTRL.ENABLE`` is 1 outside reset. The first
+frame then begins with the next transmit code epoch, so its first chip is
+chip 0 of the code. It stops at the end of a frame if ``ENABLE`` is 0 in the
+frame's last cycle, so clearing ``ENABLE`` never cuts a frame. Frames written
+while the transmitter is stopped wait in the FIFO. The code NCO runs whether
+or not frames are sent, so the code phase stays continuous and slaved across
+a pause.
+
+The next frame starts with the chip after the last chip of a frame's last
+symbol. ``tx_frame_boundary`` is high in the first cycle of every frame (the
+cycle whose code phase is the frame's first chip), and in every cycle in
+which no frame is being sent, in reset included. The register block copies a
+pending ``TX_SF`` and ``TX_FRAME`` commit at the end of such a cycle and at
+no other time, so the new values take effect from the next cycle. Clearing
+``ENABLE`` lets the frame in progress finish, so the flag, not ``ENABLE``,
+says when a commit is safe. A commit in the first cycle of a
+frame therefore applies to that whole frame: its symbols have the new SF
+(the first symbol ends at least 12 chips later), and an idle frame takes the
+new ``L``. No other commit can reach a frame in progress.
+
+Frame events
+~~~~~~~~~~~~
+
+When a frame's last symbol ends, one pulse is given in the following cycle
+(the first cycle of the next frame, or the first cycle after the stop):
+``tx_evt_idle`` for an idle frame, and ``tx_evt_frame`` together with
+``tx_evt_slot_free`` for a data frame, whose slot is then free.
+``tx_evt_frame`` and ``tx_evt_idle`` are counted in ``TX_CNT_FRAMES`` and
+``TX_CNT_IDLE``, and ``tx_evt_slot_free`` raises the ``TX_SLOT_FREE``
+interrupt. A frame ended by a reset or by an upset gives no
+event.
+
+Code generator
+--------------
+
+The Gold code is built exactly as the receive code of the front-end
+specification, "Gold code", from the two 10-stage LFSRs with the taps and
+initial states of ``TX_CODE_TAPS`` and ``TX_CODE_INIT``. Their reset values
+(taps 0x204 and 0x3A6, initial states 0x3FF and 0x155) give a code of the
+same family as the uplink's but not the same code. Chip 0 is the output with
+both LFSRs in their initial states. In every cycle whose next chip index is
+0 both LFSRs are loaded with the initial states, so they hold them
+throughout chip 0, and at every other chip start they step once. This reload
+at every transmit code epoch repairs any upset of the LFSRs within one code
+period. New taps apply from the next chip and new initial states from the
+next epoch, so software should change them only while the return link is
+stopped or in soft reset.
+
+Code NCO
+--------
+
+The transmit code phase is a chip index ``n`` (0 .. 1,022), a 32-bit
+fraction ``f`` and a 32-bit epoch count ``E``, all 0 after reset, with the
+units of the receive code NCO (chips, 2^-32 chip per sample for the rate). In
+every cycle
+
+``f' = f + step``, carry ``k = floor(f' / 2^32)`` (0 or 1)
+
+``n = (n + k) mod 1023``, ``E = E + 1`` when ``n`` wraps to 0,
+``f = f' mod 2^32``
+
+The step is below one chip, so a chip lasts at least one cycle. A cycle whose
+phase has a new chip index is a chip start, and the DAC sample of the next
+cycle is the first sample of that chip. ``tx_code_chip``, ``tx_code_frac``
+and ``tx_code_epoch`` show ``n``, ``f`` and ``E`` of the current cycle, the
+phase of the DAC sample of the next cycle. ``E`` is never reloaded except by
+a reset.
+
+The step of cycle *s* is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - mode in cycle *s*
+     - step
+   * - slaved (``M(s)``, below)
+     - ``r(s) + c(s)``
+   * - freewheel, a rate held
+     - the held rate ``H``, the majority of its three copies
+   * - freewheel, no rate held since reset
+     - ``reg_code_fcw`` of cycle *s*
+
+Turnaround ranging
+------------------
+
+Slave condition
+~~~~~~~~~~~~~~~
+
+The slave request ``q(s)`` is 1 in a cycle in which the modulator is out of
+reset, ``TX_CTRL.SLAVE_EN`` is 1, ``seq_track`` is 1, ``loop_code_lock`` is 1
+and ``TX_CTRL.SLAVE_CH`` is the same as in the cycle before (taken as 0
+before the first cycle after a hard reset). The modulator
+is in slaved mode in cycle *s*, ``M(s)``, when ``q(s-1)`` and ``q(s-2)`` are
+both 1. In TRACK the receive code NCO takes no slews, so the phase moves
+only by its rate in those cycles.
+
+With ``n_r`` and ``f_r`` the receive chip index and fraction on the inputs,
+the modulator registers them twice and forms in cycle *s*:
+
+* the target phase ``T(s) = (n_T, f_T) = (n_r(s-2), f_r(s-2))``,
+* the receive rate ``r(s) = (f_r(s-1) - f_r(s-2)) mod 2^32``, which is the
+  receive step from cycle *s-2* to *s-1*, so ``T(s+1) = T(s) + r(s)``,
+* the phase error ``e(s) = ((d + 512·2^32) mod (1023·2^32)) - 512·2^32``
+  with ``d = (n_T - n)·2^32 + (f_T - f)``, the signed distance from the
+  transmit phase to the target, in -512 .. +511 chips, so the shorter way
+  round the code,
+* the correction ``c(s)``, 0 after reset, with
+  ``c(s+1) = clamp(e(s) - c(s), -B, +B)`` when ``M(s+1)`` is 1 and
+  ``B <= r(s+1) <= 2^32 - 1 - B``, and ``c(s+1) = 0`` otherwise.
+  ``B = 65,536`` (2^-16 chip per sample).
+
+The rate condition keeps the slaved step inside 0 .. 2^32 - 1 without a
+clamp. It only stops the steering at receive rates below 1,250 chip/s or
+within 1/65,536 chip of one chip per sample, which no link uses.
+
+Because ``e(s+1) = e(s) - c(s)`` in slaved mode, the correction is the error
+still to remove after the one in flight, and the transmit phase closes the
+error at ``B`` per cycle and then lands on the target exactly. Once
+``e = 0`` the step equals ``r`` and the transmit phase stays on ``T(s)``,
+the receive phase of two cycles before, in every later slaved cycle, whatever
+the receive rate does.
+
+The step differs from the receive rate by at most ``B`` in every slaved
+cycle, which is 1/65,536 chip per sample, 1,250 chip/s or about 407 ppm of
+the nominal chip rate, within the code Doppler a ground receiver tracks
+anyway. The longest way back, 512 chips, takes 2^25 cycles (0.41 s). The
+phase never jumps: it moves only by the step, which is always a rate.
+
+Turnaround delay
+~~~~~~~~~~~~~~~~
+
+The receive code phase on the inputs in cycle *s* is the phase of ADC
+sample *s* at the pins, with latency 0 (front-end specification, "Phase
+outputs and their latency"). When slaved with ``e = 0``, the transmit phase
+of cycle *s + 2* is the receive phase of cycle *s*, and it modulates the DAC
+sample of cycle *s + 3*. So the
+return link's code, its chip boundaries and its epochs leave the DAC pins
+exactly **3 samples** after the uplink's reach the ADC pins. For example, if
+ADC sample 1,000 is the first sample of receive chip 0, DAC sample 1,003 is
+the first sample of transmit chip 0. Any outside delay is added to this.
+
+Freewheel and relock
+~~~~~~~~~~~~~~~~~~~~
+
+In every slaved cycle the held rate copies are written with ``r(s)``, so
+``H`` is the last receive rate. When the slave condition drops (the channel
+leaves TRACK or loses code lock, ``SLAVE_EN`` is cleared or ``SLAVE_CH``
+changes) the correction is 0 from the next cycle and the NCO runs on at
+``H``. The receive phase can then jump with the search's slews, and the
+transmit phase does not follow it. When the channel is back in TRACK with
+code lock, slaved mode returns two cycles later and the error closes at the
+bounded rate as above. Before the first slaved cycle after a reset the NCO
+runs at ``reg_code_fcw``.
+
+Slave flag
+~~~~~~~~~~
+
+``tx_slaved`` in cycle *s + 1* is ``M(s)`` and ``e(s) = 0``, and
+``TX_STATUS.STEERING`` in cycle *s + 1* is ``M(s)`` and ``e(s) != 0``. So the
+flag is set only while the transmit epoch is at the stated delay from the
+receive epoch, and ranging taken with it cleared is not two-way. The
+measurement latch takes ``tx_code_*`` and ``tx_slaved`` in the same cycle,
+and the phase is that of the DAC sample one cycle later.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 62
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - SLAVED
+     - ``tx_slaved``
+   * - 1
+     - STEERING
+     - slaved mode with a phase error still being closed
+   * - 2
+     - IN_RESET
+     - the return link is in soft reset
+   * - 3
+     - COMMIT_PENDING
+     - set by the register block
+   * - 5:4
+     - FRAMES
+     - complete frames in the FIFO, the one being sent included (0 .. 2)
+   * - 6
+     - IDLE_FRAME
+     - an idle frame is being sent
+   * - 24:16
+     - WORDS
+     - words written so far into the frame being filled (0 .. 255)
+
+The other bits read 0.
+
+Reset
+-----
+
+A hard reset and the soft reset ``TX_CTRL.SRST`` do the same to the
+modulator. The soft reset is a level, held as long as software keeps the bit
+set. Either one empties the FIFO (both slots free, a partial frame thrown
+away, slot 0 next for writing and reading), stops the transmitter with
+``dac_i`` at 0, clears the encoder state, the code phase ``n``, ``f`` and
+``E``, the correction, the held rate and the slave pipeline. The code
+generators are loaded with the initial states in the first cycle out of
+reset. The register block's counters and the other units are not touched by
+the soft reset.
+
+No port takes a transfer while the logic behind it is in reset:
+``tx_wr_ready`` is low during either reset and in the first cycle after a
+hard reset, and the FIFO RAM is neither read nor written then. After the
+release the transmitter waits for ``ENABLE`` and the next transmit code
+epoch, which comes 1,023 chips after the release (about 27,300 cycles at the
+nominal rate).
+
+Upset protection
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - state
+     - protection
+   * - code generator LFSRs (``tx_gen1``, ``tx_gen2``)
+     - reloaded from ``TX_CODE_INIT`` in every cycle of chip 0, so a wrong
+       code lasts at most one code period
+   * - held rate word and its valid flag
+     - three copies each, ``tx_hold_rate_a``, ``tx_hold_rate_b``,
+       ``tx_hold_rate_c`` and ``tx_hold_valid_a``, ``tx_hold_valid_b``,
+       ``tx_hold_valid_c``. In every cycle every copy is written with the new
+       value in slaved mode and with the bitwise majority of the three
+       otherwise, and the NCO uses the majority, so one upset is outvoted at
+       once and repaired at the next edge
+   * - code epoch count
+     - three copies, ``tx_epoch_a``, ``tx_epoch_b`` and ``tx_epoch_c``, each
+       written with the majority plus the wrap in every cycle
+   * - frame state ``tx_state``
+     - legal-value check, see below
+   * - FIFO contents
+     - none, the frame's own FECF shows an upset on the ground
+   * - chip index, fraction, correction, encoder
+     - none. A phase upset while slaved is steered out at the bounded rate
+
+``tx_state`` is IDLE (0), ASM (1) or BODY (2). If it holds 3, the modulator
+gives a one-cycle ``tx_illegal`` pulse in that cycle and returns the state to
+IDLE at its end. The frame in progress is abandoned without an event, a data
+frame that was being sent stays in its slot and is sent again from the
+start, and the transmitter restarts at the next transmit code epoch. Synthesis
+must be told to keep the copies and the check, which it would otherwise
+merge and remove.
+
+Checks
+------
+
+The bound checker ``gb_tx_mod_chk`` asserts that no write is offered with
+``tx_wr_ready`` low, that no write lands in a full slot, that a pending RAM
+read completes before the bit that needs it, that the chip index stays below
+1,023 and moves by at most one per cycle, that the step stays within ``B`` of
+the receive rate in slaved mode, that ``tx_evt_slot_free`` comes only with
+``tx_evt_frame`` and never with ``tx_evt_idle``, that ``tx_wr_ready`` is low
+in soft reset, that ``dac_i`` is 0 after a cycle in soft reset or without a
+frame, that an illegal state is back at IDLE one cycle later, and that a
+disagreement between the copies of the held rate or of the epoch count is
+gone one cycle later.
