@@ -38,7 +38,9 @@ module gb_code_search #(
     output wire [31:0] srch_obs_rn,
     output wire [15:0] srch_obs_amag,
     output wire srch_obs_hit,
-    output wire [NCH-1:0] srch_abort_ack
+    output wire [NCH-1:0] srch_abort_ack,
+    output wire srch_illegal,
+    output wire [NCH-1:0] srch_fault
 );
   // The shared header is included whole, so most of its names are unused.
   // verilator lint_off UNUSEDPARAM
@@ -96,15 +98,28 @@ module gb_code_search #(
   reg [THETA_W-1:0] srch_cfg_theta;
   reg [CHIP_W-1:0] srch_cfg_start;
 
+  // Legal-value check. The busy flag must agree with the state, because a
+  // busy flag lost in a pass stops the chip strobes and the pass never ends.
+  // The phase takes every value of its two bits, and the correlator and chain
+  // are cleared at every job start, so neither needs a check.
+  wire srch_state_serving = (srch_state == ST_LOAD) || (srch_state == ST_FIRST) ||
+                            (srch_state == ST_PASS);
+  wire srch_state_known = srch_state_serving || (srch_state == ST_IDLE) || (srch_state == ST_GAP);
+  wire srch_cur_known = ({1'b0, srch_cur} < NCH[CH_W:0]);
+  wire srch_last_known = ({1'b0, srch_last} < NCH[CH_W:0]);
+  wire srch_state_bad = !srch_state_known || (srch_busy != srch_state_serving) ||
+                        !srch_cur_known || !srch_last_known;
+
   // served channel
   wire srch_abort_cur = srch_busy && seq_abort[ch_entry(srch_cur)];
-  wire srch_chip_strobe = srch_busy && trk_chip_valid[ch_entry(srch_cur)] && !srch_abort_cur;
+  wire srch_stop = srch_abort_cur || srch_state_bad;
+  wire srch_chip_strobe = srch_busy && trk_chip_valid[ch_entry(srch_cur)] && !srch_stop;
   wire [3:0] srch_chip_i = trk_chip_i[ch_entry(srch_cur)*4+:4];
   wire [3:0] srch_chip_q = trk_chip_q[ch_entry(srch_cur)*4+:4];
   wire [CHIP_W-1:0] srch_chip_index = trk_chip_index[ch_entry(srch_cur)*CHIP_W+:CHIP_W];
   wire srch_code_strobe = (srch_state == ST_LOAD) && trk_code_valid[ch_entry(
       srch_cur
-  )] && !srch_abort_cur;
+  )] && !srch_stop;
 
   // round-robin pick, channel 0 first after reset
   reg srch_pick;
@@ -131,7 +146,7 @@ module gb_code_search #(
     if (srch_state != ST_IDLE) srch_pick = 1'b0;
   end
 
-  wire srch_clear = srch_pick || srch_abort_cur;
+  wire srch_clear = srch_pick || srch_stop;
   wire [2:0] srch_pick_nlog2 = reg_srch_nlog2[ch_entry(srch_pick_ch)*3+:3];
 
   // correlator and chain
@@ -390,10 +405,12 @@ module gb_code_search #(
       srch_code_req_r  <= 1'b0;
       srch_obs_valid_r <= 1'b0;
 
-      if (srch_abort_cur) begin
+      if (srch_stop) begin
         srch_state <= ST_IDLE;
         srch_busy  <= 1'b0;
         srch_phase <= PH_SCAN;
+        if (!srch_cur_known) srch_cur <= {CH_W{1'b0}};
+        if (!srch_last_known) srch_last <= NCH[CH_W-1:0] - 1'b1;
       end else begin
         case (srch_state)
           ST_IDLE: begin
@@ -540,8 +557,11 @@ module gb_code_search #(
       assign srch_code_req[ch] = srch_code_req_r && srch_is_cur;
       assign srch_slew_valid[ch] = srch_slew_now && srch_is_cur;
       assign srch_done[ch] = srch_finish && srch_is_cur;
+      assign srch_fault[ch] = srch_state_bad && (srch_is_cur || !srch_cur_known) && seq_srch_req[ch];
     end
   endgenerate
+
+  assign srch_illegal = srch_state_bad;
 
   assign srch_abort_ack = srch_ack_r;
   assign srch_code_start = srch_cfg_start;

@@ -45,7 +45,9 @@ module gb_frame_sync #(
     output wire [NCH-1:0] fsy_evt_drop_slot,
     output wire [NCH-1:0] fsy_evt_drop_lock,
     output wire [NCH-1:0] fsy_evt_drop_fail,
-    output wire [NCH-1:0] fsy_abort_ack
+    output wire [NCH-1:0] fsy_abort_ack,
+    output wire fsy_illegal,
+    output wire [NCH-1:0] fsy_fault
 );
 
   // The shared header carries every unit's widths, most unused here.
@@ -131,8 +133,28 @@ module gb_frame_sync #(
   reg [LEN_W-1:0] slot_bytes[0:2*NCH-1];
 
   wire [NCH-1:0] fsy_restart;
+  wire [NCH-1:0] fsy_ctx_bad;
 
-  assign fsy_restart = reg_commit_apply | seq_abort | ~seq_track;
+  // A context found illegal restarts its channel as a loss of lock does.
+  assign fsy_restart = reg_commit_apply | seq_abort | ~seq_track | fsy_ctx_bad;
+
+  // Legal-value check of each context. Besides the state code, the fill,
+  // the frame length and the bit count have ranges that the update keeps,
+  // and a frame is only open outside the marker search.
+  genvar check_g;
+  generate
+    for (check_g = 0; check_g < NCH; check_g = check_g + 1) begin : g_check
+      wire [LEN_W+2:0] bit_end = {ctx_len[check_g], 3'b000};
+      wire state_bad = (ctx_state[check_g] == 2'd3);
+      wire fill_bad = (ctx_fill[check_g] > 6'd32);
+      wire len_bad = (ctx_len[check_g] < LEN_MIN) || (ctx_len[check_g] > LEN_MAX);
+      wire frame_bad = ctx_in_frame[check_g] &&
+                       ((ctx_state[check_g] == ST_SEARCH) || ({1'b0, ctx_bit[check_g]} >= bit_end));
+      wire marker_bad = !ctx_in_frame[check_g] && (ctx_state[check_g] != ST_SEARCH) &&
+                        (ctx_bit[check_g][BIT_W-1:5] != {(BIT_W - 5) {1'b0}});
+      assign fsy_ctx_bad[check_g] = state_bad || fill_bad || len_bad || frame_bad || marker_bad;
+    end
+  endgenerate
 
   function [ERR_W-1:0] popcount32;
     input [31:0] value;
@@ -342,6 +364,7 @@ module gb_frame_sync #(
           ctx_fill[chan] <= {FILL_W{1'b0}};
           ctx_shift[chan] <= 32'd0;
           ctx_bit[chan] <= {BIT_W{1'b0}};
+          ctx_len[chan] <= LEN_MIN;
           ctx_miss[chan] <= {MISS_W{1'b0}};
           ctx_has_slot[chan] <= 1'b0;
         end else if (cur_active && cur == chan[0:0]) begin
@@ -568,5 +591,7 @@ module gb_frame_sync #(
   assign fsy_evt_drop_lock = evt_drop_lock;
   assign fsy_evt_drop_fail = evt_drop_fail;
   assign fsy_abort_ack = abort_ack;
+  assign fsy_illegal = |fsy_ctx_bad;
+  assign fsy_fault = fsy_ctx_bad;
 
 endmodule

@@ -41,7 +41,9 @@ module gb_freq_acq #(
     output wire [NCH-1:0] fqa_upd_valid,
     output wire fqa_upd_in_bound,
     output wire [31:0] fqa_upd_estimate,
-    output wire [NCH-1:0] fqa_abort_ack
+    output wire [NCH-1:0] fqa_abort_ack,
+    output wire fqa_illegal,
+    output wire [NCH-1:0] fqa_fault
 );
 
   localparam FQ_W = 16;
@@ -93,6 +95,7 @@ module gb_freq_acq #(
   reg [PEAK_LOG2_W-1:0] fqa_peak_log2;
 
   wire fqa_abort = seq_abort[ch_entry(fqa_chan)];
+  wire fqa_state_bad;
   wire fqa_busy = (fqa_state != ST_IDLE);
   wire fqa_kill = fqa_busy && fqa_abort;
   wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[ch_entry(fft_grant_chan)];
@@ -100,7 +103,7 @@ module gb_freq_acq #(
   // capture: square, round, clamp
   reg [ADDR_W:0] cap_taken;
   reg [ADDR_W-1:0] cap_written;
-  wire cap_in_valid = (fqa_state == ST_CAPTURE) && !cap_taken[ADDR_W] && ddc_fq_valid[ch_entry(
+  wire cap_in_valid = (fqa_state == ST_CAPTURE) && !fqa_state_bad && !cap_taken[ADDR_W] && ddc_fq_valid[ch_entry(
       fqa_chan
   )];
   wire signed [FQ_W-1:0] cap_i = ddc_fq_i[ch_entry(fqa_chan)*FQ_W+:FQ_W];
@@ -148,7 +151,7 @@ module gb_freq_acq #(
   // bin reads
   reg [ADDR_W:0] rd_issued;
   reg [ADDR_W:0] rd_returned;
-  wire rd_issue = (fqa_state == ST_SEARCH) && !rd_issued[ADDR_W];
+  wire rd_issue = (fqa_state == ST_SEARCH) && !fqa_state_bad && !rd_issued[ADDR_W];
 
   assign fqa_rd_valid = rd_issue;
   assign fqa_rd_addr  = rd_issued[ADDR_W-1:0];
@@ -231,10 +234,28 @@ module gb_freq_acq #(
   reg up_upd_pulse;
   reg [NCH-1:0] up_abort_ack;
 
+  // Legal-value check. Every code of the state register names a state, so
+  // the check holds the state against a job flag and the job counters
+  // instead: a state entered by an upset would wait for a capture, transform
+  // or read that was never started, and the FFT engine would stay owned.
+  reg fqa_job;
+  wire fqa_chan_known = ({1'b0, fqa_chan} < NCH[CHAN_W:0]);
+  wire fqa_job_bad = (fqa_state != ST_IDLE) != fqa_job;
+  wire fqa_capture_bad = (fqa_state == ST_CAPTURE) && cap_taken[ADDR_W] &&
+                         !(&cap_written[ADDR_W-1:2]);
+  wire fqa_xform_bad = ((fqa_state == ST_START) || (fqa_state == ST_XFORM)) &&
+                       (!cap_taken[ADDR_W] || (rd_issued != {(ADDR_W + 1) {1'b0}}));
+  wire fqa_search_bad = (fqa_state == ST_SEARCH) && (!cap_taken[ADDR_W] ||
+                        (rd_returned[ADDR_W] && !pow_valid_s1 && !pk_final));
+  assign fqa_state_bad = fqa_job_bad || fqa_capture_bad || fqa_xform_bad || fqa_search_bad ||
+                       !fqa_chan_known;
+  wire fqa_stop = fqa_kill || fqa_state_bad;
+
   // control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fqa_state <= ST_IDLE;
+      fqa_job <= 1'b0;
       fqa_chan <= 1'b0;
       fqa_weight <= {WEIGHT_W{1'b0}};
       fqa_bound <= {BOUND_W{1'b0}};
@@ -319,13 +340,16 @@ module gb_freq_acq #(
         it_j <= it_j + 1'b1;
       end
 
-      if (fqa_kill) begin
+      if (fqa_stop) begin
         fqa_state <= ST_IDLE;
+        fqa_job   <= 1'b0;
+        if (!fqa_chan_known) fqa_chan <= 1'b0;
       end else begin
         case (fqa_state)
           ST_IDLE: begin
             if (fqa_take) begin
               fqa_state <= ST_CAPTURE;
+              fqa_job <= 1'b1;
               fqa_chan <= fft_grant_chan;
               fqa_weight <= reg_fll_weight[ch_entry(fft_grant_chan)*WEIGHT_W+:WEIGHT_W];
               fqa_bound <= reg_fll_lock_bound[ch_entry(fft_grant_chan)*BOUND_W+:BOUND_W];
@@ -391,16 +415,18 @@ module gb_freq_acq #(
           ST_REPORT: begin
             up_upd_pulse <= 1'b1;
             fqa_state <= ST_IDLE;
+            fqa_job <= 1'b0;
           end
           default: begin
             fqa_state <= ST_IDLE;
+            fqa_job   <= 1'b0;
           end
         endcase
       end
     end
   end
 
-  assign fqa_start = (fqa_state == ST_START);
+  assign fqa_start = (fqa_state == ST_START) && !fqa_state_bad;
 
   // outputs to the DDC and the sequencer
   wire [NCH-1:0] fqa_chan_hot = {{(NCH - 1) {1'b0}}, 1'b1} << fqa_chan;
@@ -422,5 +448,8 @@ module gb_freq_acq #(
   end
 
   assign fqa_abort_ack = up_abort_ack;
+
+  assign fqa_illegal = fqa_state_bad;
+  assign fqa_fault = !fqa_state_bad ? {NCH{1'b0}} : fqa_chan_known ? fqa_chan_hot : {NCH{1'b1}};
 
 endmodule

@@ -28,7 +28,9 @@ module gb_loop #(
     output wire [NCH*32-1:0] loop_code_offset,
     output wire [NCH-1:0] loop_code_lock,
     output wire [NCH-1:0] loop_carr_lock,
-    output wire [NCH-1:0] loop_abort_ack
+    output wire [NCH-1:0] loop_abort_ack,
+    output wire loop_illegal,
+    output wire [NCH-1:0] loop_fault
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -255,7 +257,7 @@ module gb_loop #(
     pick_ch = {CH_W{1'b0}};
     for (i = NCH; i >= 1; i = i - 1) begin
       pick_idx = {1'b0, rr_q} + i[CH_W:0];
-      if (pick_idx >= NCH) pick_idx = pick_idx - NCH[CH_W:0];
+      if (pick_idx >= NCH[CH_W:0]) pick_idx = pick_idx - NCH[CH_W:0];
       if (job_req[ch_entry(pick_idx[CH_W-1:0])]) begin
         pick_valid = 1'b1;
         pick_ch = pick_idx[CH_W-1:0];
@@ -296,12 +298,21 @@ module gb_loop #(
   wire [COUNT_W-1:0] pick_interval = {{(COUNT_W - 1) {1'b0}}, 1'b1} << pick_log2;
   wire pick_ends = (pick_count + 1'b1) == pick_interval;
 
+  // Legal-value check of the engine. A dump job that does not end an
+  // interval stops after STEP_DUMP_END, and an aiding job runs only the
+  // aiding steps, so any other step of a busy engine is an upset.
+  wire job_ch_known = ({1'b0, job_ch_q} < NCH[CH_W:0]);
+  wire rr_known = ({1'b0, rr_q} < NCH[CH_W:0]);
+  wire step_bad = (step_q > STEP_LAST) || (job_aid_q && (step_q < STEP_AID)) ||
+                  (!job_aid_q && !job_end_q && (step_q > STEP_DUMP_END));
+  wire loop_state_bad = (busy_q && step_bad) || !job_ch_known || !rr_known;
+
   wire cancel = busy_q & (seq_abort[ch_entry(
       job_ch_q
   )] | (~job_aid_q & ~active_now[ch_entry(
       job_ch_q
   )]));
-  wire start = ~busy_q & pick_valid;
+  wire start = ~busy_q & pick_valid & ~loop_state_bad;
   wire start_dump = start & hold_valid_q[ch_entry(pick_ch)] & active_now[ch_entry(pick_ch)];
 
   // multiplier operands
@@ -491,7 +502,11 @@ module gb_loop #(
       mul_b_q <= op_b;
       prod_q  <= mul_a_q * mul_b_q;
 
-      if (start) begin
+      if (loop_state_bad) begin
+        busy_q <= 1'b0;
+        if (!job_ch_known) job_ch_q <= {CH_W{1'b0}};
+        if (!rr_known) rr_q <= NCH[CH_W-1:0] - 1'b1;
+      end else if (start) begin
         busy_q <= 1'b1;
         job_ch_q <= pick_ch;
         rr_q <= pick_ch;
@@ -611,7 +626,7 @@ module gb_loop #(
       end
 
       // accumulation
-      if (busy_q && !cancel) begin
+      if (busy_q && !cancel && !loop_state_bad) begin
         case (step_q)
           5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_wide;
           5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_wide;
@@ -733,5 +748,11 @@ module gb_loop #(
   assign loop_code_lock = code_lock_q;
   assign loop_carr_lock = carr_lock_q;
   assign loop_abort_ack = ack_q;
+
+  // The faulted channel is the job's, or every channel where the job's own
+  // index is out of range.
+  wire [NCH-1:0] job_onehot = {{(NCH - 1) {1'b0}}, 1'b1} << job_ch_q;
+  assign loop_illegal = loop_state_bad;
+  assign loop_fault   = !loop_state_bad ? {NCH{1'b0}} : job_ch_known ? job_onehot : {NCH{1'b1}};
 
 endmodule

@@ -11,7 +11,8 @@ module gb_vit_input (
     output wire       vit_pair_valid,
     output wire [2:0] vit_pair_first,
     output wire [2:0] vit_pair_second,
-    output wire       vit_fifo_full
+    output wire       vit_fifo_full,
+    output wire       vit_input_illegal
 );
 
   // The shared header carries every unit's widths, most unused here.
@@ -120,5 +121,10 @@ module gb_vit_input (
   assign vit_pair_first  = pair_first;
   assign vit_pair_second = pair_second;
   assign vit_fifo_full   = (fifo_count == DEPTH[COUNT_W-1:0]);
+
+  // The count must match the pointers, and reach at most the depth.
+  wire [PTR_W-1:0] fifo_span = fifo_wr_ptr - fifo_rd_ptr;
+  assign vit_input_illegal = (fifo_count > DEPTH[COUNT_W-1:0]) ||
+                             (fifo_count[PTR_W-1:0] != fifo_span);
 
 endmodule

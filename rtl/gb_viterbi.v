@@ -18,7 +18,9 @@ module gb_viterbi #(
     output wire [0:0] vit_bit_chan,
     output wire vit_bit,
     output wire [NCH-1:0] vit_node_lock,
-    output wire [NCH-1:0] vit_abort_ack
+    output wire [NCH-1:0] vit_abort_ack,
+    output wire vit_illegal,
+    output wire [NCH-1:0] vit_fault
 );
 
   // The shared header carries every unit's widths, most unused here.
@@ -64,12 +66,16 @@ module gb_viterbi #(
   // verilator lint_off UNUSEDSIGNAL
   wire [NCH-1:0] vit_fifo_full;
   // verilator lint_on UNUSEDSIGNAL
+  wire [NCH-1:0] vit_input_bad;
   reg [NCH-1:0] vit_pair_take;
   reg [NCH-1:0] vit_slip;
   wire step_window_end;
   wire step_slip;
 
-  assign vit_restart = reg_commit_apply | seq_abort;
+  // A context found illegal restarts its channel as a commit does.
+  wire [NCH-1:0] vit_ctx_clear;
+
+  assign vit_restart = reg_commit_apply | seq_abort | vit_ctx_clear;
 
   genvar chan_g;
   generate
@@ -86,7 +92,8 @@ module gb_viterbi #(
           .vit_pair_valid(vit_pair_valid[chan_g]),
           .vit_pair_first(vit_pair_first[chan_g*GB_SOFT_W+:GB_SOFT_W]),
           .vit_pair_second(vit_pair_second[chan_g*GB_SOFT_W+:GB_SOFT_W]),
-          .vit_fifo_full(vit_fifo_full[chan_g])
+          .vit_fifo_full(vit_fifo_full[chan_g]),
+          .vit_input_illegal(vit_input_bad[chan_g])
       );
     end
   endgenerate
@@ -114,6 +121,7 @@ module gb_viterbi #(
   reg [NCH-1:0] acs_request;
   reg [0:0] acs_pick;
   reg acs_pick_valid;
+  wire vit_acs_bad;
   integer chan;
   integer index;
 
@@ -132,7 +140,7 @@ module gb_viterbi #(
 
   always @(*) begin
     vit_pair_take = {NCH{1'b0}};
-    if (!acs_busy && acs_pick_valid) begin
+    if (!acs_busy && acs_pick_valid && !vit_acs_bad) begin
       vit_pair_take[acs_pick] = 1'b1;
     end
   end
@@ -146,6 +154,13 @@ module gb_viterbi #(
   reg [METRIC_W-1:0] acs_bm_same_s1;
   reg [METRIC_W-1:0] acs_bm_diff_s1;
   reg acs_fin;
+
+  // Legal-value check of the add-compare-select control. Issue runs only
+  // inside a busy step, and a busy step that no longer issues must have its
+  // last butterfly in the pipeline, or it would never end.
+  wire acs_chan_known = ({1'b0, acs_chan} < NCH[1:0]);
+  assign vit_acs_bad = (acs_issue && !acs_busy) ||
+                       (acs_busy && !acs_issue && !acs_last_s1 && !acs_fin) || !acs_chan_known;
 
   reg [METRIC_W-1:0] metric_bank[0:NCH*STATES-1];
   reg [METRIC_W-1:0] metric_next[0:STATES-1];
@@ -194,6 +209,11 @@ module gb_viterbi #(
       acs_first <= {GB_SOFT_W{1'b0}};
       acs_second <= {GB_SOFT_W{1'b0}};
       acs_grant_last <= 1'b0;
+    end else if (vit_acs_bad) begin
+      acs_busy  <= 1'b0;
+      acs_issue <= 1'b0;
+      acs_kill  <= 1'b0;
+      acs_chan  <= 1'b0;
     end else begin
       if (!acs_busy && acs_pick_valid) begin
         acs_busy <= 1'b1;
@@ -401,6 +421,15 @@ module gb_viterbi #(
   reg tb_pick_last;
   reg [NCH-1:0] out_empty;
 
+  // Legal-value check of the traceback engine. Each word read is either
+  // taken or in flight, so the words left equal the reads left plus the read
+  // in flight.
+  wire tb_chan_known = ({1'b0, tb_chan} < NCH[1:0]);
+  wire [TB_COUNT_W-1:0] tb_words_expected = tb_reads_left + {{(TB_COUNT_W - 1) {1'b0}}, tb_read_s1};
+  wire vit_tb_bad = (tb_busy && ((tb_words_left != tb_words_expected) ||
+                    (tb_words_left == {TB_COUNT_W{1'b0}}) ||
+                    (tb_words_left > TB_LEN[TB_COUNT_W-1:0]))) || !tb_chan_known;
+
   wire tb_read;
   wire tb_kill;
   wire [STATES-1:0] tb_word;
@@ -425,7 +454,7 @@ module gb_viterbi #(
       tb_pick_valid = 1'b1;
     end
     tb_start = {NCH{1'b0}};
-    if (!tb_busy && tb_pick_valid) begin
+    if (!tb_busy && tb_pick_valid && !vit_tb_bad) begin
       tb_start[tb_pick] = 1'b1;
     end
   end
@@ -441,6 +470,10 @@ module gb_viterbi #(
       tb_row_s1 <= {BLOCK_W{1'b0}};
       tb_state <= {STATE_W{1'b0}};
       tb_pick_last <= 1'b0;
+    end else if (vit_tb_bad) begin
+      tb_busy <= 1'b0;
+      tb_chan <= 1'b0;
+      tb_read_s1 <= 1'b0;
     end else begin
       tb_read_s1 <= tb_read;
       if (tb_read) begin
@@ -566,6 +599,21 @@ module gb_viterbi #(
       end
     end
   end
+
+  // Channel contexts found illegal, and the channels whose step or traceback
+  // was lost with an illegal engine state
+  genvar clear_g;
+  generate
+    for (clear_g = 0; clear_g < NCH; clear_g = clear_g + 1) begin : g_clear
+      wire out_bad = (out_count[clear_g] > BLOCK_LEN[OUT_COUNT_W-1:0]);
+      wire acs_lost = vit_acs_bad && (({31'd0, acs_chan} == clear_g) || !acs_chan_known);
+      wire tb_lost = vit_tb_bad && (({31'd0, tb_chan} == clear_g) || !tb_chan_known);
+      assign vit_ctx_clear[clear_g] = vit_input_bad[clear_g] || out_bad || acs_lost || tb_lost;
+    end
+  endgenerate
+
+  assign vit_illegal = |vit_ctx_clear;
+  assign vit_fault   = vit_ctx_clear;
 
   // abort handshake
   reg [NCH-1:0] abort_ack;

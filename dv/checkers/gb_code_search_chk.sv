@@ -16,7 +16,10 @@ module gb_code_search_chk #(
     input logic srch_run_busy,
     input logic srch_rn_valid,
     input logic srch_valid_x1,
-    input logic srch_valid_x2
+    input logic srch_valid_x2,
+    input logic srch_illegal,
+    input logic [NCH-1:0] srch_fault,
+    input logic [2:0] srch_state
 );
 
   // grant is one-hot or idle
@@ -67,6 +70,16 @@ module gb_code_search_chk #(
   a_obs_granted :
   assert property (@(posedge clk) disable iff (!rst_n) srch_obs_valid |-> (srch_grant != '0));
 
+
+  // upset checks: a fault only with the illegal pulse
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (srch_fault != '0) |-> srch_illegal)
+  else $error("srch fault without an illegal state");
+
+  a_illegal_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_illegal |=> srch_state == 3'd0)
+  else $error("search not idle after an illegal state");
+
 endmodule
 
 module gb_srch_chain_chk (
@@ -106,7 +119,10 @@ bind gb_code_search gb_code_search_chk #(
     .srch_run_busy  (srch_run_busy),
     .srch_rn_valid  (srch_rn_valid),
     .srch_valid_x1  (srch_valid_x1),
-    .srch_valid_x2  (srch_valid_x2)
+    .srch_valid_x2  (srch_valid_x2),
+    .srch_illegal   (srch_illegal),
+    .srch_fault     (srch_fault),
+    .srch_state     (srch_state)
 );
 
 bind gb_srch_chain gb_srch_chain_chk u_gb_srch_chain_chk (

@@ -18,7 +18,10 @@ module gb_frame_sync_chk #(
     input logic [NCH-1:0] fsy_abort_ack,
     input logic [NCH-1:0] fsy_evt_frame_ok,
     input logic [NCH-1:0] fsy_evt_crc_fail,
-    input logic [NCH-1:0] fsy_evt_hdr_fail
+    input logic [NCH-1:0] fsy_evt_hdr_fail,
+    input logic fsy_illegal,
+    input logic [NCH-1:0] fsy_fault,
+    input logic [NCH-1:0] fsy_lock
 );
 
   a_offer_held :
@@ -66,6 +69,18 @@ module gb_frame_sync_chk #(
     end
   endgenerate
 
+
+  // upset checks: a fault only with the illegal pulse
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (fsy_fault != '0) |-> fsy_illegal)
+  else $error("fsy fault without an illegal state");
+
+  for (genvar c = 0; c < NCH; c++) begin : g_upset
+    a_fault_unlocks :
+    assert property (@(posedge clk) disable iff (!rst_n) fsy_fault[c] |=> !fsy_lock[c])
+    else $error("frame sync still locked after an illegal context, channel %0d", c);
+  end
+
 endmodule
 
 bind gb_frame_sync gb_frame_sync_chk #(
@@ -87,5 +102,8 @@ bind gb_frame_sync gb_frame_sync_chk #(
     .fsy_abort_ack(fsy_abort_ack),
     .fsy_evt_frame_ok(fsy_evt_frame_ok),
     .fsy_evt_crc_fail(fsy_evt_crc_fail),
-    .fsy_evt_hdr_fail(fsy_evt_hdr_fail)
+    .fsy_evt_hdr_fail(fsy_evt_hdr_fail),
+    .fsy_illegal(fsy_illegal),
+    .fsy_fault(fsy_fault),
+    .fsy_lock(fsy_lock)
 );

@@ -16,7 +16,9 @@ module gb_freq_acq_chk #(
     input logic fqa_upd_in_bound,
     input logic [NCH-1:0] fqa_abort_ack,
     input logic [2:0] fqa_state,
-    input logic up_accept
+    input logic up_accept,
+    input logic fqa_illegal,
+    input logic [NCH-1:0] fqa_fault
 );
 
   // writes and start are never refused
@@ -60,6 +62,20 @@ module gb_freq_acq_chk #(
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) fqa_rd_valid |-> fqa_state == 3'd4);
 
+
+  // upset checks: a fault only with the illegal pulse
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (fqa_fault != '0) |-> fqa_illegal)
+  else $error("fqa fault without an illegal state");
+
+  a_illegal_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fqa_illegal |=> fqa_state == 3'd0)
+  else $error("frequency acquisition not idle after an illegal state");
+
+  a_no_start_when_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) fqa_illegal |-> !fqa_start && !fqa_rd_valid)
+  else $error("FFT request in an illegal state");
+
 endmodule
 
 bind gb_freq_acq gb_freq_acq_chk #(
@@ -79,5 +95,7 @@ bind gb_freq_acq gb_freq_acq_chk #(
     .fqa_upd_in_bound(fqa_upd_in_bound),
     .fqa_abort_ack(fqa_abort_ack),
     .fqa_state(fqa_state),
-    .up_accept(up_accept)
+    .up_accept(up_accept),
+    .fqa_illegal(fqa_illegal),
+    .fqa_fault(fqa_fault)
 );

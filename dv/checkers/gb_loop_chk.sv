@@ -14,7 +14,9 @@ module gb_loop_chk #(
     input logic start,
     input logic [NCH-1:0] loop_dop_wr_valid,
     input logic [NCH-1:0] loop_code_valid,
-    input logic [NCH-1:0] loop_abort_ack
+    input logic [NCH-1:0] loop_abort_ack,
+    input logic loop_illegal,
+    input logic [NCH-1:0] loop_fault
 );
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
@@ -39,6 +41,16 @@ module gb_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q)
   else $error("job started while the engine is busy");
 
+
+  // upset checks: a fault only with the illegal pulse
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (loop_fault != '0) |-> loop_illegal)
+  else $error("loop fault without an illegal state");
+
+  a_illegal_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_illegal |=> !busy_q)
+  else $error("loop engine busy after an illegal state");
+
 endmodule
 
 bind gb_loop gb_loop_chk #(
@@ -56,5 +68,7 @@ bind gb_loop gb_loop_chk #(
     .start(start),
     .loop_dop_wr_valid(loop_dop_wr_valid),
     .loop_code_valid(loop_code_valid),
-    .loop_abort_ack(loop_abort_ack)
+    .loop_abort_ack(loop_abort_ack),
+    .loop_illegal(loop_illegal),
+    .loop_fault(loop_fault)
 );

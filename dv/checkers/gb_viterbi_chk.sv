@@ -39,7 +39,10 @@ module gb_viterbi_chk #(
     input logic [0:0] acs_chan,
     input logic [7:0] acs_row,
     input logic [NCH-1:0] block_seen,
-    input logic [NCH-1:0] tb_pending
+    input logic [NCH-1:0] tb_pending,
+    input logic vit_illegal,
+    input logic [NCH-1:0] vit_fault,
+    input logic [NCH-1:0] vit_restart
 );
 
   a_bit_held :
@@ -77,6 +80,16 @@ module gb_viterbi_chk #(
     end
   endgenerate
 
+
+  // upset checks: a fault only with the illegal pulse
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (vit_fault != '0) |-> vit_illegal)
+  else $error("vit fault without an illegal state");
+
+  a_fault_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) (vit_fault & ~vit_restart) == '0)
+  else $error("decoder fault without a restart of the channel");
+
 endmodule
 
 bind gb_vit_input gb_vit_input_chk u_vit_input_chk (
@@ -105,5 +118,8 @@ bind gb_viterbi gb_viterbi_chk #(
     .acs_chan(acs_chan),
     .acs_row(acs_row),
     .block_seen(block_seen),
-    .tb_pending(tb_pending)
+    .tb_pending(tb_pending),
+    .vit_illegal(vit_illegal),
+    .vit_fault(vit_fault),
+    .vit_restart(vit_restart)
 );

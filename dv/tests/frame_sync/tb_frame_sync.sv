@@ -111,6 +111,8 @@ module tb_frame_sync;
   logic [NCH-1:0] fsy_evt_drop_lock;
   logic [NCH-1:0] fsy_evt_drop_fail;
   logic [NCH-1:0] fsy_abort_ack;
+  logic fsy_illegal;
+  logic [NCH-1:0] fsy_fault;
 
   always #5 clk = ~clk;
 
@@ -156,7 +158,9 @@ module tb_frame_sync;
       .fsy_evt_drop_slot(fsy_evt_drop_slot),
       .fsy_evt_drop_lock(fsy_evt_drop_lock),
       .fsy_evt_drop_fail(fsy_evt_drop_fail),
-      .fsy_abort_ack(fsy_abort_ack)
+      .fsy_abort_ack(fsy_abort_ack),
+      .fsy_illegal(fsy_illegal),
+      .fsy_fault(fsy_fault)
   );
 
   longint cycle = 0;
@@ -337,6 +341,57 @@ module tb_frame_sync;
   int mark1_stall;
   int mark1_end;
   int mark0_tail;
+  int mark0_upset[4];
+  int mark0_clean;
+
+  // Upsets are written into a context register between two clock edges, so
+  // the illegal value holds for one cycle. Outside those cycles the check
+  // must stay quiet.
+  bit upset_window = 0;
+  int illegal_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fsy_illegal) begin
+      illegal_seen <= illegal_seen + 1;
+      if (!upset_window) begin
+        $error("illegal context reported with no upset");
+        errors++;
+      end
+    end
+  end
+
+  // one upset in channel 0's context in the middle of a frame; the model
+  // restarts the channel there as after a loss of lock
+  task automatic upset_context(input string name, input int kind, input int to);
+    send(0, to);
+    while (!(sent[0] == send_to[0])) @(posedge clk);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    if (!(dut.ctx_in_frame[0] && dut.ctx_state[0] == 2'd2)) begin
+      $error("%s: channel 0 not locked in a frame at the upset", name);
+      errors++;
+    end
+    upset_window = 1;
+    case (kind)
+      0: dut.ctx_state[0][0] = ~dut.ctx_state[0][0];
+      1: dut.ctx_fill[0][0] = ~dut.ctx_fill[0][0];
+      2: dut.ctx_len[0][10] = ~dut.ctx_len[0][10];
+      default: dut.ctx_bit[0][12] = ~dut.ctx_bit[0][12];
+    endcase
+    #1;
+    if (fsy_illegal !== 1'b1 || fsy_fault !== 2'b01) begin
+      $error("%s: illegal %b fault %b, expected 1 and 01", name, fsy_illegal, fsy_fault);
+      errors++;
+    end
+    tb_fs_restart(0);
+    @(posedge clk);
+    #1;
+    if (fsy_illegal !== 1'b0 || dut.ctx_state[0] !== 2'd0 || dut.ctx_in_frame[0] !== 1'b0) begin
+      $error("%s: channel 0 context not cleared", name);
+      errors++;
+    end
+    upset_window = 0;
+  endtask
 
   initial begin
     // channel 0 stream: tolerances, flywheel, failures, then a length change
@@ -364,6 +419,13 @@ module tb_frame_sync;
     mark0_end = tb_fs_length(0);
     for (int i = 0; i < 3; i++) void'(tb_fs_add_frame(0, 100, 8'h3C, 12, 0, i == 1, 0));
     mark0_tail = tb_fs_length(0);
+    for (int k = 0; k < 4; k++) begin
+      void'(tb_fs_add_frame(0, 100, 8'h3C, 13, 0, 0, 0));
+      mark0_upset[k] = tb_fs_add_frame(0, 100, 8'h3C, 13, 1, 0, 0) + 200 + 97 * k;
+      void'(tb_fs_add_frame(0, 100, 8'h3C, 13, 0, 0, 0));
+    end
+    for (int i = 0; i < 3; i++) void'(tb_fs_add_frame(0, 100, 8'h3C, 14, 0, 0, 0));
+    mark0_clean = tb_fs_length(0);
 
     // channel 1 stream: inverted symbols, failed frames delivered
     tb_fs_reset(1, 9);
@@ -438,6 +500,19 @@ module tb_frame_sync;
     while (!(!fsy_abort_ack[1])) @(posedge clk);
     send(1, mark1_end);
     settle("abort");
+
+    // upsets of channel 0's state, fill, length and bit count, then frames
+    // again on the next marker
+    upset_context("state upset", 0, mark0_upset[0]);
+    upset_context("fill upset", 1, mark0_upset[1]);
+    upset_context("length upset", 2, mark0_upset[2]);
+    upset_context("bit count upset", 3, mark0_upset[3]);
+    send(0, mark0_clean);
+    settle("upsets");
+    if (illegal_seen != 4) begin
+      $error("%0d illegal contexts reported, 4 upsets injected", illegal_seen);
+      errors++;
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);

@@ -36,7 +36,7 @@ module tb_freq_acq;
   import "DPI-C" function int fqa_exp_peak();
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 4_500_000;
+  localparam int WATCHDOG = 6_500_000;
   localparam real BIN_HZ = 156.25;
   localparam real LSB_PER_BIN = 8192.0;
 
@@ -103,6 +103,8 @@ module tb_freq_acq;
   wire fqa_upd_in_bound;
   wire [31:0] fqa_upd_estimate;
   wire [NCH-1:0] fqa_abort_ack;
+  wire fqa_illegal;
+  wire [NCH-1:0] fqa_fault;
 
   gb_fft #(
       .NCH(NCH),
@@ -182,7 +184,9 @@ module tb_freq_acq;
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),
       .fqa_upd_estimate(fqa_upd_estimate),
-      .fqa_abort_ack(fqa_abort_ack)
+      .fqa_abort_ack(fqa_abort_ack),
+      .fqa_illegal(fqa_illegal),
+      .fqa_fault(fqa_fault)
   );
 
   // capture as the specification states it: the next 16,384 valid samples after the grant
@@ -268,6 +272,74 @@ module tb_freq_acq;
     end
     if (amp > 0.0 && (est_bins - truth > 0.05 || truth - est_bins > 0.05)) begin
       $error("channel %0d: estimate %0.4f bins, tone at %0.4f bins", chan, est_bins, truth);
+      errors++;
+    end
+  endtask
+
+  // Upsets are written into the state register between two clock edges, so
+  // the illegal value holds for one cycle. Outside those cycles the check
+  // must stay quiet.
+  bit upset_window = 0;
+  int illegal_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fqa_illegal) begin
+      illegal_seen <= illegal_seen + 1;
+      if (!upset_window) begin
+        $error("illegal state reported with no upset");
+        errors++;
+      end
+    end
+  end
+
+  task automatic flip_state(input string name, input int bit_index);
+    int chan;
+    @(negedge clk);
+    chan = u_fqa.fqa_chan;
+    upset_window = 1;
+    u_fqa.fqa_state[bit_index] = ~u_fqa.fqa_state[bit_index];
+    #1;
+    if (fqa_illegal !== 1'b1 || fqa_fault !== (2'b01 << chan)) begin
+      $error("%s: illegal %b fault %b, expected 1 and %b", name, fqa_illegal, fqa_fault,
+             2'b01 << chan);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    if (fqa_illegal !== 1'b0 || u_fqa.fqa_state !== 3'd0) begin
+      $error("%s: not idle a cycle after the check", name);
+      errors++;
+    end
+    upset_window = 0;
+  endtask
+
+  // an upset in the middle of a capture: the channel's sequencer then aborts,
+  // which frees the FFT engine
+  task automatic upset_capture(input int chan, input int wait_writes);
+    int ups;
+    int waited;
+    ups = upd_count[chan];
+    fqa_set_tone(chan, 1000.0, 8000.0, 0.0, 5);
+    @(posedge clk);
+    seq_fll_req[chan] <= 1'b1;
+    while (!(fft_fll_grant && fft_grant_chan == chan)) @(posedge clk);
+    seq_fll_req[chan] <= 1'b0;
+    waited = 0;
+    while (waited < wait_writes) begin
+      @(posedge clk);
+      if (fqa_wr_valid) waited++;
+    end
+    flip_state("capture to transform", 1);
+    seq_abort[chan] <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (fft_busy) begin
+      $error("channel %0d: memory still held after the abort that followed the upset", chan);
+      errors++;
+    end
+    seq_abort[chan] <= 1'b0;
+    repeat (1000) @(posedge clk);
+    if (upd_count[chan] != ups) begin
+      $error("channel %0d: update after the upset", chan);
       errors++;
     end
   endtask
@@ -374,6 +446,18 @@ module tb_freq_acq;
     // aborts in capture and in transform
     abort_job(1, 5000, 1'b0);
     abort_job(0, 1000, 1'b1);
+
+    // upsets between jobs and in a capture, each followed by a checked update
+    flip_state("idle to search", 2);
+    run_update(1, 5.25 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    flip_state("idle to start", 1);
+    run_update(0, -7.5 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    upset_capture(1, 3000 + $urandom_range(0, 9000));
+    run_update(1, 12.0 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    if (illegal_seen != 3) begin
+      $error("%0d illegal states reported, 3 upsets injected", illegal_seen);
+      errors++;
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);

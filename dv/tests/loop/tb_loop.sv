@@ -57,6 +57,8 @@ module tb_loop;
   wire [NCH-1:0] loop_code_lock;
   wire [NCH-1:0] loop_carr_lock;
   wire [NCH-1:0] loop_abort_ack;
+  wire loop_illegal;
+  wire [NCH-1:0] loop_fault;
 
   gb_loop #(
       .NCH(NCH)
@@ -82,7 +84,9 @@ module tb_loop;
       .loop_code_offset(loop_code_offset),
       .loop_code_lock(loop_code_lock),
       .loop_carr_lock(loop_carr_lock),
-      .loop_abort_ack(loop_abort_ack)
+      .loop_abort_ack(loop_abort_ack),
+      .loop_illegal(loop_illegal),
+      .loop_fault(loop_fault)
   );
 
   always #5 clk = ~clk;
@@ -100,6 +104,53 @@ module tb_loop;
   task automatic fail(string msg);
     errors++;
     if (errors < 20) $error("%s (cycle %0d)", msg, cycle);
+  endtask
+
+  // Upsets are written into the step register between two clock edges, so
+  // the illegal value holds for one cycle. Outside those cycles the check
+  // must stay quiet.
+  logic upset_window = 1'b0;
+  int   illegal_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_illegal) begin
+      illegal_seen <= illegal_seen + 1;
+      if (!upset_window) fail("illegal engine state with no upset");
+    end
+  end
+
+  // flip one step bit of the running job once it reaches the given step,
+  // and return the channel of the job
+  task automatic upset_step(string name, logic aid, logic at_end, logic [4:0] step, int bit_index,
+                            output int chan);
+    while (!(u_dut.busy_q && u_dut.job_aid_q == aid && (aid || u_dut.job_end_q == at_end) &&
+             u_dut.step_q == step))
+      @(negedge clk);
+    chan = u_dut.job_ch_q;
+    upset_window = 1'b1;
+    u_dut.step_q[bit_index] = ~u_dut.step_q[bit_index];
+    #1;
+    if (loop_illegal !== 1'b1 || loop_fault !== (2'b01 << chan))
+      fail($sformatf(
+           "%s: illegal %b fault %b for a job of channel %0d", name, loop_illegal, loop_fault, chan
+           ));
+    @(negedge clk);
+    if (u_dut.busy_q) fail($sformatf("%s: engine still busy after the check", name));
+    upset_window = 1'b0;
+  endtask
+
+  // the channel's sequencer aborts and starts again
+  task automatic reacquire(int c);
+    seq_abort[c] = 1'b1;
+    pending[c]   = 0;
+    repeat (2) @(negedge clk);
+    seq_state[c*3+:3] = FREQ_ACQ;
+    seq_abort[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_aid[c] = tb_loop_aid(reg_loop2[c*32+:32], ddc_doppler_fcw[c*32+:32]);
+    repeat (20) @(negedge clk);
+    activate(c, PULL_IN);
+    repeat (3) @(negedge clk);
   endtask
 
   // outputs against the model, in order per channel
@@ -339,6 +390,62 @@ module tb_loop;
     activate(0, PULL_IN);
     repeat (3) @(negedge clk);
     run_dumps(200, 20, 1 << 14);
+
+    // upsets in an interval-end job, a job inside an interval and an aiding
+    // job; the other channel's results must still match the model, and the
+    // faulted channel tracks again after its restart
+    begin
+      int hit;
+      int aids_before;
+      for (int c = 0; c < NCH; c++) begin
+        seq_state[c*3+:3] = IDLE;
+        @(negedge clk);
+        random_regs(c, 0);
+        activate(c, PULL_IN);
+      end
+      repeat (3) @(negedge clk);
+      dump(0, 1 << 14);
+      dump(1, 1 << 14);
+      @(negedge clk);
+      trk_dump_valid = '0;
+      upset_step("interval end job", 1'b0, 1'b1, 5'd18, 3, hit);
+      repeat (60) @(negedge clk);
+      if (pending[1-hit] != 0) fail("the other channel lost its update with the upset");
+      reacquire(hit);
+      run_dumps(200, 12, 1 << 14);
+
+      for (int c = 0; c < NCH; c++) begin
+        seq_state[c*3+:3] = IDLE;
+        @(negedge clk);
+        random_regs(c, 2);
+        activate(c, PULL_IN);
+      end
+      repeat (3) @(negedge clk);
+      @(negedge clk);
+      dump(1, 1 << 14);
+      @(negedge clk);
+      trk_dump_valid = '0;
+      upset_step("inner job", 1'b0, 1'b0, 5'd5, 4, hit);
+      reacquire(hit);
+      run_dumps(150, 24, 1 << 12);
+
+      expect_aid[0]  = tb_loop_aid(reg_loop2[31:0], ddc_doppler_fcw[31:0]);
+      seq_state[2:0] = CODE_SEARCH;
+      repeat (20) @(negedge clk);
+      aids_before = aids[0];
+      ddc_doppler_fcw[31:0] = $urandom;
+      upset_step("aiding job", 1'b1, 1'b0, 5'd22, 4, hit);
+      repeat (20) @(negedge clk);
+      if (hit != 0 || aids[0] != aids_before) fail("aiding job not stopped by the upset");
+      ddc_doppler_fcw[31:0] = $urandom;
+      expect_aid[0] = tb_loop_aid(reg_loop2[31:0], ddc_doppler_fcw[31:0]);
+      repeat (20) @(negedge clk);
+      if (aids[0] != aids_before + 1) fail("no aided offset after the upset");
+      activate(0, PULL_IN);
+      repeat (3) @(negedge clk);
+      run_dumps(150, 24, 1 << 12);
+      if (illegal_seen != 3) fail($sformatf("%0d illegal states for 3 upsets", illegal_seen));
+    end
 
     total = updates[0] + updates[1];
     $display("loop updates %0d and %0d, worst dump to update latency %0d cycles", updates[0],

@@ -60,6 +60,8 @@ module tb_srch_smoke;
   wire [15:0] srch_obs_amag;
   wire srch_obs_hit;
   wire [NCH-1:0] srch_abort_ack;
+  wire srch_illegal;
+  wire [NCH-1:0] srch_fault;
 
   gb_code_search #(
       .NCH(NCH)
@@ -96,7 +98,9 @@ module tb_srch_smoke;
       .srch_obs_rn        (srch_obs_rn),
       .srch_obs_amag      (srch_obs_amag),
       .srch_obs_hit       (srch_obs_hit),
-      .srch_abort_ack     (srch_abort_ack)
+      .srch_abort_ack     (srch_abort_ack),
+      .srch_illegal       (srch_illegal),
+      .srch_fault         (srch_fault)
   );
 
   // channel stimulus settings
@@ -242,6 +246,59 @@ module tb_srch_smoke;
     start_code[ch] = start;
   endtask
 
+  // Upsets are written into the job state between two clock edges, so the
+  // illegal value holds for one cycle. Outside those cycles the check must
+  // stay quiet.
+  bit upset_window = 0;
+  int illegal_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n && srch_illegal) begin
+      illegal_seen++;
+      if (!upset_window) fail("illegal state reported with no upset");
+    end
+  end
+
+  // flip one bit of the state (kind 0) or of the busy flag (kind 1), with a
+  // request of channel ch pending or not
+  task automatic upset(input string name, input int kind, input int bit_index,
+                       input logic [NCH-1:0] fault_expected);
+    @(negedge clk);
+    upset_window = 1;
+    if (kind == 0) dut.srch_state[bit_index] = ~dut.srch_state[bit_index];
+    else dut.srch_busy = ~dut.srch_busy;
+    #1;
+    if (srch_illegal !== 1'b1 || srch_fault !== fault_expected)
+      fail($sformatf(
+           "%s: illegal %b fault %b, expected 1 and %b",
+           name,
+           srch_illegal,
+           srch_fault,
+           fault_expected
+           ));
+    @(posedge clk);
+    #1;
+    if (srch_illegal !== 1'b0 || dut.srch_state !== 3'd0 || srch_grant !== '0)
+      fail($sformatf("%s: unit not idle a cycle after the check", name));
+    upset_window = 0;
+  endtask
+
+  // a job of channel ch stopped by an upset in a pass; the sequencer then
+  // aborts and asks again, and the new job must find the code
+  task automatic upset_in_pass(input int ch, input int kind, input int bit_index,
+                               input string name);
+    seq_srch_req[ch] <= 1'b1;
+    do @(posedge clk); while (dut.srch_state != 3'd3);
+    repeat ($urandom_range(3000, 40000)) @(posedge clk);
+    if (dut.srch_state != 3'd3) fail($sformatf("%s: job no longer in a pass", name));
+    upset(name, kind, bit_index, 2'b01 << ch);
+    seq_abort[ch] <= 1'b1;
+    seq_srch_req[ch] <= 1'b0;
+    repeat (3) @(posedge clk);
+    seq_abort[ch] <= 1'b0;
+    repeat (3) @(posedge clk);
+    run_job(ch, 1'b1, {name, ", next job"});
+  endtask
+
   // one job from request to done, with the handoff checked against the planted offset
   task automatic run_job(input int ch, input bit expect_found, input string name);
     int expected;
@@ -333,6 +390,18 @@ module tb_srch_smoke;
 
     // channel 1 searches again after the abort, N = 16
     run_job(1, 1'b1, "N=16 ch1");
+
+    // upsets of the state and busy flag in a pass, and of the state of an
+    // idle unit, which loses no job and faults no channel
+    void'($urandom(5));
+    amp[0] = 8;
+    set_channel(0, 4, 2, 3, 2, 8, 19661, 300);
+    upset_in_pass(0, 0, 2, "state upset ch0");
+    set_channel(1, 5, 2, 3, 2, 8, 19661, 700);
+    upset_in_pass(1, 1, 0, "busy upset ch1");
+    repeat (50) @(posedge clk);
+    upset("idle state upset", 0, 0, 2'b00);
+    if (illegal_seen != 3) fail($sformatf("%0d illegal states for 3 upsets", illegal_seen));
 
     if (obs_errors != 0) fail($sformatf("%0d observation mismatches", obs_errors));
     $display("cycles %0d", cycle);

@@ -42,6 +42,8 @@ module tb_viterbi;
   logic vit_bit;
   logic [NCH-1:0] vit_node_lock;
   logic [NCH-1:0] vit_abort_ack;
+  logic vit_illegal;
+  logic [NCH-1:0] vit_fault;
 
   always #5 clk = ~clk;
 
@@ -59,7 +61,9 @@ module tb_viterbi;
       .vit_bit_chan(vit_bit_chan),
       .vit_bit(vit_bit),
       .vit_node_lock(vit_node_lock),
-      .vit_abort_ack(vit_abort_ack)
+      .vit_abort_ack(vit_abort_ack),
+      .vit_illegal(vit_illegal),
+      .vit_fault(vit_fault)
   );
 
   // stimulus state
@@ -110,6 +114,125 @@ module tb_viterbi;
       got_count[vit_bit_chan] <= got_count[vit_bit_chan] + 1;
     end
   end
+
+  // Upsets are written into a register between two clock edges, so the
+  // illegal value holds for one cycle. Outside those cycles the check must
+  // stay quiet.
+  bit upset_window = 0;
+  int illegal_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && vit_illegal) begin
+      illegal_seen <= illegal_seen + 1;
+      if (!upset_window) begin
+        $error("illegal state reported with no upset");
+        errors++;
+      end
+    end
+  end
+
+  task automatic check_upset(input string name, input logic [NCH-1:0] fault_exp);
+    #1;
+    if (vit_illegal !== 1'b1 || vit_fault !== fault_exp) begin
+      $error("%s: illegal %b fault %b, expected 1 and %b", name, vit_illegal, vit_fault, fault_exp);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    if (vit_illegal !== 1'b0) begin
+      $error("%s: illegal state still reported a cycle later", name);
+      errors++;
+    end
+  endtask
+
+  // one upset of each checked register while both channels decode
+  task automatic inject_upsets(input int seed);
+    int chan_hit;
+    int pick;
+    int stream_seed;
+    stream_seed = seed;
+    void'($urandom(seed));
+    for (int c = 0; c < NCH; c++) begin
+      void'(tb_vit_make(c, 2048, 500, stream_seed + c, 0, 0));
+      sym_count[c] = 1800;
+      sym_sent[c] = 0;
+      gap[c] = 40;
+      wait_left[c] = 0;
+    end
+    driving = 1;
+
+    // step issue dropped in the middle of a step
+    pick = 3 + (seed % 20);
+    wait (dut.acs_busy && dut.acs_issue && dut.acs_x == 5'(pick));
+    @(negedge clk);
+    chan_hit = dut.acs_chan;
+    upset_window = 1;
+    dut.acs_issue = ~dut.acs_issue;
+    check_upset("issue flip", 2'b01 << chan_hit);
+    if (dut.acs_busy !== 1'b0 || dut.acs_issue !== 1'b0) begin
+      $error("issue flip: add-compare-select not idle after the check");
+      errors++;
+    end
+    upset_window = 0;
+
+    // busy set while the add-compare-select waits
+    wait (!dut.acs_busy && !dut.acs_issue && !dut.acs_fin);
+    @(negedge clk);
+    if (!dut.acs_busy && !dut.acs_issue && !dut.acs_fin && !dut.acs_last_s1) begin
+      chan_hit = dut.acs_chan;
+      upset_window = 1;
+      dut.acs_busy = ~dut.acs_busy;
+      check_upset("busy flip", 2'b01 << chan_hit);
+      upset_window = 0;
+    end else begin
+      $error("busy flip: no idle cycle found");
+      errors++;
+    end
+
+    // traceback word count
+    repeat ($urandom_range(4000, 200)) @(posedge clk);
+    wait (dut.tb_busy && dut.tb_words_left < 8'd100 && dut.tb_words_left > 8'd8);
+    @(negedge clk);
+    chan_hit = dut.tb_chan;
+    upset_window = 1;
+    dut.tb_words_left[3] = ~dut.tb_words_left[3];
+    check_upset("traceback count flip", 2'b01 << chan_hit);
+    if (dut.tb_busy !== 1'b0) begin
+      $error("traceback count flip: traceback not idle after the check");
+      errors++;
+    end
+    upset_window = 0;
+
+    // symbol FIFO count of channel 1; a flip of the top bit of an empty
+    // count reads as full and is not found, so bit 0 is taken
+    repeat ($urandom_range(4000, 200)) @(posedge clk);
+    @(negedge clk);
+    upset_window = 1;
+    dut.g_input[1].u_input.fifo_count[0] = ~dut.g_input[1].u_input.fifo_count[0];
+    check_upset("symbol FIFO count flip", 2'b10);
+    upset_window = 0;
+
+    // output block count of channel 0
+    repeat ($urandom_range(4000, 200)) @(posedge clk);
+    wait (dut.out_count[0] > 7'd0 && dut.out_count[0] < 7'd64);
+    @(negedge clk);
+    upset_window = 1;
+    dut.out_count[0][6] = ~dut.out_count[0][6];
+    check_upset("output count flip", 2'b01);
+    if (dut.out_count[0] !== 7'd0) begin
+      $error("output count flip: channel 0 block not cleared");
+      errors++;
+    end
+    upset_window = 0;
+
+    wait (sym_sent[0] == sym_count[0] && sym_sent[1] == sym_count[1]);
+    repeat (7) @(posedge clk);
+    driving = 0;
+    if (illegal_seen != 5) begin
+      $error("%0d illegal states reported, 5 upsets injected", illegal_seen);
+      errors++;
+    end
+  endtask
 
   bit use_abort = 0;
   longint busy_cycles = 0;
@@ -274,6 +397,11 @@ module tb_viterbi;
     use_abort = 0;
     sp = '{200, 200};
     run_phase("after commit", 1024, e, inv, ld, sp, 81, 320, 0.003);
+
+    // upsets in a stream, then a clean stream decoded bit for bit
+    inject_upsets(91);
+    sp = '{160, 170};
+    run_phase("after upsets", 1024, e, inv, ld, sp, 101, 320, 0.003);
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
