@@ -69,9 +69,12 @@ srch-mults:
 	echo "search unit: $$mul multipliers and $$neg sign multipliers, $$total in all (limit $(SRCH_MULT_LIMIT))"; \
 	[ $$total -le $(SRCH_MULT_LIMIT) ]
 
-# Synthesis of both builds at the slow corner and their standard-cell areas.
-# PDK_ROOT must point at the PDK installation.
+# Synthesis of both builds at the slow corner, the check that every register
+# copy and legal-value check of the upset protection is in the netlists, and
+# the areas by unit and protection class. PDK_ROOT must point at
+# the PDK installation.
 AREA_RATIO_LIMIT := 1.6
+SEU_KEEP := syn/seu_keep.txt
 KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 AREA_LIBS = $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(wildcard $(KIT)/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib)
@@ -80,10 +83,16 @@ synth:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	@for build in $(BUILDS); do \
 	  echo "synthesis of gb_ttc_$$build"; \
-	  $(SYNTH_RUN) $$build build/synth_$$build > build/synth_$$build.log 2>&1 || { tail -20 build/synth_$$build.log; exit 1; }; \
+	  SEU_KEEP_LIST=$(SEU_KEEP) $(SYNTH_RUN) $$build build/synth_$$build > build/synth_$$build.log 2>&1 || { tail -20 build/synth_$$build.log; exit 1; }; \
 	done
-	@python3 syn/area_report.py --limit $(AREA_RATIO_LIMIT) $(addprefix --lib ,$(AREA_LIBS)) \
-	  build/synth_small/gb_ttc_small.v build/synth_large/gb_ttc_large.v
+	@status=0; \
+	for build in $(BUILDS); do \
+	  python3 syn/seu_check.py --list $(SEU_KEEP) --build $$build $(addprefix --lib ,$(AREA_LIBS)) \
+	    build/synth_$$build/gb_ttc_$$build.v || status=1; \
+	done; \
+	exit $$status
+	@python3 syn/area_report.py --limit $(AREA_RATIO_LIMIT) --keep-list $(SEU_KEEP) \
+	  $(addprefix --lib ,$(AREA_LIBS)) build/synth_small/gb_ttc_small.v build/synth_large/gb_ttc_large.v
 
 clean:
 	rm -rf build
