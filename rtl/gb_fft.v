@@ -44,7 +44,9 @@ module gb_fft #(
     output wire fft_rd_ready,
     output wire fft_rd_data_valid,
     output wire [31:0] fft_rd_data,
-    output wire [NCH-1:0] fft_abort_ack
+    output wire [NCH-1:0] fft_abort_ack,
+    output wire fft_illegal,
+    output wire [NCH-1:0] fft_fault
 );
 
   // The shared header is included whole, so most of its names are unused.
@@ -130,6 +132,9 @@ module gb_fft #(
   wire arb_own_fll;
   wire arb_own_weak;
   wire arb_job_end;
+  wire arb_bad;
+  wire eng_bad;
+  wire fft_bad = arb_bad || eng_bad;
 
   gb_fft_arb #(
       .NCH(NCH),
@@ -142,6 +147,7 @@ module gb_fft #(
       .seq_abort(seq_abort),
       .fqa_release(fqa_release),
       .weak_release(weak_release),
+      .fft_bad(fft_bad),
       .arb_fll_grant(fft_fll_grant),
       .arb_grant_chan(fft_grant_chan),
       .arb_weak_grant(fft_weak_grant),
@@ -149,7 +155,8 @@ module gb_fft #(
       .arb_abort_ack(fft_abort_ack),
       .arb_own_fll(arb_own_fll),
       .arb_own_weak(arb_own_weak),
-      .arb_job_end(arb_job_end)
+      .arb_job_end(arb_job_end),
+      .arb_bad(arb_bad)
   );
 
   // client port of the owner
@@ -166,13 +173,23 @@ module gb_fft #(
   wire [ADDR_W-1:0] cl_rd_addr = use_weak ? weak_rd_addr : fqa_rd_addr;
 
   reg eng_run;
+  reg [ADDR_W-1:0] eng_base;
+  reg [LOG_W-1:0] eng_log2n;
   wire eng_owned = arb_own_fll || use_weak;
-  wire eng_open = eng_owned && !eng_run && !arb_job_end;
+  wire eng_open = eng_owned && !eng_run && !arb_job_end && !fft_bad;
 
-  assign fft_wr_ready = eng_open;
+  // A weak job may store its next bit in the half that is not being
+  // transformed. A write into the running half is a client error: it is
+  // dropped here so that it cannot corrupt the transform, and the checker
+  // flags it.
+  wire eng_fill = use_weak && eng_run && !arb_job_end && !fft_bad;
+  wire eng_half = eng_base[ADDR_W-1];
+  wire cl_wr_clash = eng_fill && ((eng_log2n == LOG_MAX) || (cl_wr_addr[ADDR_W-1] == eng_half));
+
+  assign fft_wr_ready = eng_open || eng_fill;
   assign fft_rd_ready = eng_open && !cl_wr_valid;
 
-  wire cl_wr_go = cl_wr_valid && eng_open;
+  wire cl_wr_go = cl_wr_valid && (eng_open || eng_fill) && !cl_wr_clash;
   wire cl_rd_go = cl_rd_valid && eng_open && !cl_wr_valid;
   wire cl_start_go = cl_start && eng_open;
 
@@ -183,10 +200,8 @@ module gb_fft #(
   wire cl_wr_big = cl_wr_go && part_big(cl_wr_data);
 
   // transform setup
-  reg [LOG_W-1:0] eng_log2n;
   reg eng_fixed;
   reg [ADDR_W-1:0] eng_sched;
-  reg [ADDR_W-1:0] eng_base;
   reg eng_in_big;
   reg eng_big;
   reg [EXP_W-1:0] eng_exp;
@@ -205,7 +220,7 @@ module gb_fft #(
   reg [5:0] pipe_last;
   reg [TWIDX_W-1:0] iss_twiddle;
 
-  wire eng_kill = arb_job_end;
+  wire eng_kill = arb_job_end || fft_bad;
   wire [1:0] lane_big;
   wire eng_big_now = eng_big || (pipe_valid[5] && (lane_big[0] || (pipe_s0[5] && lane_big[1])));
 
@@ -269,6 +284,13 @@ module gb_fft #(
         eng_run <= 1'b0;
         eng_issuing <= 1'b0;
         pipe_valid <= 6'd0;
+        if (fft_bad) begin
+          eng_phase <= 1'b0;
+          iss_stage <= {LOG_W{1'b0}};
+          iss_slot  <= {SLOT_W{1'b0}};
+          iss_gap   <= 2'd0;
+          eng_log2n <= LOG_MAX;
+        end
       end else if (cl_start_go) begin
         eng_run <= 1'b1;
         eng_issuing <= 1'b1;
@@ -483,6 +505,27 @@ module gb_fft #(
       .bfly_x1(lane1_x1),
       .bfly_big(lane_big[1])
   );
+
+  // legal values of the engine control
+  assign eng_bad = (eng_issuing && !eng_run) || (eng_run && !eng_owned) ||
+                   ((pipe_valid != 6'd0) && !eng_run) || (iss_gap == 2'd3) ||
+                   (eng_log2n < LOG_MIN) || (eng_log2n > LOG_MAX) ||
+                   (eng_issuing && (iss_stage >= eng_log2n));
+
+  // Faults go to the channel of an FLL job. A weak job, or a state that names
+  // no single owner, faults every channel.
+  wire fft_fault_all = arb_own_weak || (eng_run && !arb_own_fll);
+  genvar fault_chan;
+  generate
+    for (fault_chan = 0; fault_chan < NCH; fault_chan = fault_chan + 1) begin : g_fault
+      localparam integer FAULT_INT = fault_chan;
+      localparam [0:0] FAULT_ID = FAULT_INT[0:0];
+      assign fft_fault[fault_chan] = fft_bad &&
+          (fft_fault_all || (arb_own_fll && (fft_grant_chan == FAULT_ID)));
+    end
+  endgenerate
+
+  assign fft_illegal = fft_bad;
 
   // done and exponent
   reg eng_done;

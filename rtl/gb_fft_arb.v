@@ -14,6 +14,7 @@ module gb_fft_arb #(
     input wire [NCH-1:0] seq_abort,
     input wire fqa_release,
     input wire weak_release,
+    input wire fft_bad,
     output reg arb_fll_grant,
     output reg [0:0] arb_grant_chan,
     output wire arb_weak_grant,
@@ -21,7 +22,8 @@ module gb_fft_arb #(
     output reg [NCH-1:0] arb_abort_ack,
     output reg arb_own_fll,
     output reg arb_own_weak,
-    output wire arb_job_end
+    output wire arb_job_end,
+    output wire arb_bad
 );
 
   localparam WAIT_W = 20;
@@ -50,14 +52,19 @@ module gb_fft_arb #(
   reg [WAIT_W-1:0] arb_wait_count;
   reg [CHAN_W-1:0] arb_next_chan;
 
+  // legal values of the ownership state
+  wire arb_chan_bad = (NCH == 1) && ((arb_grant_chan != 1'b0) || (arb_next_chan != 1'b0));
+  assign arb_bad = (arb_own_fll && arb_own_weak) || (arb_fll_grant && !arb_own_fll) ||
+                   (arb_own_fll && arb_chan_bad) || ((WEAK_EN == 0) && arb_own_weak);
+
   // A weak request in the weak job's own release cycle continues the job and
   // the release is void, because the bit it starts would otherwise be lost.
-  assign arb_weak_grant = arb_weak_live && (arb_free || (arb_own_weak && !arb_fll_pending));
+  assign arb_weak_grant = arb_weak_live && !fft_bad && (arb_free || (arb_own_weak && !arb_fll_pending));
   assign arb_busy = arb_own_fll || arb_own_weak || arb_weak_grant;
   assign arb_job_end = (arb_own_fll && (fqa_release || arb_owner_abort)) ||
                        (arb_own_weak && weak_release && !arb_weak_grant);
 
-  wire arb_fll_go = arb_free && !arb_weak_live && !arb_weak_wait && arb_fll_pending;
+  wire arb_fll_go = arb_free && !arb_weak_live && !arb_weak_wait && arb_fll_pending && !fft_bad;
 
   // round-robin pick
   reg [CHAN_W-1:0] arb_pick;
@@ -83,6 +90,12 @@ module gb_fft_arb #(
       arb_fll_grant <= 1'b0;
       arb_grant_chan <= 1'b0;
       arb_next_chan <= {CHAN_W{1'b0}};
+    end else if (fft_bad) begin
+      arb_own_fll <= 1'b0;
+      arb_own_weak <= 1'b0;
+      arb_fll_grant <= 1'b0;
+      arb_grant_chan <= {CHAN_W{1'b0}};
+      arb_next_chan <= {CHAN_W{1'b0}};
     end else begin
       arb_fll_grant <= arb_fll_go;
       if (arb_fll_go) begin
@@ -105,11 +118,16 @@ module gb_fft_arb #(
     if (!rst_n) begin
       arb_weak_wait  <= 1'b0;
       arb_wait_count <= {WAIT_W{1'b0}};
+    end else if (fft_bad) begin
+      arb_weak_wait  <= 1'b0;
+      arb_wait_count <= {WAIT_W{1'b0}};
     end else begin
       if (arb_weak_grant) begin
         arb_weak_wait <= 1'b0;
       end else if (arb_weak_live && arb_own_fll) begin
         arb_weak_wait <= 1'b1;
+      end else if (weak_release && !arb_own_weak) begin
+        arb_weak_wait <= 1'b0;
       end else if (arb_weak_wait && arb_free && (&arb_wait_count)) begin
         arb_weak_wait <= 1'b0;
       end

@@ -97,10 +97,19 @@ owner only.
      - out
      - 1, 32
      - read data
+   * - ``fft_illegal``, ``fft_fault``
+     - out
+     - 1, NCH
+     - upset check, see below
 
 ``fft_wr_ready`` and ``fft_rd_ready`` are high while a job is granted and no
-transform runs. A write is accepted in a cycle with ``wr_valid`` and
-``fft_wr_ready``, a read in a cycle with ``rd_valid`` and ``fft_rd_ready``, one
+transform runs. During a weak job ``fft_wr_ready`` also stays high while a
+transform runs, so that the next bit can be stored in the other half of the
+memory (point address bit 13) while the previous bit is transformed. Such a
+write must go to the half that ``weak_base`` does not select. The engine drops
+a write into the half being transformed, so the transform is never corrupted,
+and the engine's checker flags it as a client error. A write is accepted in a
+cycle with ``wr_valid`` and ``fft_wr_ready``, a read in a cycle with ``rd_valid`` and ``fft_rd_ready``, one
 of each kind per cycle at most. If the owner asserts ``wr_valid`` and
 ``rd_valid`` in the same cycle, the write is accepted and ``fft_rd_ready`` is
 low, so the read waits. The data of an accepted read appears on ``fft_rd_data``
@@ -119,10 +128,12 @@ weak-signal search and 0 for frequency acquisition. The low L bits of
 ``weak_base`` are ignored. After the transform, bin k sits at point
 ``{base[13:L], k}``.
 
-``start`` is accepted only while ``fft_wr_ready`` is high. ``log2n``,
+``start`` is accepted only while a job is granted and no transform runs.
+``log2n``,
 ``scale_fixed``, ``sched`` and ``weak_base`` are sampled with it. A write
 accepted in the same cycle as ``start`` is part of the transform. While the
-transform runs both ready signals are low. ``fft_done`` pulses in the cycle
+transform runs ``fft_rd_ready`` is low, and so is ``fft_wr_ready`` except
+during a weak job as above. ``fft_done`` pulses in the cycle
 after the last butterfly result is written, and ``fft_exponent`` is valid from
 that cycle until the next ``start``. Values of ``log2n`` below 7 are treated as
 7, and values above 14 as 14.
@@ -292,8 +303,9 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
 3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
    granted, so the weak search gets the next bit. The mark is cleared by the
-   next weak grant, or after 2^20 free cycles in case the weak search has
-   stopped.
+   next weak grant, by a ``weak_release`` while the weak search holds no job
+   (which the search sends when it stops or is aborted), or after 2^20 free
+   cycles in case the weak search has stopped without one.
 4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
    choice is round-robin: the search starts at the channel after the last one
@@ -318,6 +330,23 @@ acknowledge (``fft_abort_ack[c]``, ``fqa_abort_ack[c]``) one cycle after
 ``seq_abort[c]`` rises and drop it one cycle after it falls. A channel that
 holds no job is acknowledged the same way, and no channel is granted while its
 abort is high.
+
+Upset check
+-----------
+
+The ownership state of the arbiter and the control state of the engine are
+checked for legal values every cycle. Illegal values are two owners at once,
+a grant pulse without an FLL owner, a channel index beyond the last channel, a
+weak owner in a build without the weak search, an engine that runs or issues
+without an owner or without running, a pipeline busy while the engine is
+stopped, a stage gap count of 3, a transform size outside 7 to 14, and a stage
+index at or beyond the transform size. In the cycle of an illegal value
+``fft_illegal`` pulses, no job is granted, and in the next cycle the arbiter
+and the engine are idle, the job has ended without ``fft_done`` and the
+waiting mark of the weak search is cleared. ``fft_fault[c]`` pulses with it
+for the channel of an FLL job, and for every channel when the weak search
+held the memory or no single owner can be named. The owner's sequencer then
+aborts and reacquires as after a loss of lock.
 
 Frequency acquisition
 ---------------------

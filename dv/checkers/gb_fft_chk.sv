@@ -23,8 +23,18 @@ module gb_fft_chk #(
     input logic cl_rd_go,
     input logic [5:0] pipe_valid,
     input logic [13:0] pipe_p0_0,
-    input logic [13:0] pipe_p1_0
+    input logic [13:0] pipe_p1_0,
+    input logic weak_wr_valid,
+    input logic [13:0] weak_wr_addr,
+    input logic [13:0] eng_base,
+    input logic fft_illegal,
+    input logic [NCH-1:0] fft_fault
 );
+
+  // A test that writes into the running half on purpose sets the flag and
+  // reads the count, so the failure is counted without ending the run.
+  int wr_half_fails = 0;
+  bit wr_half_expected = 1'b0;
 
   function automatic logic [1:0] bank_of(input logic [13:0] point);
     return {point[13], ^point[13:1]};
@@ -59,7 +69,18 @@ module gb_fft_chk #(
 
   // client handshakes
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_run |-> !fft_wr_ready && !fft_rd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_run |-> !fft_rd_ready && (!fft_wr_ready || arb_own_weak));
+
+  // a write while a weak transform runs goes to the other half
+  a_write_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_own_weak && eng_run && weak_wr_valid && fft_wr_ready) |->
+      (weak_wr_addr[13] != eng_base[13]))
+  else begin
+    wr_half_fails++;
+    if (!wr_half_expected) $error("weak write into the half being transformed");
+  end
   a_ready_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_wr_ready |-> (arb_own_fll || arb_own_weak));
@@ -80,6 +101,13 @@ module gb_fft_chk #(
       pipe_valid[0] |-> bank_of(pipe_p0_0) != bank_of(pipe_p1_0));
   a_run_alone :
   assert property (@(posedge clk) disable iff (!rst_n) (pipe_valid != 6'd0) |-> eng_run);
+
+  // upset check
+  a_illegal_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_illegal |=> !arb_own_fll && !arb_own_weak && !eng_run && !fft_illegal);
+  a_fault_with_illegal :
+  assert property (@(posedge clk) disable iff (!rst_n) (fft_fault != '0) |-> fft_illegal);
 
 endmodule
 
@@ -107,5 +135,10 @@ bind gb_fft gb_fft_chk #(
     .cl_rd_go(cl_rd_go),
     .pipe_valid(pipe_valid),
     .pipe_p0_0(pipe_p0[0]),
-    .pipe_p1_0(pipe_p1[0])
+    .pipe_p1_0(pipe_p1[0]),
+    .weak_wr_valid(weak_wr_valid),
+    .weak_wr_addr(weak_wr_addr),
+    .eng_base(eng_base),
+    .fft_illegal(fft_illegal),
+    .fft_fault(fft_fault)
 );
