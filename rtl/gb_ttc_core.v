@@ -49,10 +49,7 @@ module gb_ttc_core #(
 
   // reset and trigger synchronizers
   wire core_rst_n;
-  // verilator lint_off UNUSEDSIGNAL
-  // The measurement unit that takes the trigger is not built yet.
   wire core_meas_trig;
-  // verilator lint_on UNUSEDSIGNAL
 
   gb_rst_sync u_rst_sync (
       .clk(clk),
@@ -92,6 +89,20 @@ module gb_ttc_core #(
   wire [NCH*32-1:0] reg_ch_frame;
   wire [NCH*32-1:0] reg_ch_aos;
   wire [NCH*32-1:0] reg_ch_dop_centre;
+  wire [NCH*96-1:0] reg_weak_cfg;
+  wire [2:0] reg_ring_par_err;
+  wire [1:0] reg_meas_ctrl;
+  wire [31:0] reg_meas_period;
+  wire reg_meas_trig;
+  wire [4:0] reg_tx_ctrl;
+  wire [14:0] reg_tx_sf;
+  wire [10:0] reg_tx_frame_len;
+  wire [31:0] reg_tx_code_taps;
+  wire [31:0] reg_tx_code_init;
+  wire [10:0] reg_tx_amp;
+  wire reg_tx_wr_valid;
+  wire [31:0] reg_tx_wr_data;
+  wire reg_evt_parity;
   wire reg_dma_enable;
   wire reg_dma_stop;
   wire [3*32-1:0] reg_ring_base;
@@ -108,10 +119,13 @@ module gb_ttc_core #(
   wire [NCH*16-1:0] ddc_fq_i;
   wire [NCH*16-1:0] ddc_fq_q;
   wire [NCH*32-1:0] ddc_doppler_fcw;
-  // verilator lint_off UNUSEDSIGNAL
-  // The Doppler phase feeds the measurement unit, not built yet.
   wire [NCH*64-1:0] ddc_dop_phase;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [NCH-1:0] agc_early_valid;
+  wire [NCH*4-1:0] agc_early_i;
+  wire [NCH*4-1:0] agc_early_q;
+  wire [NCH-1:0] agc_prompt_valid;
+  wire [NCH*4-1:0] agc_prompt_i;
+  wire [NCH*4-1:0] agc_prompt_q;
 
   wire [NCH-1:0] trk_chip_valid;
   wire [NCH*4-1:0] trk_chip_i;
@@ -126,10 +140,9 @@ module gb_ttc_core #(
   wire [NCH*24-1:0] trk_prompt_q;
   wire [NCH*24-1:0] trk_late_i;
   wire [NCH*24-1:0] trk_late_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The code epoch feeds the measurement unit, not built yet.
   wire [NCH*32-1:0] trk_code_epoch;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [NCH*10-1:0] trk_code_chip;
+  wire [NCH*32-1:0] trk_code_frac;
 
   wire [NCH-1:0] sym_boundary;
   wire [NCH-1:0] sym_valid;
@@ -138,12 +151,11 @@ module gb_ttc_core #(
   wire [NCH*3-1:0] seq_state;
   wire [NCH-1:0] seq_fll_req;
   wire [NCH-1:0] seq_srch_req;
-  // verilator lint_off UNUSEDSIGNAL
-  // The weak-signal search is not built yet.
   wire [NCH-1:0] seq_weak_req;
-  // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] seq_abort;
   wire [NCH-1:0] seq_track;
+  wire [NCH-1:0] seq_srst;
+  wire [NCH-1:0] seq_illegal;
 
   // shared unit outputs
   wire [NCH-1:0] loop_dop_wr_valid;
@@ -153,14 +165,18 @@ module gb_ttc_core #(
   wire [NCH-1:0] loop_code_lock;
   wire [NCH-1:0] loop_carr_lock;
   wire [NCH-1:0] loop_abort_ack;
+  wire loop_illegal;
+  wire [NCH-1:0] loop_fault;
 
   wire fft_fll_grant;
   wire [0:0] fft_grant_chan;
-  // verilator lint_off UNUSEDSIGNAL
-  // Weak-search grant waits for that unit; busy is for debug probes only.
   wire fft_weak_grant;
+  // verilator lint_off UNUSEDSIGNAL
+  // Busy is for debug probes only.
   wire fft_busy;
   // verilator lint_on UNUSEDSIGNAL
+  wire fft_illegal;
+  wire [NCH-1:0] fft_fault;
   wire fft_wr_ready;
   wire fft_done;
   wire [4:0] fft_exponent;
@@ -188,6 +204,8 @@ module gb_ttc_core #(
   wire [31:0] fqa_upd_estimate;
   // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] fqa_abort_ack;
+  wire fqa_illegal;
+  wire [NCH-1:0] fqa_fault;
 
   wire [NCH-1:0] srch_grant;
   wire [NCH-1:0] srch_code_req;
@@ -208,12 +226,16 @@ module gb_ttc_core #(
   wire srch_obs_hit;
   // verilator lint_on UNUSEDSIGNAL
   wire [NCH-1:0] srch_abort_ack;
+  wire srch_illegal;
+  wire [NCH-1:0] srch_fault;
 
   wire vit_bit_valid;
   wire [0:0] vit_bit_chan;
   wire vit_bit;
   wire [NCH-1:0] vit_node_lock;
   wire [NCH-1:0] vit_abort_ack;
+  wire vit_illegal;
+  wire [NCH-1:0] vit_fault;
 
   wire fsy_bit_ready;
   wire fsy_frame_valid;
@@ -233,9 +255,15 @@ module gb_ttc_core #(
   wire [NCH-1:0] fsy_evt_drop_lock;
   wire [NCH-1:0] fsy_evt_drop_fail;
   wire [NCH-1:0] fsy_abort_ack;
+  wire fsy_illegal;
+  wire [NCH-1:0] fsy_fault;
 
   wire [3*32-1:0] dma_ring_wptr;
   wire [2:0] dma_ring_halted;
+  wire [2:0] dma_ring_range_halt;
+  wire [2:0] dma_ring_par_halt;
+  wire dma_evt_buf_err;
+  wire dma_illegal;
   wire dma_idle;
   wire [2:0] dma_evt_record;
   wire [2:0] dma_evt_drop;
@@ -246,30 +274,66 @@ module gb_ttc_core #(
   wire dma_frame_done_slot;
   wire dma_fb_req;
   wire [9:0] dma_fb_addr;
-  // verilator lint_off UNUSEDSIGNAL
-  // The measurement unit is not built yet.
   wire dma_meas_ready;
+
+  // weak-signal search outputs, tied off in the small build
+  wire weak_req;
+  wire weak_release;
+  wire weak_wr_valid;
+  wire [13:0] weak_wr_addr;
+  wire [31:0] weak_wr_data;
+  wire weak_start;
+  wire [3:0] weak_log2n;
+  wire [13:0] weak_base;
+  wire weak_scale_fixed;
+  wire [13:0] weak_sched;
+  wire weak_rd_valid;
+  wire [13:0] weak_rd_addr;
+  wire [NCH-1:0] weak_code_req;
+  wire [9:0] weak_code_start;
+  wire [NCH-1:0] weak_grant;
+  wire [NCH-1:0] weak_done;
+  wire weak_found;
+  wire [9:0] weak_target_chip;
+  wire [7:0] weak_target_frac;
+  wire [31:0] weak_dop_word;
+  wire [NCH-1:0] weak_dop_set_valid;
+  wire [31:0] weak_dop_set_word;
+  wire [NCH*128-1:0] weak_stat;
+  wire weak_illegal;
+  wire [NCH-1:0] weak_fault;
+  wire [NCH-1:0] weak_abort_ack;
+
+  // measurement latch outputs
+  wire meas_rec_valid;
+  wire [511:0] meas_rec_data;
+  wire [511:0] meas_snapshot;
+  wire [15:0] meas_seq;
+  wire [31:0] meas_drop_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The record pulse is seen through the DMA's record event instead.
+  wire meas_evt_record;
   // verilator lint_on UNUSEDSIGNAL
+  wire meas_evt_drop;
+  wire meas_illegal;
 
-  // Units that land later: the weak-signal search, the measurement latch
-  // and the return link. Their inputs are tied off here.
-  wire weak_req = 1'b0;
-  wire weak_release = 1'b0;
-  wire weak_wr_valid = 1'b0;
-  wire [13:0] weak_wr_addr = 14'd0;
-  wire [31:0] weak_wr_data = 32'd0;
-  wire weak_start = 1'b0;
-  wire [3:0] weak_log2n = 4'd0;
-  wire [13:0] weak_base = 14'd0;
-  wire weak_scale_fixed = 1'b0;
-  wire [13:0] weak_sched = 14'd0;
-  wire weak_rd_valid = 1'b0;
-  wire [13:0] weak_rd_addr = 14'd0;
-  wire meas_rec_valid = 1'b0;
-  wire [255:0] meas_rec_data = 256'd0;
+  // return-link outputs
+  wire tx_wr_ready;
+  wire tx_frame_boundary;
+  wire [31:0] tx_status;
+  wire tx_evt_frame;
+  wire tx_evt_idle;
+  wire tx_evt_slot_free;
+  wire [9:0] tx_code_chip;
+  wire [31:0] tx_code_frac;
+  wire [31:0] tx_code_epoch;
+  wire tx_slaved;
+  wire tx_illegal;
 
-  assign dac_i = 12'd0;
-  assign dac_q = 12'd0;
+  // upset checks, one bit a unit in SEU_ILLEGAL order
+  wire [SEU_UNIT_W-1:0] core_illegal;
+  wire [NCH-1:0] core_fault = fft_fault | fqa_fault | srch_fault | weak_fault | loop_fault
+      | vit_fault | fsy_fault;
 
   // registers and interrupts
   wire [NCH*CH_RO_W-1:0] core_ch_ro;
@@ -313,6 +377,8 @@ module gb_ttc_core #(
       .reg_ch_frame(reg_ch_frame),
       .reg_ch_aos(reg_ch_aos),
       .reg_ch_dop_centre(reg_ch_dop_centre),
+      .reg_weak_cfg(reg_weak_cfg),
+      .weak_stat(weak_stat),
       .seq_state(seq_state),
       .sym_boundary(sym_boundary),
       .core_ch_ro(core_ch_ro),
@@ -323,10 +389,39 @@ module gb_ttc_core #(
       .reg_ring_size(reg_ring_size),
       .reg_ring_rptr(reg_ring_rptr),
       .reg_ring_init(reg_ring_init),
+      .reg_ring_par_err(reg_ring_par_err),
       .dma_ring_wptr(dma_ring_wptr),
       .dma_ring_halted(dma_ring_halted),
+      .dma_ring_range_halt(dma_ring_range_halt),
+      .dma_ring_par_halt(dma_ring_par_halt),
       .dma_idle(dma_idle),
       .dma_evt_drop(dma_evt_drop),
+      .dma_evt_buf_err(dma_evt_buf_err),
+      .reg_meas_ctrl(reg_meas_ctrl),
+      .reg_meas_period(reg_meas_period),
+      .reg_meas_trig(reg_meas_trig),
+      .meas_snapshot(meas_snapshot),
+      .meas_seq(meas_seq),
+      .meas_drop_count(meas_drop_count),
+      .reg_tx_ctrl(reg_tx_ctrl),
+      .reg_tx_sf(reg_tx_sf),
+      .reg_tx_frame_len(reg_tx_frame_len),
+      .reg_tx_code_taps(reg_tx_code_taps),
+      .reg_tx_code_init(reg_tx_code_init),
+      .reg_tx_amp(reg_tx_amp),
+      .reg_tx_wr_valid(reg_tx_wr_valid),
+      .reg_tx_wr_data(reg_tx_wr_data),
+      .tx_wr_ready(tx_wr_ready),
+      .tx_frame_boundary(tx_frame_boundary),
+      .tx_status(tx_status),
+      .tx_evt_frame(tx_evt_frame),
+      .tx_evt_idle(tx_evt_idle),
+      .tx_code_chip(tx_code_chip),
+      .tx_code_frac(tx_code_frac),
+      .tx_code_epoch(tx_code_epoch),
+      .tx_slaved(tx_slaved),
+      .core_illegal(core_illegal),
+      .reg_evt_parity(reg_evt_parity),
       .reg_irq_enable(reg_irq_enable),
       .reg_irq_clear(reg_irq_clear),
       .irq_status(irq_status)
@@ -355,17 +450,38 @@ module gb_ttc_core #(
 
   assign core_irq_evt[IRQ_MEAS] = dma_evt_record[RING_MEAS];
   assign core_irq_evt[IRQ_MEAS_RING_ERROR] = dma_evt_error[RING_MEAS];
-  assign core_irq_evt[IRQ_MEAS_DROP] = dma_evt_drop[RING_MEAS];
+  assign core_irq_evt[IRQ_MEAS_DROP] = dma_evt_drop[RING_MEAS] | meas_evt_drop;
   assign core_irq_evt[IRQ_DMA_IDLE] = dma_idle & ~core_dma_idle_s1 & reg_dma_stop;
-  assign core_irq_evt[IRQ_W-1:IRQ_DMA_IDLE+1] = {(IRQ_W - IRQ_DMA_IDLE - 1) {1'b0}};
+  assign core_irq_evt[IRQ_PARITY] = reg_evt_parity;
+  assign core_irq_evt[IRQ_ILLEGAL_STATE] = |core_illegal;
+  assign core_irq_evt[IRQ_BUF_ERROR] = dma_evt_buf_err;
+  assign core_irq_evt[IRQ_TX_SLOT_FREE] = tx_evt_slot_free;
+
+  // upset checks
+  assign core_illegal[SEU_UNIT_SEQ0] = seq_illegal[0];
+  assign core_illegal[SEU_UNIT_SEQ1] = (NCH > 1) ? seq_illegal[NCH-1] : 1'b0;
+  assign core_illegal[SEU_UNIT_FFT] = fft_illegal;
+  assign core_illegal[SEU_UNIT_FQA] = fqa_illegal;
+  assign core_illegal[SEU_UNIT_SRCH] = srch_illegal;
+  assign core_illegal[SEU_UNIT_WEAK] = weak_illegal;
+  assign core_illegal[SEU_UNIT_LOOP] = loop_illegal;
+  assign core_illegal[SEU_UNIT_VIT] = vit_illegal;
+  assign core_illegal[SEU_UNIT_FSY] = fsy_illegal;
+  assign core_illegal[SEU_UNIT_DMA] = dma_illegal;
+  assign core_illegal[SEU_UNIT_MEAS] = meas_illegal;
+  assign core_illegal[SEU_UNIT_TX] = tx_illegal;
+  assign core_illegal[SEU_UNIT_REGS] = 1'b0;
 
   // receive channels
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
-      // The weak-signal search acknowledges at once until it lands.
       assign core_abort_ack[ch] = fft_abort_ack[ch] & fqa_abort_ack[ch] & srch_abort_ack[ch]
-          & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
+          & weak_abort_ack[ch] & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
+
+      // The local code serves one search of the channel at a time.
+      wire code_req = srch_code_req[ch] | weak_code_req[ch];
+      wire [9:0] code_start = weak_code_req[ch] ? weak_code_start : srch_code_start;
 
       gb_rx_chan #(
           .WEAK_EN(WEAK_EN)
@@ -385,7 +501,9 @@ module gb_ttc_core #(
           .reg_ch_trk(reg_ch_trk[ch*32+:32]),
           .reg_ch_limits(reg_ch_limits[ch*32+:32]),
           .reg_ch_dop_centre(reg_ch_dop_centre[ch*32+:32]),
+          .reg_ch_weak_en(WEAK_EN != 0),
           .core_abort_ack(core_abort_ack[ch]),
+          .core_fault(core_fault[ch]),
           .fqa_dop_add_valid(fqa_dop_add_valid[ch]),
           .fqa_dop_delta(fqa_dop_delta),
           .fqa_upd_valid(fqa_upd_valid[ch]),
@@ -397,14 +515,22 @@ module gb_ttc_core #(
           .loop_code_lock(loop_code_lock[ch]),
           .loop_carr_lock(loop_carr_lock[ch]),
           .srch_grant(srch_grant[ch]),
-          .srch_code_req(srch_code_req[ch]),
-          .srch_code_start(srch_code_start),
+          .srch_code_req(code_req),
+          .srch_code_start(code_start),
           .srch_slew_valid(srch_slew_valid[ch]),
           .srch_slew_frac(srch_slew_frac),
           .srch_done(srch_done[ch]),
           .srch_found(srch_found),
           .srch_target_chip(srch_target_chip),
           .srch_target_frac(srch_target_frac),
+          .weak_grant(weak_grant[ch]),
+          .weak_done(weak_done[ch]),
+          .weak_found(weak_found),
+          .weak_target_chip(weak_target_chip),
+          .weak_target_frac(weak_target_frac),
+          .weak_dop_word(weak_dop_word),
+          .weak_dop_set_valid(weak_dop_set_valid[ch]),
+          .weak_dop_set_word(weak_dop_set_word),
           .vit_node_lock(vit_node_lock[ch]),
           .fsy_lock(fsy_lock[ch]),
           .fsy_polarity(fsy_polarity[ch]),
@@ -422,6 +548,12 @@ module gb_ttc_core #(
           .ddc_fq_q(ddc_fq_q[ch*16+:16]),
           .ddc_doppler_fcw(ddc_doppler_fcw[ch*32+:32]),
           .ddc_dop_phase(ddc_dop_phase[ch*64+:64]),
+          .agc_early_valid(agc_early_valid[ch]),
+          .agc_early_i(agc_early_i[ch*4+:4]),
+          .agc_early_q(agc_early_q[ch*4+:4]),
+          .agc_prompt_valid(agc_prompt_valid[ch]),
+          .agc_prompt_i(agc_prompt_i[ch*4+:4]),
+          .agc_prompt_q(agc_prompt_q[ch*4+:4]),
           .trk_chip_valid(trk_chip_valid[ch]),
           .trk_chip_i(trk_chip_i[ch*4+:4]),
           .trk_chip_q(trk_chip_q[ch*4+:4]),
@@ -436,6 +568,8 @@ module gb_ttc_core #(
           .trk_late_i(trk_late_i[ch*24+:24]),
           .trk_late_q(trk_late_q[ch*24+:24]),
           .trk_code_epoch(trk_code_epoch[ch*32+:32]),
+          .trk_code_chip(trk_code_chip[ch*10+:10]),
+          .trk_code_frac(trk_code_frac[ch*32+:32]),
           .sym_boundary(sym_boundary[ch]),
           .sym_valid(sym_valid[ch]),
           .sym_soft(sym_soft[ch*3+:3]),
@@ -445,6 +579,8 @@ module gb_ttc_core #(
           .seq_weak_req(seq_weak_req[ch]),
           .seq_abort(seq_abort[ch]),
           .seq_track(seq_track[ch]),
+          .seq_srst(seq_srst[ch]),
+          .seq_illegal(seq_illegal[ch]),
           .rx_ch_ro(core_ch_ro[ch*CH_RO_W+:CH_RO_W]),
           .rx_cnt_evt(core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W]),
           .rx_irq_evt(core_irq_evt[ch*IRQ_CH_STRIDE+:IRQ_CH_STRIDE])
@@ -532,6 +668,8 @@ module gb_ttc_core #(
       .loop_code_offset(loop_code_offset),
       .loop_code_lock(loop_code_lock),
       .loop_carr_lock(loop_carr_lock),
+      .loop_illegal(loop_illegal),
+      .loop_fault(loop_fault),
       .loop_abort_ack(loop_abort_ack)
   );
 
@@ -576,6 +714,8 @@ module gb_ttc_core #(
       .fft_rd_ready(fft_rd_ready),
       .fft_rd_data_valid(fft_rd_data_valid),
       .fft_rd_data(fft_rd_data),
+      .fft_illegal(fft_illegal),
+      .fft_fault(fft_fault),
       .fft_abort_ack(fft_abort_ack)
   );
 
@@ -614,6 +754,8 @@ module gb_ttc_core #(
       .fqa_upd_valid(fqa_upd_valid),
       .fqa_upd_in_bound(fqa_upd_in_bound),
       .fqa_upd_estimate(fqa_upd_estimate),
+      .fqa_illegal(fqa_illegal),
+      .fqa_fault(fqa_fault),
       .fqa_abort_ack(fqa_abort_ack)
   );
 
@@ -653,6 +795,8 @@ module gb_ttc_core #(
       .srch_obs_rn(srch_obs_rn),
       .srch_obs_amag(srch_obs_amag),
       .srch_obs_hit(srch_obs_hit),
+      .srch_illegal(srch_illegal),
+      .srch_fault(srch_fault),
       .srch_abort_ack(srch_abort_ack)
   );
 
@@ -671,6 +815,8 @@ module gb_ttc_core #(
       .vit_bit_chan(vit_bit_chan),
       .vit_bit(vit_bit),
       .vit_node_lock(vit_node_lock),
+      .vit_illegal(vit_illegal),
+      .vit_fault(vit_fault),
       .vit_abort_ack(vit_abort_ack)
   );
 
@@ -716,6 +862,8 @@ module gb_ttc_core #(
       .fsy_evt_drop_slot(fsy_evt_drop_slot),
       .fsy_evt_drop_lock(fsy_evt_drop_lock),
       .fsy_evt_drop_fail(fsy_evt_drop_fail),
+      .fsy_illegal(fsy_illegal),
+      .fsy_fault(fsy_fault),
       .fsy_abort_ack(fsy_abort_ack)
   );
 
@@ -730,12 +878,17 @@ module gb_ttc_core #(
       .reg_ring_size(reg_ring_size),
       .reg_ring_rptr(reg_ring_rptr),
       .reg_ring_init(reg_ring_init),
+      .reg_ring_par_err(reg_ring_par_err),
       .dma_ring_wptr(dma_ring_wptr),
       .dma_ring_halted(dma_ring_halted),
+      .dma_ring_range_halt(dma_ring_range_halt),
+      .dma_ring_par_halt(dma_ring_par_halt),
       .dma_idle(dma_idle),
       .dma_evt_record(dma_evt_record),
       .dma_evt_drop(dma_evt_drop),
       .dma_evt_error(dma_evt_error),
+      .dma_evt_buf_err(dma_evt_buf_err),
+      .dma_illegal(dma_illegal),
       .fsy_frame_valid(fsy_frame_valid),
       .fsy_frame_chan(fsy_frame_chan),
       .fsy_frame_slot(fsy_frame_slot),
@@ -772,6 +925,183 @@ module gb_ttc_core #(
       .bresp(bresp),
       .bvalid(bvalid),
       .bready(bready)
+  );
+
+  // weak-signal search, large build only
+  generate
+    if (WEAK_EN != 0) begin : g_weak
+      wire [NCH*15-1:0] weak_sf;
+      wire [NCH*16-1:0] weak_aid_ratio;
+
+      for (ch = 0; ch < NCH; ch = ch + 1) begin : g_weak_fields
+        assign weak_sf[ch*15+:15] = reg_ch_sf[ch*32+SF_LSB+:GB_SF_W];
+        assign weak_aid_ratio[ch*16+:16] = reg_ch_loop2[ch*32+LOOP2_AID_RATIO_LSB+:LOOP2_AID_RATIO_W];
+      end
+
+      gb_weak_search #(
+          .NCH(NCH)
+      ) u_weak_search (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_weak_cfg(reg_weak_cfg),
+          .reg_sf(weak_sf),
+          .reg_aid_ratio(weak_aid_ratio),
+          .reg_dop_centre(reg_ch_dop_centre),
+          .seq_weak_req(seq_weak_req),
+          .seq_abort(seq_abort),
+          .agc_prompt_valid(agc_prompt_valid),
+          .agc_early_valid(agc_early_valid),
+          .agc_prompt_i(agc_prompt_i),
+          .agc_prompt_q(agc_prompt_q),
+          .agc_early_i(agc_early_i),
+          .agc_early_q(agc_early_q),
+          .trk_code_valid(trk_code_valid),
+          .trk_code_bit(trk_code_bit),
+          .weak_code_req(weak_code_req),
+          .weak_code_start(weak_code_start),
+          .weak_req(weak_req),
+          .weak_release(weak_release),
+          .weak_wr_valid(weak_wr_valid),
+          .weak_wr_addr(weak_wr_addr),
+          .weak_wr_data(weak_wr_data),
+          .weak_start(weak_start),
+          .weak_log2n(weak_log2n),
+          .weak_base(weak_base),
+          .weak_scale_fixed(weak_scale_fixed),
+          .weak_sched(weak_sched),
+          .weak_rd_valid(weak_rd_valid),
+          .weak_rd_addr(weak_rd_addr),
+          .fft_weak_grant(fft_weak_grant),
+          .fft_wr_ready(fft_wr_ready),
+          .fft_done(fft_done),
+          .fft_exponent(fft_exponent),
+          .fft_rd_ready(fft_rd_ready),
+          .fft_rd_data_valid(fft_rd_data_valid),
+          .fft_rd_data(fft_rd_data),
+          .weak_grant(weak_grant),
+          .weak_done(weak_done),
+          .weak_found(weak_found),
+          .weak_target_chip(weak_target_chip),
+          .weak_target_frac(weak_target_frac),
+          .weak_dop_word(weak_dop_word),
+          .weak_dop_set_valid(weak_dop_set_valid),
+          .weak_dop_set_word(weak_dop_set_word),
+          .weak_stat(weak_stat),
+          .weak_illegal(weak_illegal),
+          .weak_fault(weak_fault),
+          .weak_abort_ack(weak_abort_ack)
+      );
+    end else begin : g_no_weak
+      // verilator lint_off UNUSEDSIGNAL
+      // Without the weak search its inputs and the weak FFT responses go nowhere.
+      wire weak_unused = &{1'b0, reg_weak_cfg, seq_weak_req, agc_prompt_valid, agc_early_valid,
+          agc_prompt_i, agc_prompt_q, agc_early_i, agc_early_q, fft_weak_grant};
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign weak_req = 1'b0;
+      assign weak_release = 1'b0;
+      assign weak_wr_valid = 1'b0;
+      assign weak_wr_addr = 14'd0;
+      assign weak_wr_data = 32'd0;
+      assign weak_start = 1'b0;
+      assign weak_log2n = 4'd0;
+      assign weak_base = 14'd0;
+      assign weak_scale_fixed = 1'b0;
+      assign weak_sched = 14'd0;
+      assign weak_rd_valid = 1'b0;
+      assign weak_rd_addr = 14'd0;
+      assign weak_code_req = {NCH{1'b0}};
+      assign weak_code_start = 10'd0;
+      assign weak_grant = {NCH{1'b0}};
+      assign weak_done = {NCH{1'b0}};
+      assign weak_found = 1'b0;
+      assign weak_target_chip = 10'd0;
+      assign weak_target_frac = 8'd0;
+      assign weak_dop_word = 32'd0;
+      assign weak_dop_set_valid = {NCH{1'b0}};
+      assign weak_dop_set_word = 32'd0;
+      assign weak_stat = {(NCH * 128) {1'b0}};
+      assign weak_illegal = 1'b0;
+      assign weak_fault = {NCH{1'b0}};
+      assign weak_abort_ack = {NCH{1'b1}};
+    end
+  endgenerate
+
+  // measurement latch
+  gb_meas #(
+      .NCH(NCH)
+  ) u_meas (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_meas_ctrl(reg_meas_ctrl),
+      .reg_meas_period(reg_meas_period),
+      .reg_meas_trig(reg_meas_trig),
+      .core_meas_trig(core_meas_trig),
+      .trk_code_epoch(trk_code_epoch),
+      .trk_code_chip(trk_code_chip),
+      .trk_code_frac(trk_code_frac),
+      .ddc_dop_phase(ddc_dop_phase),
+      .ddc_doppler_fcw(ddc_doppler_fcw),
+      .seq_state(seq_state),
+      .seq_srst(seq_srst),
+      .loop_code_lock(loop_code_lock),
+      .loop_carr_lock(loop_carr_lock),
+      .fsy_lock(fsy_lock),
+      .tx_code_chip(tx_code_chip),
+      .tx_code_frac(tx_code_frac),
+      .tx_code_epoch(tx_code_epoch),
+      .tx_slaved(tx_slaved),
+      .meas_rec_valid(meas_rec_valid),
+      .meas_rec_data(meas_rec_data),
+      .dma_meas_ready(dma_meas_ready),
+      .meas_snapshot(meas_snapshot),
+      .meas_seq(meas_seq),
+      .meas_drop_count(meas_drop_count),
+      .meas_evt_record(meas_evt_record),
+      .meas_evt_drop(meas_evt_drop),
+      .meas_illegal(meas_illegal)
+  );
+
+  // return link, slaved to the receive channel chosen by TX_CTRL
+  wire [0:0] core_tx_chan = (NCH > 1) ? reg_tx_ctrl[TX_CTRL_SLAVE_CH] : 1'b0;
+  wire [9:0] core_tx_rx_chip = trk_code_chip[core_tx_chan*10+:10];
+  wire [31:0] core_tx_rx_frac = trk_code_frac[core_tx_chan*32+:32];
+  wire [31:0] core_tx_rx_epoch = trk_code_epoch[core_tx_chan*32+:32];
+  wire [31:0] core_tx_rx_offset = loop_code_offset[core_tx_chan*32+:32];
+  wire core_tx_rx_track = seq_track[core_tx_chan];
+  wire core_tx_rx_lock = loop_code_lock[core_tx_chan];
+
+  gb_tx_mod u_tx_mod (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_tx_ctrl(reg_tx_ctrl),
+      .reg_tx_sf(reg_tx_sf),
+      .reg_tx_frame_len(reg_tx_frame_len),
+      .reg_tx_code_taps(reg_tx_code_taps),
+      .reg_tx_code_init(reg_tx_code_init),
+      .reg_tx_amp(reg_tx_amp),
+      .reg_code_fcw(reg_code_fcw),
+      .reg_tx_wr_valid(reg_tx_wr_valid),
+      .reg_tx_wr_data(reg_tx_wr_data),
+      .tx_wr_ready(tx_wr_ready),
+      .trk_code_chip(core_tx_rx_chip),
+      .trk_code_frac(core_tx_rx_frac),
+      .trk_code_epoch(core_tx_rx_epoch),
+      .loop_code_offset(core_tx_rx_offset),
+      .seq_track(core_tx_rx_track),
+      .loop_code_lock(core_tx_rx_lock),
+      .tx_frame_boundary(tx_frame_boundary),
+      .tx_status(tx_status),
+      .tx_evt_frame(tx_evt_frame),
+      .tx_evt_idle(tx_evt_idle),
+      .tx_evt_slot_free(tx_evt_slot_free),
+      .dac_i(dac_i),
+      .dac_q(dac_q),
+      .tx_code_chip(tx_code_chip),
+      .tx_code_frac(tx_code_frac),
+      .tx_code_epoch(tx_code_epoch),
+      .tx_slaved(tx_slaved),
+      .tx_illegal(tx_illegal)
   );
 
 endmodule

@@ -3,6 +3,9 @@ gb_ram_sp.v
 gb_sync.v
 gb_rst_sync.v
 gb_regs.v
+gb_regs_seu.v
+gb_regs_ch.v
+gb_regs_tx.v
 gb_irq.v
 gb_ddc_freq.v
 gb_ddc.v
@@ -20,10 +23,21 @@ gb_freq_acq.v
 gb_srch_corr.v
 gb_srch_chain.v
 gb_code_search.v
+gb_weak_pmf.v
+gb_weak_acc.v
+gb_weak_job.v
+gb_weak_search.v
 gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
 gb_dma.v
+gb_dma_tmr.v
+gb_dma_ring.v
+gb_dma_fetch.v
+gb_dma_queue.v
+gb_meas.v
+gb_tx_code.v
+gb_tx_mod.v
 gb_rx_chan.v
 gb_ttc_core.v
 gb_ttc_large.v

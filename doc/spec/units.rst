@@ -203,7 +203,8 @@ selected in the core.
 
 ``gb_rx_chan`` gains the outputs ``agc_prompt_valid``, ``agc_early_valid``,
 ``agc_prompt_i/q``, ``agc_early_i/q``, ``trk_code_chip`` (10),
-``trk_code_frac`` (32) and ``seq_srst`` (the channel is in soft reset), and
+``trk_code_frac`` (32), ``seq_srst`` (the channel is in soft reset) and
+``seq_illegal`` (its sequencer held an illegal state), and
 the inputs ``weak_grant``, ``weak_done``, ``weak_found``,
 ``weak_target_chip``, ``weak_target_frac``, ``weak_dop_word``,
 ``weak_dop_set_valid``, ``weak_dop_set_word``, ``reg_ch_weak_en`` (the build

@@ -182,6 +182,7 @@ module tb_target_pd;
       .reg_g2_init(10'h3FF),
       .reg_spacing(5'd13),
       .reg_dump_len(10'd0),
+      .seq_half_chip(1'b0),
       .loop_code_valid(loop_code_valid),
       .loop_code_offset(loop_code_offset),
       .seq_slew_valid(seq_slew_valid),
