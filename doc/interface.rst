@@ -103,6 +103,12 @@ high. A read there returns zero and a write there changes nothing. The small
 build has no channel 1 block and no ring 1, and their addresses are unmapped
 there. A write to a read-only register is ignored without an error.
 
+A write to ``TX_FIFO_DATA`` is the one access whose outcome depends on the
+unit behind it. The word goes to the TX FIFO only if the FIFO can take it in
+the access cycle (it is not full and the return link is not in reset).
+Otherwise the access completes with ``pslverr`` high, the word is dropped and
+``TX_CNT_REFUSED`` counts it. The byte strobes of a FIFO write are ignored.
+
 Register map
 ------------
 
@@ -113,56 +119,61 @@ zero and ignore writes.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-========= ================ ====== ============= ===============================
-Offset    Name             Access Reset         Contents
-========= ================ ====== ============= ===============================
-0x000     ``ID``           RO     0x47425454    Block identifier
-0x004     ``BUILD``        RO     see below     Build options and revision
-0x008     ``IF_FCW``       RW     0x4A800000    IF carrier frequency word
-0x00C     ``CODE_FCW``     RW     0x09973333    Nominal code rate word
-0x010     ``IRQ_STATUS``   W1C    0x00000000    Interrupt status, bits [23:0]
-0x014     ``IRQ_ENABLE``   RW     0x00000000    Interrupt enable, bits [23:0]
-0x020     ``DMA_CTRL``     RW     0x00000000    [0] ENABLE, [1] STOP
-0x024     ``DMA_STATUS``   RO     --            [0] IDLE, [6:4] HALT per ring
-0x040+16r ``RING_BASE``    RW     0x00000000    Ring r base address
-0x044+16r ``RING_SIZE``    RW     0x00000000    Ring r size
-0x048+16r ``RING_WPTR``    RO     0x00000000    Ring r write pointer, from the DMA
-0x04C+16r ``RING_RPTR``    RW     0x00000000    Ring r read pointer, from software
-0x070+4r  ``RING_DROP``    RO     0x00000000    Ring r drop counter
-0x028     ``SEU_PARITY``   RO     0x00000000    Parity errors, see Upset status
-0x02C     ``SEU_ILLEGAL``  W1C    0x00000000    Illegal states, one bit a unit
-0x030     ``SEU_ILLEGAL_CNT`` RO  0x00000000    Illegal states detected
-0x034     ``SEU_BUF_ERR_CNT`` RO  0x00000000    Frames whose slot failed the CRC
-                                                recomputed by the DMA
-0x080     ``MEAS_CTRL``    RW     0x00000000    [0] PERIODIC, [1] EXTERNAL
-0x084     ``MEAS_PERIOD``  RW     0x00014000    Epoch period in samples
-0x088     ``MEAS_TRIG``    W1P    --            [0] take a record
-0x08C     ``MEAS_DROP_CNT`` RO    0x00000000    Triggers dropped, queue full
-0x090     ``MEAS_SEQ``     RO     0x00000000    [15:0] sequence number of the
-                                                snapshot
-0x0C0+4i  ``MEAS_SNAP``    RO     0x00000000    Word i (0 to 15) of the last
-                                                record latched
-0x300     ``TX_CTRL``      RW     0x00000000    [0] ENABLE, [1] SRST,
-                                                [2] COMMIT (W1P), [3] SLAVE_EN,
-                                                [4] SLAVE_CH
-0x304     ``TX_STATUS``    RO     --            Return-link status
-0x308     ``TX_SF``        RW sh  0x000007FE    [14:0] spreading factor
-0x30C     ``TX_FRAME``     RW sh  0x00000400    [10:0] frame length in bytes
-0x310     ``TX_CODE_TAPS`` RW     0x03A60204    Gold code taps, as ``CH_CODE_TAPS``
-0x314     ``TX_CODE_INIT`` RW     0x015503FF    Gold code initial states
-0x318     ``TX_AMP``       RW     0x00000400    [10:0] DAC amplitude
-0x31C     ``TX_FIFO_DATA`` WO     --            Next frame word, reads 0
-0x320     ``TX_CNT_FRAMES`` RO    0x00000000    Data frames sent
-0x324     ``TX_CNT_IDLE``  RO     0x00000000    Idle frames sent
-0x328     ``TX_CNT_REFUSED`` RO   0x00000000    FIFO writes refused
-0x32C     ``TX_CODE_PHASE`` RO    --            [9:0] chip, [23:16] fraction
-                                                in 1/256 chip, [31] SLAVED
-0x330     ``TX_EPOCH``     RO     --            Return-link code epoch count
-========= ================ ====== ============= ===============================
+========= ==================== ====== ========== ==================================
+Offset    Name                 Access Reset      Contents
+========= ==================== ====== ========== ==================================
+0x000     ``ID``               RO     0x47425454 Block identifier
+0x004     ``BUILD``            RO     see below  Build options and revision
+0x008     ``IF_FCW``           RW     0x4A800000 IF carrier frequency word
+0x00C     ``CODE_FCW``         RW     0x09973333 Nominal code rate word
+0x010     ``IRQ_STATUS``       W1C    0x00000000 Interrupt status, bits [23:0]
+0x014     ``IRQ_ENABLE``       RW     0x00000000 Interrupt enable, bits [23:0]
+0x020     ``DMA_CTRL``         RW     0x00000000 [0] ENABLE, [1] STOP
+0x024     ``DMA_STATUS``       RO     --         [0] IDLE, [6:4] HALT, [10:8] RANGE,
+                                                 [14:12] PARITY, one bit a ring
+0x028     ``SEU_PARITY``       RO     0x00000000 Parity errors, see Upset status
+0x02C     ``SEU_ILLEGAL``      W1C    0x00000000 Illegal states, one bit a unit
+0x030     ``SEU_ILLEGAL_CNT``  RO     0x00000000 Illegal states detected
+0x034     ``SEU_BUF_ERR_CNT``  RO     0x00000000 Frames whose slot failed the CRC
+                                                 recomputed by the DMA
+0x040+16r ``RING_BASE``        RW     0x00000000 Ring r base address
+0x044+16r ``RING_SIZE``        RW     0x00000000 Ring r size
+0x048+16r ``RING_WPTR``        RO     0x00000000 Ring r write pointer, from the DMA
+0x04C+16r ``RING_RPTR``        RW     0x00000000 Ring r read pointer, from software
+0x070+4r  ``RING_DROP``        RO     0x00000000 Ring r drop counter
+0x080     ``MEAS_CTRL``        RW     0x00000000 [0] PERIODIC, [1] EXTERNAL
+0x084     ``MEAS_PERIOD``      RW     0x00014000 Epoch period in samples
+0x088     ``MEAS_TRIG``        W1P    --         [0] take a record
+0x08C     ``MEAS_DROP_CNT``    RO     0x00000000 Triggers dropped, queue full
+0x090     ``MEAS_SEQ``         RO     0x00000000 [15:0] sequence number of the
+                                                 snapshot
+0x0C0+4i  ``MEAS_SNAP``        RO     0x00000000 Word i (0 to 15) of the last
+                                                 record latched
+0x300     ``TX_CTRL``          RW     0x00000000 [0] ENABLE, [1] SRST,
+                                                 [2] COMMIT (W1P), [3] SLAVE_EN,
+                                                 [4] SLAVE_CH
+0x304     ``TX_STATUS``        RO     --         Return-link status, with
+                                                 COMMIT_PENDING in bit 3
+0x308     ``TX_SF``            RW sh  0x000007FE [14:0] spreading factor
+0x30C     ``TX_FRAME``         RW sh  0x00000400 [10:0] frame length in bytes
+0x310     ``TX_CODE_TAPS``     RW     0x03A60204 Gold code taps, as ``CH_CODE_TAPS``
+0x314     ``TX_CODE_INIT``     RW     0x015503FF Gold code initial states
+0x318     ``TX_AMP``           RW     0x00000400 [10:0] DAC amplitude
+0x31C     ``TX_FIFO_DATA``     WO     --         Next frame word, reads 0
+0x320     ``TX_CNT_FRAMES``    RO     0x00000000 Data frames sent
+0x324     ``TX_CNT_IDLE``      RO     0x00000000 Idle frames sent
+0x328     ``TX_CNT_REFUSED``   RO     0x00000000 FIFO writes refused
+0x32C     ``TX_CODE_PHASE``    RO     --         [9:0] chip, [23:16] fraction
+                                                 in 1/256 chip, [31] SLAVED
+0x330     ``TX_EPOCH``         RO     --         Return-link code epoch count
+========= ==================== ====== ========== ==================================
 
 ``BUILD`` holds the channel count in bits [1:0], the weak-search option in bit 4
 and the revision (1) in bits [15:8]. It reads 0x00000112 in the large build and
 0x00000101 in the small build.
+
+A write of 1 to ``MEAS_TRIG`` bit 0 (with strobe 0 set) sends one register
+trigger to the measurement latch, in the cycle after the access.
 
 Ring 0 takes channel 0's frames, ring 1 channel 1's frames and ring 2 the
 measurement records. A write to ``RING_BASE`` or ``RING_SIZE`` pulses the ring's
@@ -281,7 +292,7 @@ Register            Bits    Content
 ``CH_CODE_PHASE`` is sampled from the code NCO in the setup cycle of the
 read, like every other register, so two reads of it are never from the same
 cycle. The code phase taken together with other quantities in one cycle is
-the job of the measurement latch, which is not built yet.
+read from a measurement record or from ``MEAS_SNAP``.
 
 Shadowed registers and commit
 -----------------------------
@@ -313,9 +324,21 @@ shadow. The active copy takes the old shadow value, and the new one waits for
 the next commit. A ``COMMIT`` write in the cycle of a copy leaves the flag set,
 so a second copy follows.
 
+``CH_WEAK0`` to ``CH_WEAK2`` of the large build are shadowed in the same way
+and move with the same commit.
+
 ``CH_CODE_TAPS``, ``CH_CODE_INIT``, ``CH_AGC``, ``CH_LIMITS`` and
 ``CH_DOP_CENTRE`` and the global registers have one copy and take effect at
 the end of the access cycle.
+
+The return link has its own commit. ``TX_SF`` and ``TX_FRAME`` are written to
+a shadow copy, and a write of 1 to ``TX_CTRL.COMMIT`` sets the return link's
+commit-pending flag, shown in ``TX_STATUS.COMMIT_PENDING``. The copy takes
+place at the end of the first later cycle in which the flag is set and either
+``TX_CTRL.ENABLE`` is 0 or the modulator marks a frame boundary, so a commit
+while the link is sending waits for the end of the frame on air. The same
+rules as above hold for a shadow write or a ``COMMIT`` write in the cycle of
+the copy.
 
 Interrupts
 ----------
@@ -366,8 +389,16 @@ interconnect, and software must quiesce the DMA before a planned reset:
 #. Assert ``rst_n`` for the block and the interconnect together.
 
 A ring that receives an error response halts and shows it in its bit of
-``DMA_STATUS.HALT``. How a halted ring is restarted is given in the back-end
+``DMA_STATUS.HALT``. A ring is also halted by the upset protection, as Upset
+status describes. How a halted ring is restarted is given in the back-end
 specification.
+
+The DMA recovers from an illegal value of its own state register without a
+reset. It sends every W beat it still owes with ``wstrb`` zero and the right
+``wlast``, takes every outstanding B response, halts the rings that had
+records in flight without moving their write pointers, and then goes idle.
+So the interconnect never waits for beats, and software sees the event in
+``SEU_ILLEGAL`` bit 9 and the halted rings in ``DMA_STATUS``.
 
 Measurement record
 ------------------
@@ -409,22 +440,100 @@ c+4    31:0    Doppler word
 Upset status
 ------------
 
-``SEU_PARITY`` shows the register words whose parity fails. Bits [4:0] hold
-one sticky bit per word group (0 global, 1 rings, 2 channel 0, 3 channel 1,
-4 return link), set while any word of the group has failed since it was last
-written. Bits [13:8] and [18:16] give the word and group of the first word
-that failed while no group bit was set, and bit 31 says that they are valid.
-A rewrite of every failing word of a group clears its bit. The numbering of
-words in a group is given in the upset specification.
+Every writable register word carries one parity bit, written with the word
+and checked in every cycle. Both copies of a shadowed word are checked, and
+the active copy takes its parity bit from the shadow at a commit, so a
+shadow word that is already upset stays visible after the copy. The block
+keeps running on a failing word as it is. The on-board software holds the
+configuration and repairs a word by writing it again.
+
+``SEU_PARITY`` reports the failures:
+
+====== ====================================================================
+Bits   Content
+====== ====================================================================
+4:0    One bit per word group (0 global, 1 rings, 2 channel 0, 3 channel 1,
+       4 return link), set while any word of the group has failed since it
+       was last written
+13:8   Number of the first failing word, within its group
+18:16  Group of the first failing word
+31     Bits 13:8 and 18:16 are valid
+====== ====================================================================
+
+A word's error is set two cycles after the upset and is cleared by a write of
+the word, whatever the strobes, or for an active copy by the commit that
+copies its shadow. ``SEU_PARITY`` bits [4:0] clear once every failing word of
+the group has been rewritten. The first word is taken when an error appears
+while no group bit is set, and it is held, with bit 31, until every group bit
+has cleared again. The ``PARITY`` interrupt is raised once for each word when
+its error appears.
+
+The words of each group are numbered as below. Numbers not listed are never
+used, and the small build has no channel 1 group, no ring 1 words and no
+weak-search words.
+
+========== ====== ==========================================================
+Group      Number Word
+========== ====== ==========================================================
+0 global   0      ``IF_FCW``
+0 global   1      ``CODE_FCW``
+0 global   2      ``IRQ_ENABLE``
+0 global   3      ``DMA_CTRL``
+0 global   4      ``MEAS_CTRL``
+0 global   5      ``MEAS_PERIOD``
+1 rings    3r     ``RING_BASE`` of ring r
+1 rings    3r+1   ``RING_SIZE`` of ring r
+1 rings    3r+2   ``RING_RPTR`` of ring r
+2+c        0      ``CH_CTRL``
+2+c        1-11   Shadow copies of ``CH_SF``, ``CH_SRCH``, ``CH_THETA``,
+                  ``CH_SRCH_CODE``, ``CH_FLL``, ``CH_LOOP0``, ``CH_LOOP1``,
+                  ``CH_LOOP2``, ``CH_TRK``, ``CH_FRAME``, ``CH_AOS``, in this
+                  order
+2+c        12-22  Active copies of the same words, in the same order
+2+c        23-27  ``CH_CODE_TAPS``, ``CH_CODE_INIT``, ``CH_AGC``,
+                  ``CH_LIMITS``, ``CH_DOP_CENTRE``
+2+c        28-30  Shadow copies of ``CH_WEAK0`` to ``CH_WEAK2`` (large build)
+2+c        31-33  Active copies of ``CH_WEAK0`` to ``CH_WEAK2`` (large build)
+4 return   0      ``TX_CTRL``
+4 return   1      Shadow copy of ``TX_SF``
+4 return   2      Shadow copy of ``TX_FRAME``
+4 return   3      Active copy of ``TX_SF``
+4 return   4      Active copy of ``TX_FRAME``
+4 return   5      ``TX_CODE_TAPS``
+4 return   6      ``TX_CODE_INIT``
+4 return   7      ``TX_AMP``
+========== ====== ==========================================================
+
+For example, an upset in bit 5 of channel 1's active ``CH_LOOP1`` reads as
+``SEU_PARITY`` = 0x80031208 (group bit 3, word 18, group 3, valid), and the
+next commit of channel 1 clears it if the shadow ``CH_LOOP1`` is intact.
+
+A failing ``RING_BASE``, ``RING_SIZE`` or ``RING_RPTR`` also halts its ring in
+the DMA, in the cycle the upset shows, so that no record is written with a
+wrong address. The ring's ``HALT`` and ``PARITY`` bits of ``DMA_STATUS`` are
+set and its ``RING_ERROR`` (or ``MEAS_RING_ERROR``) interrupt is raised, as
+for an error response. Software rewrites the word and then initializes the
+ring by writing its base or size. An initialization while the word still
+fails halts the ring again.
 
 ``SEU_ILLEGAL`` has one W1C bit for each checked state machine: 0 and 1 the
 sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3
 frequency acquisition, 4 the N-segment search, 5 the weak search, 6 the loop
 processor, 7 the Viterbi decoder, 8 frame sync, 9 the DMA, 10 the
-measurement latch, 11 the return link and 12 the register block.
-``SEU_ILLEGAL_CNT`` counts every detection. ``DMA_STATUS`` bits [10:8] show
-the rings halted by the address range check and bits [14:12] the rings
-halted by a parity error on their base, size or read pointer.
+measurement latch, 11 the return link and 12 the register block. A bit is
+set by its unit's detection and cleared by writing 1, and a detection in the
+cycle of the clear wins. ``SEU_ILLEGAL_CNT`` counts every detection, so two
+units in one cycle add 2. The register block has no state machine (its only
+control flops are the ready flag and the commit flags), so bit 12 stays 0.
+``SEU_BUF_ERR_CNT`` counts the frames whose slot failed the CRC recomputed by
+the DMA. The three counters are 32 bits wide, wrap, and are cleared only by a
+hard reset.
+
+``DMA_STATUS`` bits [10:8] show the rings halted by the address range check
+and bits [14:12] the rings halted by a parity error on their base, size or
+read pointer. Both sets of bits, like ``HALT``, are cleared by the ring's
+initialization. A ring halted by the DMA's own recovery from an illegal
+state shows only its ``HALT`` bit.
 
 Collisions
 ----------
@@ -440,11 +549,9 @@ same cycle                                  reset. After any FLL job, a waiting
                                             weak-search job gets one whole bit
                                             first.
 Both channels request the code search       Round robin over whole searches.
-A measurement trigger and an FFT request    Independent. The trigger is to latch
+A measurement trigger and an FFT request    Independent. The trigger latches
 in the same cycle                           every channel in one cycle, whatever
-                                            the FFT engine does. The measurement
-                                            latch is not built yet, so today the
-                                            trigger is ignored.
+                                            the FFT engine does.
 A commit while a search runs                The search latches N, K, theta and
                                             its verification settings at job
                                             start, so the new values apply from
@@ -458,6 +565,12 @@ A shadow write and a commit copy in one     The copy takes the old shadow value.
 cycle
 A ``COMMIT`` write and a commit copy in     The flag stays set and a second copy
 one cycle                                   follows.
+A write to ``TX_FIFO_DATA`` with the FIFO   ``pslverr``, the word is dropped and
+full or the return link in reset            ``TX_CNT_REFUSED`` counts it.
+An upset of a register word and a write of  The write wins, and the word has no
+the word in one cycle                       error.
+An illegal-state detection and a W1C write  The detection wins and the bit stays
+of its ``SEU_ILLEGAL`` bit in one cycle     set.
 =========================================== =====================================
 
 Unit specifications

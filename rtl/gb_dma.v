@@ -1,8 +1,8 @@
-// AXI4 write master that turns frames and measurement records into ring
-// records. A record is checked against its ring's free space, then its words
-// are fetched into a small FIFO while the burst generator issues addresses cut
-// at 16 beats, 4 KB and the ring end. B responses are matched in order, and
-// a ring's write pointer moves only when the last burst of a record is back.
+// AXI4 write master that writes frames and measurement records into rings.
+// A record is checked against its ring, then the burst generator issues
+// addresses cut at 16 beats, 4 KB and the ring end while gb_dma_fetch supplies
+// the words, and the write pointer moves when the record's last B is back.
+// An illegal record state drains every owed beat before the unit goes idle.
 module gb_dma #(
     parameter NCH = 2
 ) (
@@ -14,12 +14,17 @@ module gb_dma #(
     input wire [3*32-1:0] reg_ring_size,
     input wire [3*32-1:0] reg_ring_rptr,
     input wire [2:0] reg_ring_init,
+    input wire [2:0] reg_ring_par_err,
     output wire [3*32-1:0] dma_ring_wptr,
     output wire [2:0] dma_ring_halted,
+    output wire [2:0] dma_ring_range_halt,
+    output wire [2:0] dma_ring_par_halt,
     output wire dma_idle,
     output wire [2:0] dma_evt_record,
     output wire [2:0] dma_evt_drop,
     output wire [2:0] dma_evt_error,
+    output wire dma_evt_buf_err,
+    output wire dma_illegal,
     input wire fsy_frame_valid,
     input wire [0:0] fsy_frame_chan,
     input wire fsy_frame_slot,
@@ -35,7 +40,7 @@ module gb_dma #(
     input wire fsy_fb_rvalid,
     input wire [31:0] fsy_fb_rdata,
     input wire meas_rec_valid,
-    input wire [255:0] meas_rec_data,
+    input wire [511:0] meas_rec_data,
     output wire dma_meas_ready,
     output wire [3:0] awid,
     output wire [31:0] awaddr,
@@ -63,14 +68,16 @@ module gb_dma #(
   localparam CHANNELS = NCH;
   // verilator lint_on UNUSEDPARAM
 
-  // The shared header carries every unit's widths, most unused here.
+  // The shared headers carry every unit's widths and fields, most unused here.
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
+  `include "gb_regmap.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam RINGS = GB_RING_MAX;
   localparam ADDR_W = GB_AXI_ADDR_W;
   localparam DATA_W = GB_AXI_DATA_W;
+  localparam PTR_W = ADDR_W - 2;
   localparam RING_W = 2;
   localparam WORDS_W = 9;
   localparam SEQ_W = 8;
@@ -78,43 +85,24 @@ module gb_dma #(
   localparam LEN_W = 5;
   localparam OUTSTANDING_MAX = 4;
   localparam OUT_W = 3;
-  localparam WFIFO_DEPTH = 8;
-  localparam WFIFO_PTR_W = 3;
-  localparam WFIFO_COUNT_W = 4;
-  localparam BFIFO_DEPTH = 4;
-  localparam BFIFO_PTR_W = 2;
-  localparam [ADDR_W-1:0] MEAS_RECORD_BYTES = 32'd40;
-  localparam [15:0] MEAS_PAYLOAD_BYTES = 16'd32;
+  localparam OWED_W = 7;
+  localparam [ADDR_W-1:0] MEAS_RECORD_BYTES = 32'd72;
+  localparam [15:0] MEAS_PAYLOAD_BYTES = 16'd64;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
   localparam [2:0] AXI_SIZE_WORD = 3'd2;
   localparam [1:0] AXI_BURST_INCR = 2'd1;
   localparam [ADDR_W-1:0] WORD_MASK = 32'hFFFF_FFFC;
+  localparam STATUS_CRC_OK = 0;
 
-  localparam [1:0] REC_IDLE = 2'd0;
-  localparam [1:0] REC_CHECK = 2'd1;
-  localparam [1:0] REC_RUN = 2'd2;
+  // One-hot record states, so that any single upset gives an illegal value.
+  localparam ST_W = 5;
+  localparam [ST_W-1:0] ST_IDLE = 5'b00001;
+  localparam [ST_W-1:0] ST_CRC = 5'b00010;
+  localparam [ST_W-1:0] ST_CHECK = 5'b00100;
+  localparam [ST_W-1:0] ST_RUN = 5'b01000;
+  localparam [ST_W-1:0] ST_DRAIN = 5'b10000;
 
-  integer ring;
-
-  // ring registers
-  wire [ADDR_W-1:0] ring_base[0:RINGS-1];
-  wire [ADDR_W-1:0] ring_size[0:RINGS-1];
-  wire [ADDR_W-1:0] ring_rptr[0:RINGS-1];
-  reg [ADDR_W-1:0] ring_wptr[0:RINGS-1];
-  reg [ADDR_W-1:0] ring_iptr[0:RINGS-1];
-  reg [SEQ_W-1:0] ring_seq[0:RINGS-1];
-  reg [RINGS-1:0] ring_epoch;
-  reg [RINGS-1:0] ring_halted;
-  reg [RINGS-1:0] ring_error_seen;
-
-  // responses expected, in burst order
-  reg [RING_W-1:0] bq_ring[0:BFIFO_DEPTH-1];
-  reg bq_last[0:BFIFO_DEPTH-1];
-  reg bq_epoch[0:BFIFO_DEPTH-1];
-  reg [ADDR_W-1:0] bq_end[0:BFIFO_DEPTH-1];
-  reg [BFIFO_PTR_W-1:0] bq_wr_ptr;
-  reg [BFIFO_PTR_W-1:0] bq_rd_ptr;
 
   // Ring index 3 is never produced, so it decodes like ring 2 and no fourth
   // entry is built.
@@ -158,27 +146,61 @@ module gb_dma #(
     end
   endfunction
 
+  // ring registers
+  wire [ADDR_W-1:0] ring_base[0:RINGS-1];
+  wire [ADDR_W-1:0] ring_size[0:RINGS-1];
+  wire [ADDR_W-1:0] ring_rptr[0:RINGS-1];
+  wire [ADDR_W-1:0] ring_iptr[0:RINGS-1];
+  wire [SEQ_W-1:0] ring_seq[0:RINGS-1];
+  wire [RINGS*PTR_W-1:0] ring_wptr_words;
+  wire [RINGS*PTR_W-1:0] ring_iptr_words;
+  wire [RINGS*SEQ_W-1:0] ring_seq_flat;
+  wire [RINGS-1:0] ring_epoch;
+  wire [RINGS-1:0] ring_halted;
+
   genvar ring_g;
   generate
     for (ring_g = 0; ring_g < RINGS; ring_g = ring_g + 1) begin : g_ring
       assign ring_base[ring_g] = reg_ring_base[ring_g*32+:32] & WORD_MASK;
       assign ring_size[ring_g] = reg_ring_size[ring_g*32+:32] & WORD_MASK;
       assign ring_rptr[ring_g] = reg_ring_rptr[ring_g*32+:32] & WORD_MASK;
-      assign dma_ring_wptr[ring_g*32+:32] = ring_wptr[ring_g];
+      assign ring_iptr[ring_g] = {ring_iptr_words[ring_g*PTR_W+:PTR_W], 2'b00};
+      assign ring_seq[ring_g] = ring_seq_flat[ring_g*SEQ_W+:SEQ_W];
+      assign dma_ring_wptr[ring_g*32+:32] = {ring_wptr_words[ring_g*PTR_W+:PTR_W], 2'b00};
     end
   endgenerate
 
+  // burst queues and beat counts, in gb_dma_queue
+  wire [OUT_W-1:0] outstanding;
+  wire [OWED_W-1:0] owed;
+  wire [OWED_W-1:0] owed_next;
+  wire [RING_W-1:0] bq_head_ring;
+  wire bq_head_last;
+  wire bq_head_epoch;
+  wire [PTR_W-1:0] bq_head_end;
+  wire bq_newest_at_head;
+  wire len_open;
+  wire w_last;
+
   // record intake
-  reg [1:0] rec_state;
+  reg [ST_W-1:0] rec_state;
   reg rec_is_frame;
   reg [RING_W-1:0] rec_ring;
   reg [0:0] rec_chan;
   reg rec_slot;
   reg [10:0] rec_bytes;
   reg [31:0] rec_status;
-  reg [255:0] rec_meas;
+  reg [511:0] rec_meas;
   reg rec_prefer_meas;
   reg [ADDR_W-1:0] rec_record_bytes;
+  reg [SEQ_W-1:0] rec_seq;
+  reg rec_open;
+  reg rec_any_burst;
+  reg rec_abort_q;
+  wire slot_held;
+  wire fill_mode;
+  wire state_legal;
+  wire state_illegal;
   wire start_allowed;
   wire take_frame;
   wire take_meas;
@@ -186,16 +208,24 @@ module gb_dma #(
   wire [ADDR_W-1:0] frame_record_bytes;
   wire chk_hold;
   wire [ADDR_W-1:0] ring_iptr_next;
-  reg [SEQ_W-1:0] rec_seq;
   wire [ADDR_W-1:0] chk_room;
   wire [ADDR_W:0] chk_room_signed;
   wire chk_fits;
   wire rec_drop;
   wire rec_start;
   wire rec_done;
+  wire rec_settle;
+  wire rec_abort;
+  wire drain_done;
+  wire crc_done;
+  wire crc_bad;
   wire [RING_W-1:0] chk_ring;
 
-  assign start_allowed = reg_dma_enable && !reg_dma_stop && rec_state == REC_IDLE;
+  assign state_legal = rec_state == ST_IDLE || rec_state == ST_CRC || rec_state == ST_CHECK ||
+      rec_state == ST_RUN || rec_state == ST_DRAIN;
+  assign state_illegal = !state_legal;
+
+  assign start_allowed = reg_dma_enable && !reg_dma_stop && rec_state == ST_IDLE && !fill_mode;
   assign take_frame = start_allowed && fsy_frame_valid && (!meas_rec_valid || !rec_prefer_meas);
   assign take_meas = start_allowed && meas_rec_valid && !take_frame;
   assign frame_payload_bytes = (fsy_frame_bytes + 11'd3) & 11'h7FC;
@@ -207,7 +237,7 @@ module gb_dma #(
   wire [ADDR_W-1:0] chk_rptr = ring_word(chk_ring, ring_rptr[0], ring_rptr[1], ring_rptr[2]);
   wire [ADDR_W-1:0] chk_iptr = ring_word(chk_ring, ring_iptr[0], ring_iptr[1], ring_iptr[2]);
   wire [SEQ_W-1:0] chk_seq = ring_seq_word(chk_ring, ring_seq[0], ring_seq[1], ring_seq[2]);
-  wire chk_halted = ring_bit(chk_ring, ring_halted);
+  wire chk_halted = ring_bit(chk_ring, ring_halted) || ring_bit(chk_ring, reg_ring_par_err);
   wire chk_epoch = ring_bit(chk_ring, ring_epoch);
 
   // free = (rptr - iptr - 4) mod size, one word kept free
@@ -217,20 +247,20 @@ module gb_dma #(
   assign chk_fits = (chk_size >= 32'd8) && (rec_record_bytes <= chk_room);
 
   // A drop waits a cycle if the ring's record completes now, to keep both pulses.
-  assign chk_hold = bvalid && bq_last[bq_rd_ptr] && bq_ring[bq_rd_ptr] == chk_ring;
-  assign rec_drop = rec_state == REC_CHECK && !chk_hold && (chk_halted || !chk_fits);
-  assign rec_start = rec_state == REC_CHECK && !chk_hold && !rec_drop;
+  assign chk_hold = bvalid && bq_head_last && bq_head_ring == chk_ring;
+  assign rec_drop = rec_state == ST_CHECK && !chk_hold && (chk_halted || !chk_fits);
+  assign rec_start = rec_state == ST_CHECK && !chk_hold && !rec_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_state <= REC_IDLE;
+      rec_state <= ST_IDLE;
       rec_is_frame <= 1'b0;
       rec_ring <= {RING_W{1'b0}};
       rec_chan <= 1'b0;
       rec_slot <= 1'b0;
       rec_bytes <= 11'd0;
       rec_status <= 32'd0;
-      rec_meas <= 256'd0;
+      rec_meas <= 512'd0;
       rec_prefer_meas <= 1'b0;
       rec_record_bytes <= {ADDR_W{1'b0}};
       rec_seq <= {SEQ_W{1'b0}};
@@ -238,80 +268,135 @@ module gb_dma #(
       if (rec_start) begin
         rec_seq <= chk_seq;
       end
-      case (rec_state)
-        REC_IDLE: begin
-          if (take_frame) begin
-            rec_state <= REC_CHECK;
-            rec_is_frame <= 1'b1;
-            rec_ring <= {1'b0, fsy_frame_chan};
-            rec_chan <= fsy_frame_chan;
-            rec_slot <= fsy_frame_slot;
-            rec_bytes <= fsy_frame_bytes;
-            rec_status <= fsy_frame_status;
-            rec_record_bytes <= frame_record_bytes + 32'd8;
-            rec_prefer_meas <= 1'b1;
-          end else if (take_meas) begin
-            rec_state <= REC_CHECK;
-            rec_is_frame <= 1'b0;
-            rec_ring <= 2'd2;
-            rec_bytes <= MEAS_PAYLOAD_BYTES[10:0];
-            rec_status <= 32'd0;
-            rec_meas <= meas_rec_data;
-            rec_record_bytes <= MEAS_RECORD_BYTES;
-            rec_prefer_meas <= 1'b0;
+      if (crc_done && rec_status[STATUS_CRC_OK] && crc_bad) begin
+        rec_status[FRAME_STATUS_BUF_ERROR] <= 1'b1;
+      end
+      if (state_illegal) begin
+        rec_state <= ST_DRAIN;
+      end else begin
+        case (rec_state)
+          ST_IDLE: begin
+            if (take_frame) begin
+              rec_state <= ST_CRC;
+              rec_is_frame <= 1'b1;
+              rec_ring <= {1'b0, fsy_frame_chan};
+              rec_chan <= fsy_frame_chan;
+              rec_slot <= fsy_frame_slot;
+              rec_bytes <= fsy_frame_bytes;
+              rec_status <= fsy_frame_status;
+              rec_record_bytes <= frame_record_bytes + 32'd8;
+              rec_prefer_meas <= 1'b1;
+            end else if (take_meas) begin
+              rec_state <= ST_CHECK;
+              rec_is_frame <= 1'b0;
+              rec_ring <= RING_MEAS;
+              rec_bytes <= MEAS_PAYLOAD_BYTES[10:0];
+              rec_status <= 32'd0;
+              rec_meas <= meas_rec_data;
+              rec_record_bytes <= MEAS_RECORD_BYTES;
+              rec_prefer_meas <= 1'b0;
+            end
           end
-        end
-        REC_CHECK: begin
-          if (rec_drop) begin
-            rec_state <= REC_IDLE;
-          end else if (rec_start) begin
-            rec_state <= REC_RUN;
+          ST_CRC: begin
+            if (crc_done) begin
+              rec_state <= ST_CHECK;
+            end
           end
-        end
-        REC_RUN: begin
-          if (rec_done) begin
-            rec_state <= REC_IDLE;
+          ST_CHECK: begin
+            if (rec_drop) begin
+              rec_state <= ST_IDLE;
+            end else if (rec_start) begin
+              rec_state <= ST_RUN;
+            end
           end
-        end
-        default: rec_state <= REC_IDLE;
-      endcase
+          ST_RUN: begin
+            if (rec_done || rec_settle) begin
+              rec_state <= ST_IDLE;
+            end
+          end
+          default: begin
+            if (drain_done) begin
+              rec_state <= ST_IDLE;
+            end
+          end
+        endcase
+      end
     end
   end
 
   // burst generator
-  reg [ADDR_W-1:0] aw_offset;
-  reg [WORDS_W-1:0] aw_words_left;
+  wire [PTR_W-1:0] aw_offset_q;
+  reg [PTR_W-1:0] aw_offset_next;
+  wire [PTR_W-1:0] aw_addr_q;
+  reg [PTR_W-1:0] aw_addr_next;
+  wire [WORDS_W-1:0] aw_words_left;
+  reg [WORDS_W-1:0] aw_words_left_next;
   reg [RING_W-1:0] aw_ring;
   reg aw_epoch;
-  reg [ADDR_W-1:0] aw_end;
   reg aw_valid;
-  reg [ADDR_W-1:0] aw_addr;
   reg [LEN_W-1:0] aw_len;
   reg aw_last;
-  reg [OUT_W-1:0] outstanding;
+  wire [ADDR_W-1:0] aw_offset;
   wire [ADDR_W-1:0] aw_next_addr;
   wire [10:0] aw_to_page;
   wire [ADDR_W-1:0] aw_to_end;
   reg [LEN_W-1:0] aw_pick;
+  wire [ADDR_W:0] aw_burst_end;
+  wire aw_in_range;
+  wire aw_par_err;
+  wire aw_want;
   wire aw_issue;
+  wire aw_range_fail;
+  wire aw_abort_par;
+  wire aw_init;
+  wire aw_abort_init;
   wire aw_fire;
   wire b_fire;
+  wire w_fire;
   // A fixed AWID makes BID redundant, and only bit 1 of BRESP marks an error.
   // verilator lint_off UNUSEDSIGNAL
   wire [3:0] b_id_unused;
   wire b_resp_low_unused;
   wire [LEN_W-1:0] aw_len_minus_one;
-  wire [WORDS_W-1:0] meas_index;
   // verilator lint_on UNUSEDSIGNAL
 
   assign b_id_unused = bid;
   assign b_resp_low_unused = bresp[0];
-  wire [ADDR_W-1:0] aw_offset_next;
+  wire [ADDR_W-1:0] aw_offset_after;
   wire aw_room;
+
+  gb_dma_tmr #(
+      .W(PTR_W)
+  ) u_aw_offset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (aw_offset_next),
+      .q    (aw_offset_q)
+  );
+
+  gb_dma_tmr #(
+      .W(PTR_W)
+  ) u_aw_addr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (aw_addr_next),
+      .q    (aw_addr_q)
+  );
+
+  gb_dma_tmr #(
+      .W(WORDS_W)
+  ) u_aw_words_left (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (aw_words_left_next),
+      .q    (aw_words_left)
+  );
 
   wire [ADDR_W-1:0] aw_base = ring_word(aw_ring, ring_base[0], ring_base[1], ring_base[2]);
   wire [ADDR_W-1:0] aw_size = ring_word(aw_ring, ring_size[0], ring_size[1], ring_size[2]);
+  wire [ADDR_W-1:0] aw_record_end = ring_word(aw_ring, ring_iptr[0], ring_iptr[1], ring_iptr[2]);
 
+  assign aw_offset = {aw_offset_q, 2'b00};
   assign aw_next_addr = aw_base + aw_offset;
   assign aw_to_page = 11'd1024 - {1'b0, aw_next_addr[11:2]};
   assign aw_to_end = (aw_size - aw_offset) >> 2;
@@ -329,52 +414,123 @@ module gb_dma #(
     end
   end
 
+  // range check of the burst against its ring, before AW
+  assign aw_burst_end = {1'b0, aw_offset} + {{(ADDR_W - LEN_W - 1) {1'b0}}, aw_pick, 2'b00};
+  assign aw_in_range = aw_pick != {LEN_W{1'b0}} && aw_offset < aw_size &&
+      aw_burst_end <= {1'b0, aw_size};
+  assign aw_par_err = ring_bit(aw_ring, reg_ring_par_err);
+
   assign aw_room = (outstanding + {2'd0, aw_valid}) < OUTSTANDING_MAX[OUT_W-1:0];
-  assign aw_issue = rec_state == REC_RUN && aw_words_left != {WORDS_W{1'b0}} && !aw_valid && aw_room;
+  // A ring rewritten by software ends its record in flight without a halt,
+  // so that no burst combines the new base or size with the old offset.
+  assign aw_init = ring_bit(aw_ring, reg_ring_init);
+  assign aw_want = rec_state == ST_RUN && !rec_abort_q && aw_words_left != {WORDS_W{1'b0}} &&
+      !aw_valid && aw_room && !aw_par_err && !aw_init;
+  assign aw_issue = aw_want && aw_in_range;
+  assign aw_range_fail = aw_want && !aw_in_range;
+  assign aw_abort_par = rec_state == ST_RUN && !rec_abort_q &&
+      aw_words_left != {WORDS_W{1'b0}} && aw_par_err;
+  assign aw_abort_init = rec_state == ST_RUN && !rec_abort_q &&
+      aw_words_left != {WORDS_W{1'b0}} && aw_init;
+  assign rec_abort = aw_range_fail || aw_abort_par || aw_abort_init;
   assign aw_fire = aw_valid && awready;
-  assign aw_offset_next = aw_offset + {{(ADDR_W - LEN_W - 2) {1'b0}}, aw_pick, 2'b00};
+  assign aw_offset_after = aw_offset + {{(ADDR_W - LEN_W - 2) {1'b0}}, aw_pick, 2'b00};
+
+  always @(*) begin
+    aw_offset_next = aw_offset_q;
+    aw_addr_next = aw_addr_q;
+    aw_words_left_next = aw_words_left;
+    if (rec_start) begin
+      aw_offset_next = chk_iptr[ADDR_W-1:2];
+      aw_words_left_next = rec_record_bytes[WORDS_W+1:2];
+    end else if (aw_issue) begin
+      aw_addr_next = aw_next_addr[ADDR_W-1:2];
+      aw_words_left_next = aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
+      aw_offset_next = (aw_offset_after == aw_size) ? {PTR_W{1'b0}} : aw_offset_after[ADDR_W-1:2];
+    end
+    if (rec_abort || state_illegal) begin
+      aw_words_left_next = {WORDS_W{1'b0}};
+    end
+  end
+
+  // An abandoned record ends at its newest burst: the one waiting on AW, the
+  // newest still owed a response, or none, in which case it is dropped at once.
+  wire abandon = (rec_abort || state_illegal) && rec_open;
+  wire mark_pending = abandon && aw_valid;
+  wire mark_newest = abandon && !aw_valid && rec_any_burst && outstanding != {OUT_W{1'b0}} &&
+      !(b_fire && bq_newest_at_head);
+  wire mark_none = abandon && !mark_pending && !mark_newest;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_offset <= {ADDR_W{1'b0}};
-      aw_words_left <= {WORDS_W{1'b0}};
       aw_ring <= {RING_W{1'b0}};
       aw_epoch <= 1'b0;
-      aw_end <= {ADDR_W{1'b0}};
       aw_valid <= 1'b0;
-      aw_addr <= {ADDR_W{1'b0}};
       aw_len <= {LEN_W{1'b0}};
       aw_last <= 1'b0;
+      rec_open <= 1'b0;
+      rec_any_burst <= 1'b0;
+      rec_abort_q <= 1'b0;
     end else begin
       if (rec_start) begin
-        aw_offset <= chk_iptr;
-        aw_words_left <= rec_record_bytes[WORDS_W+1:2];
         aw_ring <= chk_ring;
         aw_epoch <= chk_epoch;
-        aw_end <= ring_iptr_next;
+        rec_any_burst <= 1'b0;
       end else if (aw_issue) begin
         aw_valid <= 1'b1;
-        aw_addr <= aw_next_addr;
-        aw_len <= aw_pick;
-        aw_last <= aw_words_left == {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
-        aw_words_left <= aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
-        aw_offset <= (aw_offset_next == aw_size) ? {ADDR_W{1'b0}} : aw_offset_next;
+        aw_len   <= aw_pick;
+        aw_last  <= aw_words_left == {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
       end
       if (aw_fire) begin
         aw_valid <= 1'b0;
+        rec_any_burst <= 1'b1;
+      end
+      if (mark_pending && !aw_fire) begin
+        aw_last <= 1'b1;
+      end
+
+      if (take_frame || take_meas) begin
+        rec_open <= 1'b1;
+      end else if (rec_drop || abandon || (aw_issue &&
+                   aw_words_left == {{(WORDS_W - LEN_W) {1'b0}}, aw_pick})) begin
+        rec_open <= 1'b0;
+      end
+
+      if (rec_abort) begin
+        rec_abort_q <= 1'b1;
+      end else if (rec_settle || state_illegal) begin
+        rec_abort_q <= 1'b0;
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= {OUT_W{1'b0}};
-    end else if (aw_fire && !b_fire) begin
-      outstanding <= outstanding + 1'b1;
-    end else if (!aw_fire && b_fire) begin
-      outstanding <= outstanding - 1'b1;
-    end
-  end
+  // burst queues and beat counts
+
+  gb_dma_queue u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_issue(aw_issue),
+      .aw_pick(aw_pick),
+      .aw_fire(aw_fire),
+      .aw_len(aw_len),
+      .aw_ring(aw_ring),
+      .aw_last(aw_last || mark_pending),
+      .aw_epoch(aw_epoch),
+      .aw_end(aw_record_end[ADDR_W-1:2]),
+      .mark_newest(mark_newest),
+      .b_fire(b_fire),
+      .w_fire(w_fire),
+      .outstanding(outstanding),
+      .owed(owed),
+      .owed_next(owed_next),
+      .bq_head_ring(bq_head_ring),
+      .bq_head_last(bq_head_last),
+      .bq_head_epoch(bq_head_epoch),
+      .bq_head_end(bq_head_end),
+      .bq_newest_at_head(bq_newest_at_head),
+      .len_open(len_open),
+      .w_last(w_last)
+  );
 
   // ring pointer after the record
   wire [ADDR_W-1:0] iptr_sum;
@@ -382,290 +538,134 @@ module gb_dma #(
   assign iptr_sum = chk_iptr + rec_record_bytes;
   assign ring_iptr_next = (iptr_sum >= chk_size) ? iptr_sum - chk_size : iptr_sum;
 
-  // burst lengths waiting for their W beats
-  reg [LEN_W-1:0] len_fifo[0:BFIFO_DEPTH-1];
-  reg [BFIFO_PTR_W-1:0] len_wr_ptr;
-  reg [BFIFO_PTR_W-1:0] len_rd_ptr;
-  reg [BFIFO_PTR_W:0] len_count;
-  wire w_burst_end;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      len_wr_ptr <= {BFIFO_PTR_W{1'b0}};
-      len_rd_ptr <= {BFIFO_PTR_W{1'b0}};
-      len_count  <= {(BFIFO_PTR_W + 1) {1'b0}};
-      for (ring = 0; ring < BFIFO_DEPTH; ring = ring + 1) begin
-        len_fifo[ring] <= {LEN_W{1'b0}};
-      end
-    end else begin
-      if (aw_fire) begin
-        len_fifo[len_wr_ptr] <= aw_len;
-        len_wr_ptr <= len_wr_ptr + 1'b1;
-      end
-      if (w_burst_end) begin
-        len_rd_ptr <= len_rd_ptr + 1'b1;
-      end
-      if (aw_fire && !w_burst_end) begin
-        len_count <= len_count + 1'b1;
-      end else if (!aw_fire && w_burst_end) begin
-        len_count <= len_count - 1'b1;
-      end
-    end
-  end
-
-  // responses expected, in burst order
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bq_wr_ptr <= {BFIFO_PTR_W{1'b0}};
-      for (ring = 0; ring < BFIFO_DEPTH; ring = ring + 1) begin
-        bq_ring[ring]  <= {RING_W{1'b0}};
-        bq_last[ring]  <= 1'b0;
-        bq_epoch[ring] <= 1'b0;
-        bq_end[ring]   <= {ADDR_W{1'b0}};
-      end
-    end else if (aw_fire) begin
-      bq_ring[bq_wr_ptr] <= aw_ring;
-      bq_last[bq_wr_ptr] <= aw_last;
-      bq_epoch[bq_wr_ptr] <= aw_epoch;
-      bq_end[bq_wr_ptr] <= aw_end;
-      bq_wr_ptr <= bq_wr_ptr + 1'b1;
-    end
-  end
-
-  // record words: header, then payload from the frame buffer or the record
-  reg [DATA_W-1:0] wfifo[0:WFIFO_DEPTH-1];
-  reg [WFIFO_PTR_W-1:0] wfifo_wr_ptr;
-  reg [WFIFO_PTR_W-1:0] wfifo_rd_ptr;
-  reg [WFIFO_COUNT_W-1:0] wfifo_count;
-  reg [WORDS_W-1:0] src_words_left;
-  reg [WORDS_W-1:0] src_index;
-  reg [WORDS_W-1:0] fetch_left;
-  reg [WORDS_W-1:0] fetch_index;
-  reg [1:0] fetch_in_flight;
-  reg fb_req;
-  reg frame_done;
-  reg [0:0] frame_done_chan;
-  reg frame_done_slot;
-  reg [DATA_W-1:0] src_word;
-  reg src_push;
-  wire fb_fire;
-  wire wfifo_pop;
-  wire [WFIFO_COUNT_W:0] wfifo_claimed;
-  wire header_push;
-  wire meas_push;
-  wire [DATA_W-1:0] header_word;
-
-  assign meas_index = src_index - 9'd2;
-
-  assign wfifo_claimed = {1'b0, wfifo_count} + {3'd0, fetch_in_flight} + {4'd0, fb_req} +
-      {4'd0, src_push};
-  assign header_word = (src_index == {WORDS_W{1'b0}}) ?
-      {rec_seq, 6'd0, rec_ring, 5'd0, rec_bytes} : rec_status;
-  assign header_push = rec_state == REC_RUN && src_index < 2 && src_words_left != {WORDS_W{1'b0}} &&
-      wfifo_claimed < WFIFO_DEPTH;
-  assign meas_push = rec_state == REC_RUN && !rec_is_frame && src_index >= 2 &&
-      src_words_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH;
-  assign fb_fire = fb_req && fsy_fb_ack;
-  assign rec_done = rec_state == REC_RUN && src_words_left == {WORDS_W{1'b0}} && !src_push &&
-      fetch_left == {WORDS_W{1'b0}} && fetch_in_flight == 2'd0 && !fb_req &&
-      aw_words_left == {WORDS_W{1'b0}} && !aw_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      src_words_left <= {WORDS_W{1'b0}};
-      src_index <= {WORDS_W{1'b0}};
-      fetch_left <= {WORDS_W{1'b0}};
-      fetch_index <= {WORDS_W{1'b0}};
-      fetch_in_flight <= 2'd0;
-      fb_req <= 1'b0;
-      frame_done <= 1'b0;
-      frame_done_chan <= 1'b0;
-      frame_done_slot <= 1'b0;
-      src_word <= {DATA_W{1'b0}};
-      src_push <= 1'b0;
-    end else begin
-      frame_done <= 1'b0;
-      src_push   <= 1'b0;
-      if (rec_drop && rec_is_frame) begin
-        frame_done <= 1'b1;
-        frame_done_chan <= rec_chan;
-        frame_done_slot <= rec_slot;
-      end
-      if (rec_start) begin
-        src_words_left <= rec_record_bytes[WORDS_W+1:2];
-        src_index <= {WORDS_W{1'b0}};
-        fetch_left <= rec_is_frame ? rec_record_bytes[WORDS_W+1:2] - 9'd2 : {WORDS_W{1'b0}};
-        fetch_index <= {WORDS_W{1'b0}};
-      end else begin
-        if (header_push || meas_push) begin
-          src_push <= 1'b1;
-          src_word <= header_push ? header_word : rec_meas[meas_index[2:0]*32+:32];
-          src_index <= src_index + 1'b1;
-          src_words_left <= src_words_left - 1'b1;
-        end
-        if (fsy_fb_rvalid && fetch_in_flight != 2'd0) begin
-          src_push <= 1'b1;
-          src_word <= fsy_fb_rdata;
-          src_words_left <= src_words_left - 1'b1;
-          if (fetch_in_flight == 2'd1 && fetch_left == {WORDS_W{1'b0}} && !fb_req) begin
-            frame_done <= 1'b1;
-            frame_done_chan <= rec_chan;
-            frame_done_slot <= rec_slot;
-          end
-        end
-        if (fb_fire) begin
-          fb_req <= 1'b0;
-        end
-        if (rec_state == REC_RUN && rec_is_frame && src_index >= 2 && !fb_req &&
-            fetch_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH) begin
-          fb_req <= 1'b1;
-          fetch_left <= fetch_left - 1'b1;
-        end
-        if (fb_fire) begin
-          fetch_index <= fetch_index + 1'b1;
-        end
-        if (fb_fire && !(fsy_fb_rvalid && fetch_in_flight != 2'd0)) begin
-          fetch_in_flight <= fetch_in_flight + 1'b1;
-        end else if (!fb_fire && fsy_fb_rvalid && fetch_in_flight != 2'd0) begin
-          fetch_in_flight <= fetch_in_flight - 1'b1;
-        end
-      end
-    end
-  end
-
-  // header and payload words never meet in one cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wfifo_wr_ptr <= {WFIFO_PTR_W{1'b0}};
-      wfifo_rd_ptr <= {WFIFO_PTR_W{1'b0}};
-      wfifo_count  <= {WFIFO_COUNT_W{1'b0}};
-      for (ring = 0; ring < WFIFO_DEPTH; ring = ring + 1) begin
-        wfifo[ring] <= {DATA_W{1'b0}};
-      end
-    end else begin
-      if (src_push) begin
-        wfifo[wfifo_wr_ptr] <= src_word;
-        wfifo_wr_ptr <= wfifo_wr_ptr + 1'b1;
-      end
-      if (wfifo_pop) begin
-        wfifo_rd_ptr <= wfifo_rd_ptr + 1'b1;
-      end
-      if (src_push && !wfifo_pop) begin
-        wfifo_count <= wfifo_count + 1'b1;
-      end else if (!src_push && wfifo_pop) begin
-        wfifo_count <= wfifo_count - 1'b1;
-      end
-    end
-  end
-
-  // W beats
-  reg [LEN_W-1:0] w_beat;
+  // record words and the W data
+  wire fetch_quiet;
+  wire fetch_done;
+  wire wfifo_empty;
   wire w_valid;
-  wire w_last;
+  wire [DATA_W-1:0] w_data;
+  wire [3:0] w_strb;
+  wire evt_buf_err;
 
-  assign w_valid = wfifo_count != {WFIFO_COUNT_W{1'b0}} && len_count != {(BFIFO_PTR_W + 1) {1'b0}};
-  assign w_last = (w_beat + 1'b1) == len_fifo[len_rd_ptr];
-  assign wfifo_pop = w_valid && wready;
-  assign w_burst_end = wfifo_pop && w_last;
+  gb_dma_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .st_crc(rec_state == ST_CRC),
+      .st_run(rec_state == ST_RUN),
+      .st_drain(rec_state == ST_DRAIN),
+      .state_illegal(state_illegal),
+      .take_frame(take_frame),
+      .fsy_frame_bytes(fsy_frame_bytes),
+      .rec_start(rec_start),
+      .rec_abort(rec_abort),
+      .rec_abort_q(rec_abort_q),
+      .rec_settle(rec_settle),
+      .rec_drop(rec_drop),
+      .rec_is_frame(rec_is_frame),
+      .rec_words(rec_record_bytes[WORDS_W+1:2]),
+      .rec_chan(rec_chan),
+      .rec_slot(rec_slot),
+      .rec_seq(rec_seq),
+      .rec_ring(rec_ring),
+      .rec_bytes(rec_bytes),
+      .rec_status(rec_status),
+      .rec_meas(rec_meas),
+      .fsy_fb_ack(fsy_fb_ack),
+      .fsy_fb_rvalid(fsy_fb_rvalid),
+      .fsy_fb_rdata(fsy_fb_rdata),
+      .len_open(len_open),
+      .wready(wready),
+      .owed(owed),
+      .owed_next(owed_next),
+      .dma_fb_req(dma_fb_req),
+      .dma_fb_addr(dma_fb_addr),
+      .dma_frame_done(dma_frame_done),
+      .dma_frame_done_chan(dma_frame_done_chan),
+      .dma_frame_done_slot(dma_frame_done_slot),
+      .crc_done(crc_done),
+      .crc_bad(crc_bad),
+      .evt_buf_err_q(evt_buf_err),
+      .fetch_quiet(fetch_quiet),
+      .fetch_done(fetch_done),
+      .slot_held_q(slot_held),
+      .w_valid(w_valid),
+      .w_fire(w_fire),
+      .wdata(w_data),
+      .wstrb(w_strb),
+      .wfifo_empty(wfifo_empty),
+      .fill_mode_q(fill_mode)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_beat <= {LEN_W{1'b0}};
-    end else if (wfifo_pop) begin
-      w_beat <= w_last ? {LEN_W{1'b0}} : w_beat + 1'b1;
-    end
-  end
+  assign rec_done = rec_state == ST_RUN && !rec_abort_q && fetch_done &&
+      aw_words_left == {WORDS_W{1'b0}} && !aw_valid;
+  assign rec_settle = rec_state == ST_RUN && rec_abort_q && fetch_quiet && !aw_valid;
+  assign drain_done = rec_state == ST_DRAIN && owed == {OWED_W{1'b0}} &&
+      outstanding == {OUT_W{1'b0}} && !aw_valid && fetch_quiet && !slot_held && wfifo_empty;
 
   // B responses and ring pointers
-  reg [RINGS-1:0] evt_record;
-  reg [RINGS-1:0] evt_drop;
-  reg [RINGS-1:0] evt_error;
-  wire b_error;
+  reg illegal_q;
   wire [RING_W-1:0] b_ring;
   wire b_last;
-  wire b_stale;
 
-  assign b_fire  = bvalid;
-  assign b_error = bresp[1];
-  assign b_ring  = bq_ring[bq_rd_ptr];
-  assign b_last  = bq_last[bq_rd_ptr];
-  assign b_stale = bq_epoch[bq_rd_ptr] != ring_bit(b_ring, ring_epoch);
+  assign b_fire = bvalid;
+  assign b_ring = bq_head_ring;
+  assign b_last = bq_head_last;
+
+  gb_dma_ring u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_ring_init(reg_ring_init),
+      .reg_ring_par_err(reg_ring_par_err),
+      .rec_start(rec_start),
+      .rec_drop(rec_drop),
+      .chk_ring(chk_ring),
+      .chk_iptr_next(ring_iptr_next[ADDR_W-1:2]),
+      .b_fire(b_fire),
+      .b_error(bresp[1]),
+      .b_ring(b_ring),
+      .b_last(b_last),
+      .b_epoch(bq_head_epoch),
+      .b_end(bq_head_end),
+      .aw_range_fail(aw_range_fail),
+      .aw_ring(aw_ring),
+      .state_illegal(state_illegal),
+      .mark_none(mark_none),
+      .rec_ring(rec_ring),
+      .ring_wptr_words(ring_wptr_words),
+      .ring_iptr_words(ring_iptr_words),
+      .ring_seq_flat(ring_seq_flat),
+      .ring_epoch_q(ring_epoch),
+      .ring_halted_q(ring_halted),
+      .dma_ring_range_halt(dma_ring_range_halt),
+      .dma_ring_par_halt(dma_ring_par_halt),
+      .dma_evt_record(dma_evt_record),
+      .dma_evt_drop(dma_evt_drop),
+      .dma_evt_error(dma_evt_error)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bq_rd_ptr <= {BFIFO_PTR_W{1'b0}};
-      evt_record <= {RINGS{1'b0}};
-      evt_drop <= {RINGS{1'b0}};
-      evt_error <= {RINGS{1'b0}};
-      ring_epoch <= {RINGS{1'b0}};
-      ring_halted <= {RINGS{1'b0}};
-      ring_error_seen <= {RINGS{1'b0}};
-      for (ring = 0; ring < RINGS; ring = ring + 1) begin
-        ring_wptr[ring] <= {ADDR_W{1'b0}};
-        ring_iptr[ring] <= {ADDR_W{1'b0}};
-        ring_seq[ring]  <= {SEQ_W{1'b0}};
-      end
+      illegal_q <= 1'b0;
     end else begin
-      evt_record <= {RINGS{1'b0}};
-      evt_drop   <= {RINGS{1'b0}};
-      evt_error  <= {RINGS{1'b0}};
-      if (b_fire) begin
-        bq_rd_ptr <= bq_rd_ptr + 1'b1;
-      end
-      for (ring = 0; ring < RINGS; ring = ring + 1) begin
-        if (rec_drop && chk_ring == ring[RING_W-1:0]) begin
-          evt_drop[ring] <= 1'b1;
-        end
-        if (rec_start && chk_ring == ring[RING_W-1:0]) begin
-          ring_iptr[ring] <= ring_iptr_next;
-          ring_seq[ring]  <= ring_seq[ring] + 1'b1;
-        end
-        if (b_fire && b_ring == ring[RING_W-1:0]) begin
-          if (b_error && !ring_halted[ring] && !b_stale) begin
-            ring_halted[ring] <= 1'b1;
-            evt_error[ring]   <= 1'b1;
-          end
-          if (b_last) begin
-            ring_error_seen[ring] <= 1'b0;
-            if (b_error || ring_error_seen[ring] || ring_halted[ring] || b_stale) begin
-              evt_drop[ring] <= 1'b1;
-            end else begin
-              evt_record[ring] <= 1'b1;
-              ring_wptr[ring]  <= bq_end[bq_rd_ptr];
-            end
-          end else if (b_error) begin
-            ring_error_seen[ring] <= 1'b1;
-          end
-        end
-        // Software rewrote the ring, so records still in flight become stale.
-        if (reg_ring_init[ring]) begin
-          ring_wptr[ring] <= {ADDR_W{1'b0}};
-          ring_iptr[ring] <= {ADDR_W{1'b0}};
-          ring_seq[ring] <= {SEQ_W{1'b0}};
-          ring_halted[ring] <= 1'b0;
-          ring_epoch[ring] <= ~ring_epoch[ring];
-        end
-      end
+      illegal_q <= state_illegal;
     end
   end
 
+  // Pointers and burst addresses are word aligned, so their two low bits are dropped.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [5:0] word_low_unused = {ring_iptr_next[1:0], aw_next_addr[1:0], aw_record_end[1:0]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dma_idle = rec_state == ST_IDLE && outstanding == {OUT_W{1'b0}} && !aw_valid &&
+      wfifo_empty && owed == {OWED_W{1'b0}} && !fill_mode;
   assign dma_ring_halted = ring_halted;
-  assign dma_idle = rec_state == REC_IDLE && outstanding == {OUT_W{1'b0}} && !aw_valid &&
-      wfifo_count == {WFIFO_COUNT_W{1'b0}};
-  assign dma_evt_record = evt_record;
-  assign dma_evt_drop = evt_drop;
-  assign dma_evt_error = evt_error;
+  assign dma_evt_buf_err = evt_buf_err;
+  assign dma_illegal = illegal_q;
   assign dma_frame_ready = take_frame;
   assign dma_meas_ready = take_meas;
-  assign dma_frame_done = frame_done;
-  assign dma_frame_done_chan = frame_done_chan;
-  assign dma_frame_done_slot = frame_done_slot;
-  assign dma_fb_req = fb_req;
-  assign dma_fb_addr = {rec_chan, rec_slot, fetch_index[7:0]};
 
   assign awid = 4'd0;
-  assign awaddr = aw_addr;
+  assign awaddr = {aw_addr_q, 2'b00};
   assign aw_len_minus_one = aw_len - 1'b1;
   assign awlen = {4'd0, aw_len_minus_one[3:0]};
   assign awsize = AXI_SIZE_WORD;
@@ -674,8 +674,8 @@ module gb_dma #(
   assign awcache = AXI_CACHE;
   assign awprot = AXI_PROT;
   assign awvalid = aw_valid;
-  assign wdata = wfifo[wfifo_rd_ptr];
-  assign wstrb = 4'hF;
+  assign wdata = w_data;
+  assign wstrb = w_strb;
   assign wlast = w_last;
   assign wvalid = w_valid;
   assign bready = 1'b1;

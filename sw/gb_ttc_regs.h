@@ -262,6 +262,31 @@ extern "C" {
 #define GB_TTC_PAR_GROUP_CH1              3
 #define GB_TTC_PAR_GROUP_TX               4
 
+/* parity word numbers within each group, as listed in the interface document */
+#define GB_TTC_PAR_IF_FCW                 0
+#define GB_TTC_PAR_CODE_FCW               1
+#define GB_TTC_PAR_IRQ_ENABLE             2
+#define GB_TTC_PAR_DMA_CTRL               3
+#define GB_TTC_PAR_MEAS_CTRL              4
+#define GB_TTC_PAR_MEAS_PERIOD            5
+#define GB_TTC_PAR_RING_BASE(r)           (3 * (r))
+#define GB_TTC_PAR_RING_SIZE(r)           (3 * (r) + 1)
+#define GB_TTC_PAR_RING_RPTR(r)           (3 * (r) + 2)
+#define GB_TTC_PAR_CH_CTRL                0
+#define GB_TTC_PAR_CH_SHADOW(k)           (1 + (k))
+#define GB_TTC_PAR_CH_ACTIVE(k)           (12 + (k))
+#define GB_TTC_PAR_CH_DIRECT(k)           (23 + (k))
+#define GB_TTC_PAR_CH_WEAK_SHADOW(k)      (28 + (k))
+#define GB_TTC_PAR_CH_WEAK_ACTIVE(k)      (31 + (k))
+#define GB_TTC_PAR_TX_CTRL                0
+#define GB_TTC_PAR_TX_SF                  1
+#define GB_TTC_PAR_TX_FRAME               2
+#define GB_TTC_PAR_TX_SF_ACTIVE           3
+#define GB_TTC_PAR_TX_FRAME_ACTIVE        4
+#define GB_TTC_PAR_TX_CODE_TAPS           5
+#define GB_TTC_PAR_TX_CODE_INIT           6
+#define GB_TTC_PAR_TX_AMP                 7
+
 /* SEU_ILLEGAL bits, one per checked state machine */
 #define GB_TTC_SEU_UNIT_W                 13
 #define GB_TTC_SEU_UNIT_SEQ0              0
@@ -281,6 +306,8 @@ extern "C" {
 /* DMA_STATUS fields added by the upset protection */
 #define GB_TTC_DMA_STATUS_RANGE_LSB       8
 #define GB_TTC_DMA_STATUS_PARITY_LSB      12
+#define GB_TTC_DMA_STATUS_RANGE(r)        (1u << (8 + (r)))
+#define GB_TTC_DMA_STATUS_PARITY(r)       (1u << (12 + (r)))
 
 /* frame status bit set by the DMA when the slot's CRC no longer matches */
 #define GB_TTC_FRAME_STATUS_BUF_ERROR     9
@@ -294,6 +321,7 @@ extern "C" {
 #define GB_TTC_MEAS_SNAP0                 0x0C0u
 #define GB_TTC_MEAS_WORDS                 16
 #define GB_TTC_MEAS_REC_W                 512
+#define GB_TTC_MEAS_RECORD_BYTES          72
 #define GB_TTC_MEAS_CTRL_MASK             0x00000003u
 #define GB_TTC_MEAS_CTRL_RST              0x00000000u
 #define GB_TTC_MEAS_CTRL_PERIODIC         0

@@ -264,7 +264,8 @@ Frame status
    * - 8
      - channel
    * - 9
-     - 0
+     - 0 from frame sync; the DMA sets it when the slot fails the CRC it
+       recomputes (buffer error)
    * - 15..10
      - VCID
    * - 31..16
@@ -383,8 +384,8 @@ A frame's payload is ``L`` bytes, with frame byte ``k`` at byte ``8 + k`` of
 the record (AXI byte lanes, so byte ``k`` is in ``wdata`` bits
 ``8(k mod 4) + 7 .. 8(k mod 4)``). It is padded with zero bytes to whole
 words, so ``R = 8 + 4 * ceil(L / 4)``, 1,032 bytes at most. A measurement
-payload is 32 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of
-``meas_rec_data``, so ``R = 40``. The sequence number counts the records
+payload is 64 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of the 512-bit
+``meas_rec_data``, so ``R = 72``. The sequence number counts the records
 started on the ring since its last init, modulo 256, and is 0 for the first.
 
 Record bytes go to ring offsets ``iptr``, ``iptr + 1`` and so on, modulo the
@@ -441,11 +442,27 @@ Frames come from frame sync and measurement records on
 both are waiting, they alternate. The order between rings is free, and each
 ring's records are in order.
 
-When a record is taken, its ring is checked. If the ring is halted or the
-record does not fit, the record is dropped with a ``dma_evt_drop[r]`` pulse.
-A dropped frame's slot is returned at once with ``dma_frame_done``. Otherwise
-``iptr`` moves on by ``R`` and the bursts are written. A frame's slot is
-returned when the last payload word has been read from the frame buffer.
+When a record is taken, its ring is checked. If the ring is halted, its
+``reg_ring_par_err`` bit is set or the record does not fit, the record is
+dropped with a ``dma_evt_drop[r]`` pulse. A dropped frame's slot is returned
+at once with ``dma_frame_done``. Otherwise ``iptr`` moves on by ``R`` and the
+bursts are written. A frame's slot is returned when the last payload word has
+been read from the frame buffer.
+
+Frame check
+~~~~~~~~~~~
+
+Before a frame's ring is checked, the DMA reads the whole slot once and runs
+the frame's CRC-16 over its ``L`` bytes, with the same register as frame sync
+(the FECF included, so an intact frame ends at zero). If the frame's status
+says that its CRC passed (bit 0) and the recomputed CRC is not zero, the slot
+has changed since frame sync checked it. The DMA then sets bit 9
+(``FRAME_STATUS_BUF_ERROR``) of the status word it writes into the record and
+pulses ``dma_evt_buf_err``. A frame delivered with a failed CRC never gets the
+bit. The payload is then read a second time for the record. The check pass
+takes about two cycles a word, so a 1,024-byte frame spends about 520 cycles
+in it, far inside the frame time at the top bit rate. An upset between the
+two passes is not seen.
 
 Completion and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -464,8 +481,121 @@ the other rings carry on.
 
 A ``reg_ring_init[r]`` pulse (software rewrote the ring's base or size) sets
 the write pointer and ``iptr`` to 0, clears the halt and restarts the
-sequence number. A record of that ring still in flight finishes its writes at
-the old addresses and is then counted as a drop.
+sequence number. A record of that ring still in flight issues no further
+burst, so that no burst mixes the new base or size with the old offset. It
+finishes the bursts already on AW at the old addresses, as an abandoned record
+does (see Upset protection), and is then counted as a drop. The ring is not
+halted by it.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+The state whose upset would misplace records is kept in three copies, each
+its own register, and the majority of the three is written back into all of
+them in every cycle. A single upset therefore lasts one cycle and is never
+seen outside. Each group is an instance of ``gb_dma_tmr`` with the registers
+``copy0``, ``copy1`` and ``copy2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - width
+     - content
+   * - ``u_ring.g_ring[r].u_wptr``
+     - 30
+     - write pointer of ring r, in words
+   * - ``u_ring.g_ring[r].u_iptr``
+     - 30
+     - end of the last record started on ring r, in words
+   * - ``u_aw_offset``
+     - 30
+     - ring offset of the next burst of the record, in words
+   * - ``u_aw_addr``
+     - 30
+     - address of the burst on AW, in words
+   * - ``u_aw_words_left``
+     - 9
+     - words of the record not yet issued on AW
+   * - ``u_queue.g_burst[i].u_bq_end``
+     - 30
+     - record end of the burst in entry i of the response queue
+   * - ``u_queue.g_burst[i].u_len``
+     - 5
+     - length of the burst in entry i of the W queue
+   * - ``u_queue.u_bq_wr_ptr``, ``u_queue.u_bq_rd_ptr``
+     - 2
+     - response queue pointers
+   * - ``u_queue.u_len_wr_ptr``, ``u_queue.u_len_rd_ptr``, ``u_queue.u_len_count``
+     - 2, 2, 3
+     - W queue pointers and fill
+   * - ``u_queue.u_w_beat``
+     - 5
+     - beat of the current W burst
+   * - ``u_queue.u_owed``
+     - 7
+     - W beats owed to bursts put on AW
+   * - ``u_queue.u_outstanding``
+     - 3
+     - bursts outstanding from AW to B
+
+Synthesis must keep the copies apart. The read pointer, base and size come
+from the register block, which checks their parity and raises
+``reg_ring_par_err[r]`` from the cycle a word fails until it is rewritten.
+The DMA halts the ring in the next cycle, sets ``dma_ring_par_halt[r]`` and
+pulses ``dma_evt_error[r]`` unless the ring was halted already. A record of
+the ring that still has bursts to issue is abandoned at once.
+
+Every burst is checked against its ring before it is put on AW. Its length
+must not be zero and its offset ``o`` must satisfy ``o + 4 * length <= size``.
+A burst that fails is not issued, its record is abandoned, and the ring is
+halted with ``dma_ring_range_halt[r]`` and one ``dma_evt_error[r]`` pulse.
+With the offsets voted this takes two upsets in one cycle, or a ring resized
+while a record is in flight.
+
+An abandoned record issues no further burst. The bursts it has put on AW are
+finished with the words already fetched and then with beats of ``wstrb``
+zero, so every burst gets exactly its beats. Its slot is returned once the
+reads in flight are back, and the record ends with one ``dma_evt_drop[r]``
+pulse, after the B response of its last burst on AW, or at once if it has
+none outstanding. The next record starts only after the owed beats have
+gone.
+
+The record state register is one-hot (idle, frame check, ring check, run and
+drain), so any single upset gives an illegal value. The DMA then pulses
+``dma_illegal`` in the next cycle, halts every ring whose ``iptr`` differs
+from its write pointer, abandons the current record and enters the drain
+state. There it issues no burst, sends every owed W beat with ``wstrb`` zero
+and the right ``wlast``, takes every B response, and returns the frame slot
+it holds. A beat already on the bus when the upset came keeps its data, as
+AXI requires. Write pointers do not move, because the rings are halted, and
+once nothing is owed and nothing is outstanding the DMA returns to idle. A
+record whose last B response arrives in the cycle of the detection completes
+normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``reg_ring_par_err``
+     - in
+     - 3
+     - a ring's base, size or read pointer fails its parity
+   * - ``dma_ring_range_halt``, ``dma_ring_par_halt``
+     - out
+     - 3, 3
+     - rings halted by the range check and by parity, for ``DMA_STATUS``
+   * - ``dma_evt_buf_err``
+     - out
+     - 1
+     - a frame slot failed the recomputed CRC
+   * - ``dma_illegal``
+     - out
+     - 1
+     - the record state held an illegal value
 
 Stop and idle
 ~~~~~~~~~~~~~
@@ -474,9 +604,9 @@ AXI cannot cancel a burst, so a hard reset in the middle of one leaves the
 interconnect expecting W beats. The interconnect must be reset together with
 ``rst_n``, and software should quiesce the DMA first. Setting
 ``reg_dma_stop`` lets the current record finish all of its bursts and starts
-no new one. ``dma_idle`` is 1 whenever no record is being written and no
-burst is outstanding, so after a stop it rises once the last B response is
-back and stays up. The AXI outputs drive no VALID during reset.
+no new one. ``dma_idle`` is 1 whenever no record is being written, no burst
+is outstanding and no W beat is owed, so after a stop it rises once the last
+B response is back and stays up. The AXI outputs drive no VALID during reset.
 
 Test quantizer
 --------------

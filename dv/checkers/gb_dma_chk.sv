@@ -13,8 +13,15 @@ module gb_dma_chk (
     input logic bvalid,
     input logic [2:0] outstanding,
     input logic dma_idle,
-    input logic reg_dma_stop
+    input logic reg_dma_stop,
+    input logic [3:0] wstrb,
+    input logic [6:0] owed,
+    input logic fill_mode,
+    input logic [4:0] rec_state,
+    input logic dma_illegal
 );
+
+  localparam logic [4:0] ST_DRAIN = 5'b10000;
 
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
@@ -57,6 +64,23 @@ module gb_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dma_idle && reg_dma_stop |=> dma_idle)
   else $error("idle dropped while stopped");
 
+  // upset recovery
+  a_owed_covers_w :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> owed != 7'd0)
+  else $error("W beat with no beat owed");
+
+  a_zero_strobe_only_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && wstrb != 4'hF |-> fill_mode && wstrb == 4'h0)
+  else $error("W beat with strobes other than all or none, or outside a drain");
+
+  a_no_burst_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_state == ST_DRAIN |=> !$rose(awvalid))
+  else $error("burst issued while draining");
+
+  a_illegal_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_illegal |=> !dma_illegal)
+  else $error("illegal-state pulse longer than a cycle");
+
 endmodule
 
 bind gb_dma gb_dma_chk u_dma_chk (
@@ -73,5 +97,10 @@ bind gb_dma gb_dma_chk u_dma_chk (
     .bvalid(bvalid),
     .outstanding(outstanding),
     .dma_idle(dma_idle),
-    .reg_dma_stop(reg_dma_stop)
+    .reg_dma_stop(reg_dma_stop),
+    .wstrb(wstrb),
+    .owed(owed),
+    .fill_mode(fill_mode),
+    .rec_state(rec_state),
+    .dma_illegal(dma_illegal)
 );

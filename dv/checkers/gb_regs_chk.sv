@@ -28,7 +28,10 @@ module gb_regs_chk #(
     input logic [NCH*32-1:0] reg_ch_frame,
     input logic [NCH*32-1:0] reg_ch_aos,
     input logic [       2:0] reg_ring_init,
-    input logic [      23:0] reg_irq_clear
+    input logic [      23:0] reg_irq_clear,
+    input logic              reg_tx_wr_valid,
+    input logic              tx_wr_ready,
+    input logic              reg_meas_trig
 );
 
   localparam logic [2:0] SEQ_TRACK = 3'd5;
@@ -130,6 +133,13 @@ module gb_regs_chk #(
     end
   endgenerate
 
+  // return link and measurement trigger
+  a_fifo_write_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tx_wr_valid |-> tx_wr_ready && access && pwrite);
+
+  a_trigger_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_meas_trig |=> !reg_meas_trig);
+
   // a ring init is a single-cycle pulse
   genvar ring;
   generate
@@ -170,5 +180,8 @@ bind gb_regs gb_regs_chk #(
     .reg_ch_frame(reg_ch_frame),
     .reg_ch_aos(reg_ch_aos),
     .reg_ring_init(reg_ring_init),
-    .reg_irq_clear(reg_irq_clear)
+    .reg_irq_clear(reg_irq_clear),
+    .reg_tx_wr_valid(reg_tx_wr_valid),
+    .tx_wr_ready(tx_wr_ready),
+    .reg_meas_trig(reg_meas_trig)
 );

@@ -1,6 +1,17 @@
 /* DMA record layout, ring room and burst split */
 #include "gb_model_back.h"
 
+/* frame status bit of a slot that fails the CRC recomputed by the DMA */
+#define GBM_FRAME_STATUS_BUF_ERROR 9
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+int gbm_dma_status(int status, int crc_residue);
+#ifdef __cplusplus
+}
+#endif
+
 int gbm_rec_bytes(int payload_len)
 {
     return GBM_REC_HDR_BYTES + 4 * ((payload_len + 3) / 4);
@@ -43,4 +54,16 @@ int gbm_dma_bursts(uint32_t base, uint32_t size, uint32_t offset, int record_byt
         o = (o + 4u * (uint32_t)len) % size;
     }
     return count;
+}
+
+/* Frame status as the DMA writes it: a frame that passed its CRC in frame
+   sync but whose slot no longer gives a zero CRC residue gets the
+   buffer-error bit. */
+int gbm_dma_status(int status, int crc_residue)
+{
+    uint32_t word = (uint32_t)status;
+
+    if ((word & 1u) && (crc_residue & 0xFFFF) != 0)
+        word |= 1u << GBM_FRAME_STATUS_BUF_ERROR;
+    return (int)word;
 }

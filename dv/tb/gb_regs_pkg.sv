@@ -260,6 +260,29 @@ package gb_regs_pkg;
   localparam DMA_STATUS_RANGE_LSB = 8;
   localparam DMA_STATUS_PARITY_LSB = 12;
 
+  // parity word numbers within each group
+  localparam PAR_IF_FCW = 0;
+  localparam PAR_CODE_FCW = 1;
+  localparam PAR_IRQ_ENABLE = 2;
+  localparam PAR_DMA_CTRL = 3;
+  localparam PAR_MEAS_CTRL = 4;
+  localparam PAR_MEAS_PERIOD = 5;
+  localparam PAR_RING_WORDS = 3;
+  localparam PAR_CH_CTRL = 0;
+  localparam PAR_CH_SHADOW = 1;
+  localparam PAR_CH_ACTIVE = 12;
+  localparam PAR_CH_DIRECT = 23;
+  localparam PAR_CH_WEAK_SHADOW = 28;
+  localparam PAR_CH_WEAK_ACTIVE = 31;
+  localparam PAR_TX_CTRL = 0;
+  localparam PAR_TX_SF = 1;
+  localparam PAR_TX_FRAME = 2;
+  localparam PAR_TX_SF_ACTIVE = 3;
+  localparam PAR_TX_FRAME_ACTIVE = 4;
+  localparam PAR_TX_CODE_TAPS = 5;
+  localparam PAR_TX_CODE_INIT = 6;
+  localparam PAR_TX_AMP = 7;
+
   // frame status bit set by the DMA when the slot's CRC no longer matches
   localparam FRAME_STATUS_BUF_ERROR = 9;
 
@@ -272,6 +295,7 @@ package gb_regs_pkg;
   localparam REG_MEAS_SNAP0 = 12'h0C0;
   localparam MEAS_WORDS = 16;
   localparam MEAS_REC_W = 512;
+  localparam MEAS_RECORD_BYTES = 72;
   localparam REG_MEAS_CTRL_MASK = 32'h0000_0003;
   localparam REG_MEAS_CTRL_RST = 32'h0000_0000;
   localparam MEAS_CTRL_PERIODIC = 0;

@@ -61,7 +61,32 @@ function automatic void build_map();
   add(REG_IRQ_STATUS, "IRQ_STATUS", K_W1C, 0, IRQ_MASK, '1);
   add(REG_IRQ_ENABLE, "IRQ_ENABLE", K_RW, 0, IRQ_MASK, '1);
   add(REG_DMA_CTRL, "DMA_CTRL", K_RW, 0, 32'h3, '1);
-  add(REG_DMA_STATUS, "DMA_STATUS", K_RO, 0, 32'h71, 32'h70);
+  add(REG_DMA_STATUS, "DMA_STATUS", K_RO, 0, 32'h7771, 32'h7770);
+  add(REG_SEU_PARITY, "SEU_PARITY", K_RO, 0, '1, '1);
+  add(REG_SEU_ILLEGAL, "SEU_ILLEGAL", K_W1C, 0, 32'h1FFF, '1);
+  add(REG_SEU_ILLEGAL_CNT, "SEU_ILLEGAL_CNT", K_RO, 0, '1, '1);
+  add(REG_SEU_BUF_ERR_CNT, "SEU_BUF_ERR_CNT", K_RO, 0, '1, '1);
+  add(REG_MEAS_CTRL, "MEAS_CTRL", K_RW, REG_MEAS_CTRL_RST, REG_MEAS_CTRL_MASK, '1);
+  add(REG_MEAS_PERIOD, "MEAS_PERIOD", K_RW, REG_MEAS_PERIOD_RST, REG_MEAS_PERIOD_MASK, '1);
+  add(REG_MEAS_DROP_CNT, "MEAS_DROP_CNT", K_RO, 0, '1, 0);
+  add(REG_MEAS_SEQ, "MEAS_SEQ", K_RO, 0, '1, 0);
+  for (int i = 0; i < MEAS_WORDS; i++)
+    add(REG_MEAS_SNAP0 + 12'(4 * i), $sformatf("MEAS_SNAP%0d", i), K_RO, 0, '1, 0);
+  add(REG_TX_CTRL, "TX_CTRL", K_RW, REG_TX_CTRL_RST, REG_TX_CTRL_MASK, '1);
+  add(REG_TX_STATUS, "TX_STATUS", K_RO, 0, '1, 0);
+  add(REG_TX_SF, "TX_SF", K_RW, REG_TX_SF_RST, REG_TX_SF_MASK, '1);
+  add(REG_TX_FRAME, "TX_FRAME", K_RW, REG_TX_FRAME_RST, REG_TX_FRAME_MASK, '1);
+  add(REG_TX_CODE_TAPS, "TX_CODE_TAPS", K_RW, REG_TX_CODE_TAPS_RST, REG_TX_CODE_TAPS_MASK, '1);
+  add(REG_TX_CODE_INIT, "TX_CODE_INIT", K_RW, REG_TX_CODE_INIT_RST, REG_TX_CODE_INIT_MASK, '1);
+  add(REG_TX_AMP, "TX_AMP", K_RW, REG_TX_AMP_RST, REG_TX_AMP_MASK, '1);
+  add(REG_TX_CNT_FRAMES, "TX_CNT_FRAMES", K_RO, 0, '1, 0);
+  add(REG_TX_CNT_IDLE, "TX_CNT_IDLE", K_RO, 0, '1, 0);
+  add(REG_TX_CNT_REFUSED, "TX_CNT_REFUSED", K_RO, 0, '1, 0);
+  add(REG_TX_CODE_PHASE, "TX_CODE_PHASE", K_RO, 0, '1, 0);
+  add(REG_TX_EPOCH, "TX_EPOCH", K_RO, 0, '1, 0);
+  // A trigger or FIFO write reaches another unit, so these words are only decoded here.
+  mapped[REG_MEAS_TRIG[11:2]] = 1'b1;
+  mapped[REG_TX_FIFO_DATA[11:2]] = 1'b1;
   for (int r = 0; r < 3; r++) begin
     if (!has_ring(r)) continue;
     add(ring_reg(r, REG_RING_BASE), $sformatf("RING_BASE%0d", r), K_RW, 0, RING_MASK, RING_MASK);
@@ -104,6 +129,15 @@ function automatic void build_map();
     add(ch_reg(c, REG_CH_CNT_DROP_SLOT), $sformatf("CH%0d_CNT_DROP_SLOT", c), K_RO, 0, '1, '1);
     add(ch_reg(c, REG_CH_CNT_DROP_LOCK), $sformatf("CH%0d_CNT_DROP_LOCK", c), K_RO, 0, '1, '1);
     add(ch_reg(c, REG_CH_CNT_DROP_FAIL), $sformatf("CH%0d_CNT_DROP_FAIL", c), K_RO, 0, '1, '1);
+    if (NCH == 2) begin
+      add(ch_reg(c, REG_CH_WEAK0), $sformatf("CH%0d_WEAK0", c), K_RW, REG_CH_WEAK0_RST, REG_CH_WEAK0_MASK, '1);
+      add(ch_reg(c, REG_CH_WEAK1), $sformatf("CH%0d_WEAK1", c), K_RW, REG_CH_WEAK1_RST, REG_CH_WEAK1_MASK, '1);
+      add(ch_reg(c, REG_CH_WEAK2), $sformatf("CH%0d_WEAK2", c), K_RW, REG_CH_WEAK2_RST, REG_CH_WEAK2_MASK, '1);
+      add(ch_reg(c, REG_CH_WEAK_RESULT), $sformatf("CH%0d_WEAK_RESULT", c), K_RO, 0, '1, 0);
+      add(ch_reg(c, REG_CH_WEAK_PEAK), $sformatf("CH%0d_WEAK_PEAK", c), K_RO, 0, '1, 0);
+      add(ch_reg(c, REG_CH_WEAK_MEAN), $sformatf("CH%0d_WEAK_MEAN", c), K_RO, 0, '1, 0);
+      add(ch_reg(c, REG_CH_WEAK_SPREAD), $sformatf("CH%0d_WEAK_SPREAD", c), K_RO, 0, '1, 0);
+    end
   end
 endfunction
 

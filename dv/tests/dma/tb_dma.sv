@@ -11,8 +11,13 @@ module tb_dma;
   logic [95:0] reg_ring_size = '0;
   logic [95:0] reg_ring_rptr = '0;
   logic [2:0] reg_ring_init = '0;
+  logic [2:0] reg_ring_par_err = '0;
   logic [95:0] dma_ring_wptr;
   logic [2:0] dma_ring_halted;
+  logic [2:0] dma_ring_range_halt;
+  logic [2:0] dma_ring_par_halt;
+  logic dma_evt_buf_err;
+  logic dma_illegal;
   logic dma_idle;
   logic [2:0] dma_evt_record;
   logic [2:0] dma_evt_drop;
@@ -32,7 +37,7 @@ module tb_dma;
   logic fsy_fb_rvalid = 1'b0;
   logic [31:0] fsy_fb_rdata = '0;
   logic meas_rec_valid = 1'b0;
-  logic [255:0] meas_rec_data = '0;
+  logic [511:0] meas_rec_data = '0;
   logic dma_meas_ready;
   logic [3:0] awid;
   logic [31:0] awaddr;
@@ -58,6 +63,8 @@ module tb_dma;
 
   gb_dma #(.NCH(2)) dut (.*);
 
+  gb_axi_chk axi_chk (.*);
+
   longint cycle = 0;
   int errors = 0;
   logic [31:0] rng = 32'h1234_5678;
@@ -72,16 +79,58 @@ module tb_dma;
     return {16'(frame_id), 16'(word)} ^ 32'h5A5A_0000;
   endfunction
 
-  // frame buffer: slot contents follow the frame placed in it
-  int slot_frame[2][2];
+  // CRC-16-CCITT of the frame check, written here from the frame format
+  function automatic logic [15:0] crc16(logic [7:0] bytes[], int len);
+    logic [15:0] crc = 16'hFFFF;
+    for (int i = 0; i < len; i++) begin
+      crc ^= {bytes[i], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? {crc[14:0], 1'b0} ^ 16'h1021 : {crc[14:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
+  // frame buffer: each slot holds the words of the frame placed in it
+  logic [31:0] slot_data[2][2][256];
+  int corrupt_next = -1;
+  int buf_errors = 0;
+  int buf_errors_expected = 0;
   assign fsy_fb_ack = dma_fb_req && rng[3:2] != 2'b00;
   always @(posedge clk) begin
     fsy_fb_rvalid <= fsy_fb_ack;
-    if (fsy_fb_ack)
-      fsy_fb_rdata <= payload_word(
-          slot_frame[dma_fb_addr[9]][dma_fb_addr[8]], int'(dma_fb_addr[7:0])
-      );
+    if (fsy_fb_ack) fsy_fb_rdata <= slot_data[dma_fb_addr[9]][dma_fb_addr[8]][dma_fb_addr[7:0]];
+    if (dma_evt_buf_err) buf_errors++;
   end
+
+  // Frames whose status says the CRC passed carry a correct FECF. One byte
+  // may then be inverted in the slot, as an upset after the frame sync check.
+  function automatic void fill_slot(int chan, int slot, int frame_id, int len, logic [31:0] status,
+                                    output logic [31:0] words[$], output logic [31:0] status_out);
+    logic [7:0] bytes[];
+    logic [15:0] crc;
+    bytes = new[len];
+    for (int i = 0; i < len; i++) bytes[i] = 8'(payload_word(frame_id, i / 4) >> (8 * (i % 4)));
+    if (status[0]) begin
+      crc = crc16(bytes, len - 2);
+      bytes[len-2] = crc[15:8];
+      bytes[len-1] = crc[7:0];
+    end
+    status_out = status;
+    if (corrupt_next >= 0) begin
+      bytes[corrupt_next % len] ^= 8'(1 << (frame_id % 8));
+      if (status[0]) begin
+        status_out[9] = 1'b1;
+        buf_errors_expected++;
+      end
+      corrupt_next = -1;
+    end
+    words.delete();
+    for (int w = 0; w < 256; w++) begin
+      logic [31:0] v = 32'h0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < len) v[8*b+:8] = bytes[4*w+b];
+      slot_data[chan][slot][w] = v;
+      if (4 * w < len) words.push_back(v);
+    end
+  endfunction
 
   // AXI slave: byte memory, random ready, B after a random delay, error window
   logic [7:0] mem[longint];
@@ -92,6 +141,7 @@ module tb_dma;
   logic [31:0] err_lo = 32'hFFFF_FFFF;
   logic [31:0] err_hi = 32'h0;
   logic [1:0] err_resp = 2'b10;
+  int zero_beats = 0;
   int stall_aw = 0;
   int stall_w = 0;
   int aw_seen = 0;
@@ -122,7 +172,12 @@ module tb_dma;
         $error("W beat without an accepted AW");
         errors++;
       end else begin
-        for (int b = 0; b < 4; b++) mem[longint'(w_addr)+b] = wdata[8*b+:8];
+        for (int b = 0; b < 4; b++) if (wstrb[b]) mem[longint'(w_addr)+b] = wdata[8*b+:8];
+        if (wstrb != 4'hF && wstrb != 4'h0) begin
+          $error("partial strobe %b", wstrb);
+          errors++;
+        end
+        if (wstrb == 4'h0) zero_beats++;
         w_addr += 4;
         w_beats_left--;
         if ((w_beats_left == 0) != wlast) begin
@@ -157,6 +212,7 @@ module tb_dma;
     int frame_id;
     int seq;
     logic [31:0] status;
+    logic [31:0] words[$];
   } rec_t;
   rec_t outcome_q[3][$];
   logic [31:0] burst_addr_q[$];
@@ -168,13 +224,15 @@ module tb_dma;
   int meas_sent = 0;
   int records[3];
   int drops[3];
+  int stale_ok[3];
   int halts[3];
 
   function automatic logic [31:0] ring_field(logic [95:0] v, int r);
     return v[r*32+:32];
   endfunction
 
-  function automatic void reference_take(int ring, int bytes, int frame_id, logic [31:0] status);
+  function automatic void reference_take(int ring, int bytes, int frame_id, logic [31:0] status,
+                                         logic [31:0] words[$]);
     rec_t rec;
     logic [31:0] size;
     logic [31:0] base;
@@ -189,6 +247,7 @@ module tb_dma;
     rec.bytes = bytes;
     rec.frame_id = frame_id;
     rec.status = status;
+    rec.words = words;
     rec.write = !ref_halted[ring] && size >= 8 && longint'(total) <= free;
     rec.start = ref_iptr[ring];
     rec.seq = ref_seq[ring];
@@ -231,8 +290,11 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (fsy_frame_valid && dma_frame_ready) begin
-      slot_frame[fsy_frame_chan][fsy_frame_slot] = frames_sent;
-      reference_take(int'(fsy_frame_chan), int'(fsy_frame_bytes), frames_sent, fsy_frame_status);
+      logic [31:0] words[$];
+      logic [31:0] status;
+      fill_slot(int'(fsy_frame_chan), int'(fsy_frame_slot), frames_sent, int'(fsy_frame_bytes),
+                fsy_frame_status, words, status);
+      reference_take(int'(fsy_frame_chan), int'(fsy_frame_bytes), frames_sent, status, words);
       frames_sent++;
       fsy_frame_valid <= 1'b0;
     end else if (!fsy_frame_valid && traffic && rng[4:3] == 2'b11) begin
@@ -240,21 +302,40 @@ module tb_dma;
       fsy_frame_chan   <= rng[8];
       fsy_frame_slot   <= rng[9];
       fsy_frame_bytes  <= 11'(8 + (rng[17:8] % 300));
-      fsy_frame_status <= rng ^ 32'hC0DE_0000;
+      fsy_frame_status <= (rng ^ 32'hC0DE_0000) & ~32'h0000_0200;
     end
     if (meas_rec_valid && dma_meas_ready) begin
-      reference_take(2, 32, meas_id, 32'd0);
+      logic [31:0] words[$];
+      words.delete();
+      for (int i = 0; i < 16; i++) words.push_back(payload_word(meas_id, i));
+      reference_take(2, 64, meas_id, 32'd0, words);
       meas_id++;
       meas_rec_valid <= 1'b0;
     end else if (!meas_rec_valid && traffic && rng[15:11] == 5'd3) begin
       meas_rec_valid <= 1'b1;
-      for (int i = 0; i < 8; i++) meas_rec_data[i*32+:32] <= payload_word(meas_id, i);
+      for (int i = 0; i < 16; i++) meas_rec_data[i*32+:32] <= payload_word(meas_id, i);
     end
   end
 
-  // burst addresses in order
+  // burst addresses in order, and every burst inside a ring
+  bit strict_bursts = 1;
+  int aw_outside = 0;
+  function automatic bit in_some_ring(logic [31:0] addr, int beats);
+    for (int r = 0; r < 3; r++) begin
+      longint base = longint'(ring_field(reg_ring_base, r));
+      longint size = longint'(ring_field(reg_ring_size, r));
+      if (longint'(addr) >= base && longint'(addr) + 4 * beats <= base + size) return 1;
+    end
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
-    if (awvalid && awready) begin
+    if (awvalid && awready && !in_some_ring(awaddr, int'(awlen) + 1)) begin
+      $error("burst at %08h of %0d beats outside every ring", awaddr, int'(awlen) + 1);
+      aw_outside++;
+      errors++;
+    end
+    if (awvalid && awready && strict_bursts) begin
       if (burst_addr_q.size() == 0) begin
         $error("burst at %08h not expected", awaddr);
         errors++;
@@ -287,13 +368,13 @@ module tb_dma;
         end else begin
           // Drops at intake can overtake records still waiting for their B responses.
           int pick;
-          pick = 0;
-          if (!ref_halted[r] && !dma_ring_halted[r]) begin
-            pick = -1;
-            for (int i = 0; i < outcome_q[r].size() && pick < 0; i++) begin
-              if (outcome_q[r][i].write == dma_evt_record[r]) pick = i;
-            end
+          pick = -1;
+          for (int i = 0; i < outcome_q[r].size() && pick < 0; i++) begin
+            if (outcome_q[r][i].write == dma_evt_record[r]) pick = i;
+            else if ((ref_halted[r] || dma_ring_halted[r] || stale_ok[r] > 0) && dma_evt_drop[r])
+              pick = i;
           end
+          if (dma_evt_drop[r] && stale_ok[r] > 0) stale_ok[r]--;
           if (pick < 0) begin
             $error("ring %0d: %s with no such record expected", r,
                    dma_evt_record[r] ? "record" : "drop");
@@ -307,7 +388,7 @@ module tb_dma;
                 $error("ring %0d: record written, reference drops it", r);
                 errors++;
               end
-              if (ring_field(dma_ring_wptr, r) !== rec.end_ptr) begin
+              if (strict_bursts && ring_field(dma_ring_wptr, r) !== rec.end_ptr) begin
                 $error("ring %0d: wptr %08h, expected %08h", r, ring_field(dma_ring_wptr, r),
                        rec.end_ptr);
                 errors++;
@@ -336,7 +417,7 @@ module tb_dma;
       off = (rec.start + 4 * w) % size;
       if (w == 0) expected = {8'(rec.seq), 6'd0, 2'(rec.ring), 16'(rec.bytes)};
       else if (w == 1) expected = rec.status;
-      else expected = payload_word(rec.frame_id, w - 2);
+      else expected = rec.words[w-2];
       for (int b = 0; b < 4; b++)
       got[8*b+:8] = mem.exists(longint'(base + off) + b) ? mem[longint'(base+off)+b] : 8'hXX;
       if (got !== expected) begin
@@ -347,10 +428,175 @@ module tb_dma;
     end
   endtask
 
+  // one bit of one copy of a voted DMA register inverted from the testbench
+  localparam int TMR_TARGETS = 25;
+  task automatic flip_copy(int target, int copy, int b);
+    case (target)
+      0: case (copy)
+          0: dut.u_ring.g_ring[0].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy0)] = ~dut.u_ring.g_ring[0].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy0)];
+          1: dut.u_ring.g_ring[0].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy1)] = ~dut.u_ring.g_ring[0].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy1)];
+          2: dut.u_ring.g_ring[0].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy2)] = ~dut.u_ring.g_ring[0].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[0].u_wptr.copy2)];
+          default: ;
+        endcase
+      1: case (copy)
+          0: dut.u_ring.g_ring[1].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy0)] = ~dut.u_ring.g_ring[1].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy0)];
+          1: dut.u_ring.g_ring[1].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy1)] = ~dut.u_ring.g_ring[1].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy1)];
+          2: dut.u_ring.g_ring[1].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy2)] = ~dut.u_ring.g_ring[1].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[1].u_wptr.copy2)];
+          default: ;
+        endcase
+      2: case (copy)
+          0: dut.u_ring.g_ring[2].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy0)] = ~dut.u_ring.g_ring[2].u_wptr.copy0[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy0)];
+          1: dut.u_ring.g_ring[2].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy1)] = ~dut.u_ring.g_ring[2].u_wptr.copy1[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy1)];
+          2: dut.u_ring.g_ring[2].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy2)] = ~dut.u_ring.g_ring[2].u_wptr.copy2[b % $bits(dut.u_ring.g_ring[2].u_wptr.copy2)];
+          default: ;
+        endcase
+      3: case (copy)
+          0: dut.u_ring.g_ring[0].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy0)] = ~dut.u_ring.g_ring[0].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy0)];
+          1: dut.u_ring.g_ring[0].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy1)] = ~dut.u_ring.g_ring[0].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy1)];
+          2: dut.u_ring.g_ring[0].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy2)] = ~dut.u_ring.g_ring[0].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[0].u_iptr.copy2)];
+          default: ;
+        endcase
+      4: case (copy)
+          0: dut.u_ring.g_ring[1].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy0)] = ~dut.u_ring.g_ring[1].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy0)];
+          1: dut.u_ring.g_ring[1].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy1)] = ~dut.u_ring.g_ring[1].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy1)];
+          2: dut.u_ring.g_ring[1].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy2)] = ~dut.u_ring.g_ring[1].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[1].u_iptr.copy2)];
+          default: ;
+        endcase
+      5: case (copy)
+          0: dut.u_ring.g_ring[2].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy0)] = ~dut.u_ring.g_ring[2].u_iptr.copy0[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy0)];
+          1: dut.u_ring.g_ring[2].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy1)] = ~dut.u_ring.g_ring[2].u_iptr.copy1[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy1)];
+          2: dut.u_ring.g_ring[2].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy2)] = ~dut.u_ring.g_ring[2].u_iptr.copy2[b % $bits(dut.u_ring.g_ring[2].u_iptr.copy2)];
+          default: ;
+        endcase
+      6: case (copy)
+          0: dut.u_aw_offset.copy0[b % $bits(dut.u_aw_offset.copy0)] = ~dut.u_aw_offset.copy0[b % $bits(dut.u_aw_offset.copy0)];
+          1: dut.u_aw_offset.copy1[b % $bits(dut.u_aw_offset.copy1)] = ~dut.u_aw_offset.copy1[b % $bits(dut.u_aw_offset.copy1)];
+          2: dut.u_aw_offset.copy2[b % $bits(dut.u_aw_offset.copy2)] = ~dut.u_aw_offset.copy2[b % $bits(dut.u_aw_offset.copy2)];
+          default: ;
+        endcase
+      7: case (copy)
+          0: dut.u_aw_addr.copy0[b % $bits(dut.u_aw_addr.copy0)] = ~dut.u_aw_addr.copy0[b % $bits(dut.u_aw_addr.copy0)];
+          1: dut.u_aw_addr.copy1[b % $bits(dut.u_aw_addr.copy1)] = ~dut.u_aw_addr.copy1[b % $bits(dut.u_aw_addr.copy1)];
+          2: dut.u_aw_addr.copy2[b % $bits(dut.u_aw_addr.copy2)] = ~dut.u_aw_addr.copy2[b % $bits(dut.u_aw_addr.copy2)];
+          default: ;
+        endcase
+      8: case (copy)
+          0: dut.u_queue.g_burst[0].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy0)] = ~dut.u_queue.g_burst[0].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy0)];
+          1: dut.u_queue.g_burst[0].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy1)] = ~dut.u_queue.g_burst[0].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy1)];
+          2: dut.u_queue.g_burst[0].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy2)] = ~dut.u_queue.g_burst[0].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[0].u_bq_end.copy2)];
+          default: ;
+        endcase
+      9: case (copy)
+          0: dut.u_queue.g_burst[1].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy0)] = ~dut.u_queue.g_burst[1].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy0)];
+          1: dut.u_queue.g_burst[1].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy1)] = ~dut.u_queue.g_burst[1].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy1)];
+          2: dut.u_queue.g_burst[1].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy2)] = ~dut.u_queue.g_burst[1].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[1].u_bq_end.copy2)];
+          default: ;
+        endcase
+      10: case (copy)
+          0: dut.u_queue.g_burst[2].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy0)] = ~dut.u_queue.g_burst[2].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy0)];
+          1: dut.u_queue.g_burst[2].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy1)] = ~dut.u_queue.g_burst[2].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy1)];
+          2: dut.u_queue.g_burst[2].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy2)] = ~dut.u_queue.g_burst[2].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[2].u_bq_end.copy2)];
+          default: ;
+        endcase
+      11: case (copy)
+          0: dut.u_queue.g_burst[3].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy0)] = ~dut.u_queue.g_burst[3].u_bq_end.copy0[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy0)];
+          1: dut.u_queue.g_burst[3].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy1)] = ~dut.u_queue.g_burst[3].u_bq_end.copy1[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy1)];
+          2: dut.u_queue.g_burst[3].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy2)] = ~dut.u_queue.g_burst[3].u_bq_end.copy2[b % $bits(dut.u_queue.g_burst[3].u_bq_end.copy2)];
+          default: ;
+        endcase
+      12: case (copy)
+          0: dut.u_queue.g_burst[0].u_len.copy0[b % $bits(dut.u_queue.g_burst[0].u_len.copy0)] = ~dut.u_queue.g_burst[0].u_len.copy0[b % $bits(dut.u_queue.g_burst[0].u_len.copy0)];
+          1: dut.u_queue.g_burst[0].u_len.copy1[b % $bits(dut.u_queue.g_burst[0].u_len.copy1)] = ~dut.u_queue.g_burst[0].u_len.copy1[b % $bits(dut.u_queue.g_burst[0].u_len.copy1)];
+          2: dut.u_queue.g_burst[0].u_len.copy2[b % $bits(dut.u_queue.g_burst[0].u_len.copy2)] = ~dut.u_queue.g_burst[0].u_len.copy2[b % $bits(dut.u_queue.g_burst[0].u_len.copy2)];
+          default: ;
+        endcase
+      13: case (copy)
+          0: dut.u_queue.g_burst[1].u_len.copy0[b % $bits(dut.u_queue.g_burst[1].u_len.copy0)] = ~dut.u_queue.g_burst[1].u_len.copy0[b % $bits(dut.u_queue.g_burst[1].u_len.copy0)];
+          1: dut.u_queue.g_burst[1].u_len.copy1[b % $bits(dut.u_queue.g_burst[1].u_len.copy1)] = ~dut.u_queue.g_burst[1].u_len.copy1[b % $bits(dut.u_queue.g_burst[1].u_len.copy1)];
+          2: dut.u_queue.g_burst[1].u_len.copy2[b % $bits(dut.u_queue.g_burst[1].u_len.copy2)] = ~dut.u_queue.g_burst[1].u_len.copy2[b % $bits(dut.u_queue.g_burst[1].u_len.copy2)];
+          default: ;
+        endcase
+      14: case (copy)
+          0: dut.u_queue.g_burst[2].u_len.copy0[b % $bits(dut.u_queue.g_burst[2].u_len.copy0)] = ~dut.u_queue.g_burst[2].u_len.copy0[b % $bits(dut.u_queue.g_burst[2].u_len.copy0)];
+          1: dut.u_queue.g_burst[2].u_len.copy1[b % $bits(dut.u_queue.g_burst[2].u_len.copy1)] = ~dut.u_queue.g_burst[2].u_len.copy1[b % $bits(dut.u_queue.g_burst[2].u_len.copy1)];
+          2: dut.u_queue.g_burst[2].u_len.copy2[b % $bits(dut.u_queue.g_burst[2].u_len.copy2)] = ~dut.u_queue.g_burst[2].u_len.copy2[b % $bits(dut.u_queue.g_burst[2].u_len.copy2)];
+          default: ;
+        endcase
+      15: case (copy)
+          0: dut.u_queue.g_burst[3].u_len.copy0[b % $bits(dut.u_queue.g_burst[3].u_len.copy0)] = ~dut.u_queue.g_burst[3].u_len.copy0[b % $bits(dut.u_queue.g_burst[3].u_len.copy0)];
+          1: dut.u_queue.g_burst[3].u_len.copy1[b % $bits(dut.u_queue.g_burst[3].u_len.copy1)] = ~dut.u_queue.g_burst[3].u_len.copy1[b % $bits(dut.u_queue.g_burst[3].u_len.copy1)];
+          2: dut.u_queue.g_burst[3].u_len.copy2[b % $bits(dut.u_queue.g_burst[3].u_len.copy2)] = ~dut.u_queue.g_burst[3].u_len.copy2[b % $bits(dut.u_queue.g_burst[3].u_len.copy2)];
+          default: ;
+        endcase
+      16: case (copy)
+          0: dut.u_queue.u_owed.copy0[b % $bits(dut.u_queue.u_owed.copy0)] = ~dut.u_queue.u_owed.copy0[b % $bits(dut.u_queue.u_owed.copy0)];
+          1: dut.u_queue.u_owed.copy1[b % $bits(dut.u_queue.u_owed.copy1)] = ~dut.u_queue.u_owed.copy1[b % $bits(dut.u_queue.u_owed.copy1)];
+          2: dut.u_queue.u_owed.copy2[b % $bits(dut.u_queue.u_owed.copy2)] = ~dut.u_queue.u_owed.copy2[b % $bits(dut.u_queue.u_owed.copy2)];
+          default: ;
+        endcase
+      17: case (copy)
+          0: dut.u_queue.u_outstanding.copy0[b % $bits(dut.u_queue.u_outstanding.copy0)] = ~dut.u_queue.u_outstanding.copy0[b % $bits(dut.u_queue.u_outstanding.copy0)];
+          1: dut.u_queue.u_outstanding.copy1[b % $bits(dut.u_queue.u_outstanding.copy1)] = ~dut.u_queue.u_outstanding.copy1[b % $bits(dut.u_queue.u_outstanding.copy1)];
+          2: dut.u_queue.u_outstanding.copy2[b % $bits(dut.u_queue.u_outstanding.copy2)] = ~dut.u_queue.u_outstanding.copy2[b % $bits(dut.u_queue.u_outstanding.copy2)];
+          default: ;
+        endcase
+      18: case (copy)
+          0: dut.u_queue.u_w_beat.copy0[b % $bits(dut.u_queue.u_w_beat.copy0)] = ~dut.u_queue.u_w_beat.copy0[b % $bits(dut.u_queue.u_w_beat.copy0)];
+          1: dut.u_queue.u_w_beat.copy1[b % $bits(dut.u_queue.u_w_beat.copy1)] = ~dut.u_queue.u_w_beat.copy1[b % $bits(dut.u_queue.u_w_beat.copy1)];
+          2: dut.u_queue.u_w_beat.copy2[b % $bits(dut.u_queue.u_w_beat.copy2)] = ~dut.u_queue.u_w_beat.copy2[b % $bits(dut.u_queue.u_w_beat.copy2)];
+          default: ;
+        endcase
+      19: case (copy)
+          0: dut.u_aw_words_left.copy0[b % $bits(dut.u_aw_words_left.copy0)] = ~dut.u_aw_words_left.copy0[b % $bits(dut.u_aw_words_left.copy0)];
+          1: dut.u_aw_words_left.copy1[b % $bits(dut.u_aw_words_left.copy1)] = ~dut.u_aw_words_left.copy1[b % $bits(dut.u_aw_words_left.copy1)];
+          2: dut.u_aw_words_left.copy2[b % $bits(dut.u_aw_words_left.copy2)] = ~dut.u_aw_words_left.copy2[b % $bits(dut.u_aw_words_left.copy2)];
+          default: ;
+        endcase
+      20: case (copy)
+          0: dut.u_queue.u_bq_wr_ptr.copy0[b % $bits(dut.u_queue.u_bq_wr_ptr.copy0)] = ~dut.u_queue.u_bq_wr_ptr.copy0[b % $bits(dut.u_queue.u_bq_wr_ptr.copy0)];
+          1: dut.u_queue.u_bq_wr_ptr.copy1[b % $bits(dut.u_queue.u_bq_wr_ptr.copy1)] = ~dut.u_queue.u_bq_wr_ptr.copy1[b % $bits(dut.u_queue.u_bq_wr_ptr.copy1)];
+          2: dut.u_queue.u_bq_wr_ptr.copy2[b % $bits(dut.u_queue.u_bq_wr_ptr.copy2)] = ~dut.u_queue.u_bq_wr_ptr.copy2[b % $bits(dut.u_queue.u_bq_wr_ptr.copy2)];
+          default: ;
+        endcase
+      21: case (copy)
+          0: dut.u_queue.u_bq_rd_ptr.copy0[b % $bits(dut.u_queue.u_bq_rd_ptr.copy0)] = ~dut.u_queue.u_bq_rd_ptr.copy0[b % $bits(dut.u_queue.u_bq_rd_ptr.copy0)];
+          1: dut.u_queue.u_bq_rd_ptr.copy1[b % $bits(dut.u_queue.u_bq_rd_ptr.copy1)] = ~dut.u_queue.u_bq_rd_ptr.copy1[b % $bits(dut.u_queue.u_bq_rd_ptr.copy1)];
+          2: dut.u_queue.u_bq_rd_ptr.copy2[b % $bits(dut.u_queue.u_bq_rd_ptr.copy2)] = ~dut.u_queue.u_bq_rd_ptr.copy2[b % $bits(dut.u_queue.u_bq_rd_ptr.copy2)];
+          default: ;
+        endcase
+      22: case (copy)
+          0: dut.u_queue.u_len_wr_ptr.copy0[b % $bits(dut.u_queue.u_len_wr_ptr.copy0)] = ~dut.u_queue.u_len_wr_ptr.copy0[b % $bits(dut.u_queue.u_len_wr_ptr.copy0)];
+          1: dut.u_queue.u_len_wr_ptr.copy1[b % $bits(dut.u_queue.u_len_wr_ptr.copy1)] = ~dut.u_queue.u_len_wr_ptr.copy1[b % $bits(dut.u_queue.u_len_wr_ptr.copy1)];
+          2: dut.u_queue.u_len_wr_ptr.copy2[b % $bits(dut.u_queue.u_len_wr_ptr.copy2)] = ~dut.u_queue.u_len_wr_ptr.copy2[b % $bits(dut.u_queue.u_len_wr_ptr.copy2)];
+          default: ;
+        endcase
+      23: case (copy)
+          0: dut.u_queue.u_len_rd_ptr.copy0[b % $bits(dut.u_queue.u_len_rd_ptr.copy0)] = ~dut.u_queue.u_len_rd_ptr.copy0[b % $bits(dut.u_queue.u_len_rd_ptr.copy0)];
+          1: dut.u_queue.u_len_rd_ptr.copy1[b % $bits(dut.u_queue.u_len_rd_ptr.copy1)] = ~dut.u_queue.u_len_rd_ptr.copy1[b % $bits(dut.u_queue.u_len_rd_ptr.copy1)];
+          2: dut.u_queue.u_len_rd_ptr.copy2[b % $bits(dut.u_queue.u_len_rd_ptr.copy2)] = ~dut.u_queue.u_len_rd_ptr.copy2[b % $bits(dut.u_queue.u_len_rd_ptr.copy2)];
+          default: ;
+        endcase
+      24: case (copy)
+          0: dut.u_queue.u_len_count.copy0[b % $bits(dut.u_queue.u_len_count.copy0)] = ~dut.u_queue.u_len_count.copy0[b % $bits(dut.u_queue.u_len_count.copy0)];
+          1: dut.u_queue.u_len_count.copy1[b % $bits(dut.u_queue.u_len_count.copy1)] = ~dut.u_queue.u_len_count.copy1[b % $bits(dut.u_queue.u_len_count.copy1)];
+          2: dut.u_queue.u_len_count.copy2[b % $bits(dut.u_queue.u_len_count.copy2)] = ~dut.u_queue.u_len_count.copy2[b % $bits(dut.u_queue.u_len_count.copy2)];
+          default: ;
+        endcase
+      default: ;
+    endcase
+  endtask
+
+  // the same bit of all three copies of the next burst offset, beyond what the vote repairs
+  task automatic flip_offset_all(int b);
+    dut.u_aw_offset.copy0[b] = ~dut.u_aw_offset.copy0[b];
+    dut.u_aw_offset.copy1[b] = ~dut.u_aw_offset.copy1[b];
+    dut.u_aw_offset.copy2[b] = ~dut.u_aw_offset.copy2[b];
+  endtask
+
   task automatic wait_idle();
     do
       @(posedge clk);
-    while (!(dma_idle && b_q_resp.size() == 0 && !fsy_frame_valid && !meas_rec_valid));
+    while (!(dma_idle && b_q_resp.size() == 0 && (reg_dma_stop || !fsy_frame_valid && !meas_rec_valid)));
     repeat (10) @(posedge clk);
   endtask
 
@@ -440,6 +686,217 @@ module tb_dma;
     repeat (1000) @(posedge clk);
     traffic = 0;
     wait_idle();
+    // buffer errors: a byte of a checked frame inverted in its slot before the DMA reads it
+    consume_all();
+    traffic = 1;
+    for (int i = 0; i < 24; i++) begin
+      corrupt_next = int'(rng[17:8]);
+      while (corrupt_next >= 0) @(posedge clk);
+      repeat (int'(rng[7:0])) @(posedge clk);
+      if (i % 6 == 5) begin
+        traffic = 0;
+        wait_idle();
+        consume_all();
+        traffic = 1;
+      end
+    end
+    traffic = 0;
+    wait_idle();
+    $display("buffer errors: %0d, expected %0d", buf_errors, buf_errors_expected);
+    if (buf_errors != buf_errors_expected || buf_errors_expected == 0) begin
+      $error("buffer error pulses %0d, expected %0d", buf_errors, buf_errors_expected);
+      errors++;
+    end
+
+    // one bit of one copy of a pointer, address or count at a time, with records flowing
+    consume_all();
+    begin
+      automatic int flips = 0;
+      automatic int records_before = records[0] + records[1] + records[2];
+      traffic = 1;
+      // every copy of every voted register, four times, at random cycles and bits
+      for (int round = 0; round < 4; round++) begin
+        for (int target = 0; target < TMR_TARGETS; target++) begin
+          for (int copy = 0; copy < 3; copy++) begin
+            repeat (1 + int'(rng[7:0])) @(posedge clk);
+            #1 flip_copy(target, copy, int'(rng[27:22]));
+            flips++;
+          end
+        end
+        traffic = 0;
+        wait_idle();
+        consume_all();
+        traffic = 1;
+      end
+      traffic = 0;
+      wait_idle();
+      $display("voted copies: %0d flips, %0d records", flips,
+               records[0] + records[1] + records[2] - records_before);
+      if (records[0] + records[1] + records[2] - records_before < 50) begin
+        $error("too few records while the copies were flipped");
+        errors++;
+      end
+    end
+    for (int r = 0; r < 3; r++) begin
+      if (outcome_q[r].size() != 0 || dma_ring_halted[r]) begin
+        $error("ring %0d: %0d records open, halted %0b after the voted-copy flips", r,
+               outcome_q[r].size(), dma_ring_halted[r]);
+        errors++;
+      end
+    end
+
+    // a ring initialized while one of its records is being issued drops that record
+    consume_all();
+    traffic = 1;
+    begin
+      automatic int ring_hit;
+      automatic int drops_before;
+      do @(posedge clk);
+      while (!(dut.rec_state == 5'b01000 && dut.aw_words_left > 16 && !dut.aw_valid &&
+               dut.aw_ring != 2'd2));
+      traffic = 0;
+      ring_hit = int'(dut.aw_ring);
+      drops_before = drops[ring_hit];
+      strict_bursts = 0;
+      stale_ok[ring_hit] = outcome_q[ring_hit].size();
+      ring_init(ring_hit);
+      wait_idle();
+      if (dma_ring_halted[ring_hit] || drops[ring_hit] == drops_before ||
+          outcome_q[ring_hit].size() != 0) begin
+        $error("ring %0d init in flight: halted %0b, %0d drops, %0d records open", ring_hit,
+               dma_ring_halted[ring_hit], drops[ring_hit] - drops_before,
+               outcome_q[ring_hit].size());
+        errors++;
+      end
+      stale_ok[ring_hit] = 0;
+    end
+    burst_addr_q.delete();
+    burst_len_q.delete();
+    strict_bursts = 1;
+
+    // a parity error on ring 1's registers halts it; nothing more is written there
+    consume_all();
+    strict_bursts = 0;
+    traffic = 1;
+    repeat (800) @(posedge clk);
+    begin
+      automatic int halts_before = halts[1];
+      ref_halted[1] = 1;
+      reg_ring_par_err[1] <= 1'b1;
+      repeat (5) @(posedge clk);
+      reg_ring_par_err[1] <= 1'b0;
+      repeat (1500) @(posedge clk);
+      traffic = 0;
+      wait_idle();
+      if (!dma_ring_halted[1] || !dma_ring_par_halt[1] || dma_ring_range_halt[1] ||
+          halts[1] != halts_before + 1) begin
+        $error("parity halt of ring 1: halted %0b parity %0b range %0b, %0d error pulses",
+               dma_ring_halted[1], dma_ring_par_halt[1], dma_ring_range_halt[1],
+               halts[1] - halts_before);
+        errors++;
+      end
+    end
+    ring_init(1);
+    burst_addr_q.delete();
+    burst_len_q.delete();
+    strict_bursts = 1;
+    #1;
+    if (dma_ring_par_halt[1]) begin
+      $error("ring init left the parity halt");
+      errors++;
+    end
+
+    // all copies of the next burst offset upset: the range check halts the ring
+    consume_all();
+    strict_bursts = 0;
+    traffic = 1;
+    begin
+      int ring_hit;
+      do @(posedge clk);
+      while (!(dut.rec_state == 5'b01000 && dut.aw_words_left > 16 && !dut.aw_valid));
+      ring_hit = int'(dut.aw_ring);
+      ref_halted[ring_hit] = 1;
+      #1 flip_offset_all(24);
+      repeat (1500) @(posedge clk);
+      traffic = 0;
+      wait_idle();
+      if (!dma_ring_halted[ring_hit] || !dma_ring_range_halt[ring_hit]) begin
+        $error("range check: ring %0d halted %0b range %0b", ring_hit, dma_ring_halted[ring_hit],
+               dma_ring_range_halt[ring_hit]);
+        errors++;
+      end
+      ring_init(ring_hit);
+    end
+    burst_addr_q.delete();
+    burst_len_q.delete();
+    strict_bursts = 1;
+
+    // illegal record state in the middle of a burst: owed beats drained, rings in flight halted
+    consume_all();
+    begin
+      logic [31:0] wptr_before[3];
+      automatic int zero_before = zero_beats;
+      automatic bit saw_illegal = 0;
+      traffic = 1;
+      do @(posedge clk);
+      while (!(wvalid && dut.u_queue.w_beat != 0 && dut.outstanding >= 2));
+      #1;
+      strict_bursts = 0;
+      for (int r = 0; r < 3; r++) ref_halted[r] = 1;
+      dut.rec_state[int'(rng[2:0]) % 5] = ~dut.rec_state[int'(rng[2:0]) % 5];
+      traffic = 0;
+      reg_dma_stop <= 1'b1;
+      // a record whose last response meets the detection edge still completes
+      @(posedge clk);
+      #1;
+      for (int r = 0; r < 3; r++) wptr_before[r] = ring_field(dma_ring_wptr, r);
+      repeat (3) begin
+        if (dma_illegal) saw_illegal = 1;
+        @(posedge clk);
+        #1;
+      end
+      wait_idle();
+      if (!saw_illegal) begin
+        $error("no illegal-state pulse");
+        errors++;
+      end
+      if (zero_beats == zero_before) begin
+        $error("no owed beat was drained with zero strobes");
+        errors++;
+      end
+      if (w_beats_left != 0 || aw_q_addr.size() != 0 || b_q_resp.size() != 0) begin
+        $error("idle with %0d beats and %0d responses owed", w_beats_left, b_q_resp.size());
+        errors++;
+      end
+      for (int r = 0; r < 3; r++) begin
+        if (dma_ring_halted[r] && ring_field(dma_ring_wptr, r) !== wptr_before[r]) begin
+          $error("ring %0d halted by the drain, write pointer moved", r);
+          errors++;
+        end
+        if (outcome_q[r].size() != 0) begin
+          $error("ring %0d: %0d records never completed after the drain", r, outcome_q[r].size());
+          errors++;
+        end
+      end
+      $display("drain: halted %b, %0d zero-strobe beats", dma_ring_halted,
+               zero_beats - zero_before);
+      for (int r = 0; r < 3; r++) ring_init(r);
+      reg_dma_stop <= 1'b0;
+    end
+    burst_addr_q.delete();
+    burst_len_q.delete();
+    strict_bursts = 1;
+
+    // records flow again after the faults
+    consume_all();
+    traffic = 1;
+    repeat (3000) @(posedge clk);
+    traffic = 0;
+    wait_idle();
+    if (axi_chk.errors != 0 || aw_outside != 0) begin
+      $error("AXI checker %0d errors, %0d bursts outside the rings", axi_chk.errors, aw_outside);
+      errors++;
+    end
     for (int r = 0; r < 3; r++) begin
       if (outcome_q[r].size() != 0) begin
         $error("ring %0d: %0d records never completed", r, outcome_q[r].size());

@@ -1,4 +1,10 @@
--F ../../../rtl/gb_ttc_large.f
 +incdir+../../../rtl/include
+../../../rtl/gb_dma_tmr.v
+../../../rtl/gb_dma_fetch.v
+../../../rtl/gb_dma_ring.v
+../../../rtl/gb_dma_queue.v
+../../../rtl/gb_dma.v
 ../../checkers/gb_dma_chk.sv
+../../checkers/gb_dma_fetch_chk.sv
+../../tb/gb_axi_chk.sv
 tb_dma.sv

@@ -7,6 +7,9 @@ module tb_dma_model;
   import "DPI-C" function int gbm_bursts(input int base, input int size, input int offset, input int record_bytes);
   import "DPI-C" function int gbm_burst_addr(input int index);
   import "DPI-C" function int gbm_burst_beats(input int index);
+  import "DPI-C" function void gbm_rec_byte(input int index, input int value);
+  import "DPI-C" function int gbm_crc16_bytes(input int len);
+  import "DPI-C" function int gbm_dma_status(input int status, input int crc_residue);
 
   localparam int NCH = 2;
   localparam longint WATCHDOG = 4_000_000;
@@ -19,8 +22,13 @@ module tb_dma_model;
   logic [3*32-1:0] reg_ring_size = '0;
   logic [3*32-1:0] reg_ring_rptr = '0;
   logic [2:0] reg_ring_init = '0;
+  logic [2:0] reg_ring_par_err = '0;
   logic [3*32-1:0] dma_ring_wptr;
   logic [2:0] dma_ring_halted;
+  logic [2:0] dma_ring_range_halt;
+  logic [2:0] dma_ring_par_halt;
+  logic dma_evt_buf_err;
+  logic dma_illegal;
   logic dma_idle;
   logic [2:0] dma_evt_record;
   logic [2:0] dma_evt_drop;
@@ -40,7 +48,7 @@ module tb_dma_model;
   logic fsy_fb_rvalid = 1'b0;
   logic [31:0] fsy_fb_rdata = '0;
   logic meas_rec_valid = 1'b0;
-  logic [255:0] meas_rec_data = '0;
+  logic [511:0] meas_rec_data = '0;
   logic dma_meas_ready;
   logic [3:0] awid;
   logic [31:0] awaddr;
@@ -269,6 +277,8 @@ module tb_dma_model;
     bit s;
     logic [31:0] status;
     logic [31:0] payload[$];
+    // One edge between offers, so that the previous offer's valid has fallen.
+    @(posedge clk);
     while (given[c][0] != returned[c][0] && given[c][1] != returned[c][1]) @(posedge clk);
     s = given[c][0] != returned[c][0] ? 1'b1 : 1'b0;
     given[c][s]++;
@@ -280,6 +290,7 @@ module tb_dma_model;
       for (int b = 0; b < 4; b++) if (4 * w + b >= len) v[8*b+:8] = 8'h00;
       fb[{1'(c), s, 8'(w)}] = v;
       payload.push_back(v);
+      for (int b = 0; b < 4; b++) if (4 * w + b < len) gbm_rec_byte(4 * w + b, int'(v[8*b+:8]));
     end
     fsy_frame_valid <= 1'b1;
     fsy_frame_chan <= 1'(c);
@@ -289,14 +300,15 @@ module tb_dma_model;
     @(posedge clk);
     while (!dma_frame_ready) @(posedge clk);
     taken[c][s]++;
-    record_taken(c, len, status, payload);
+    record_taken(c, len, 32'(gbm_dma_status(int'(status), gbm_crc16_bytes(len))), payload);
     fsy_frame_valid <= 1'b0;
   endtask
 
   task automatic offer_meas();
-    logic [255:0] data;
+    logic [511:0] data;
     logic [31:0] payload[$];
-    for (int i = 0; i < 8; i++) begin
+    @(posedge clk);
+    for (int i = 0; i < 16; i++) begin
       data[32*i+:32] = rnd();
       payload.push_back(data[32*i+:32]);
     end
@@ -304,7 +316,7 @@ module tb_dma_model;
     meas_rec_data <= data;
     @(posedge clk);
     while (!dma_meas_ready) @(posedge clk);
-    record_taken(2, 32, 32'h0, payload);
+    record_taken(2, 64, 32'h0, payload);
     meas_rec_valid <= 1'b0;
   endtask
 

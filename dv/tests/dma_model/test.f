@@ -1,6 +1,12 @@
--F ../../../rtl/gb_ttc_large.f
 +incdir+../../../rtl/include
 +incdir+../../model
+../../../rtl/gb_dma_tmr.v
+../../../rtl/gb_dma_fetch.v
+../../../rtl/gb_dma_ring.v
+../../../rtl/gb_dma_queue.v
+../../../rtl/gb_dma.v
+../../checkers/gb_dma_chk.sv
+../../checkers/gb_dma_fetch_chk.sv
 ../../model/gb_model_back.c
 ../../model/gb_back_vit.c
 ../../model/gb_back_fsy.c

@@ -16,7 +16,28 @@ enum {
   KIND_COUNTER = 7,
   KIND_RING_WPTR = 8,
   KIND_RING_DROP = 9,
-  KIND_DMA_STATUS = 10
+  KIND_DMA_STATUS = 10,
+  KIND_SEU_PARITY = 11,
+  KIND_ILLEGAL = 12,
+  KIND_ILLEGAL_CNT = 13,
+  KIND_BUF_CNT = 14,
+  KIND_W1P = 15,
+  KIND_HW = 16,
+  KIND_TX_CTRL = 17,
+  KIND_TX_SHADOW = 18,
+  KIND_FIFO = 19,
+  KIND_TX_CNT = 20,
+  KIND_TX_STATUS = 21
+};
+
+/* sources of the words read from hardware inputs (KIND_HW) */
+enum {
+  HW_MEAS_DROP_CNT = 0,
+  HW_MEAS_SEQ = 1,
+  HW_MEAS_SNAP = 2,
+  HW_TX_CODE_PHASE = 18,
+  HW_TX_EPOCH = 19,
+  HW_WEAK_STAT = 20
 };
 
 /* indices of the plain read-write registers, as the testbench names outputs */
@@ -31,8 +52,34 @@ enum {
   OUT_CODE_TAPS = 10,
   OUT_CODE_INIT = 11,
   OUT_AGC = 12,
-  OUT_LIMITS = 13
+  OUT_LIMITS = 13,
+  OUT_MEAS_CTRL = 7,
+  OUT_MEAS_PERIOD = 8,
+  OUT_TX_CODE_TAPS = 20,
+  OUT_TX_CODE_INIT = 21,
+  OUT_TX_AMP = 22
 };
+
+/* one parity-checked word: its address, whether it is the active copy, and
+   its group and number as the interface document lists them */
+typedef struct {
+  unsigned addr;
+  int active;
+  int group;
+  int word;
+} par_entry_t;
+
+#define PAR_MAX 128
+static par_entry_t par_table[PAR_MAX];
+static int par_size;
+
+static void par_add(unsigned addr, int active, int group, int word) {
+  par_entry_t *entry = &par_table[par_size++];
+  entry->addr = addr;
+  entry->active = active;
+  entry->group = group;
+  entry->word = word;
+}
 
 typedef struct {
   unsigned addr;
@@ -43,7 +90,7 @@ typedef struct {
   int index;
 } regs_entry_t;
 
-#define TABLE_MAX 128
+#define TABLE_MAX 256
 static regs_entry_t table[TABLE_MAX];
 static int table_size;
 
@@ -85,6 +132,13 @@ int regs_table_build(int nch, int weak_en) {
   static const unsigned count_ofs[6] = {
     GB_TTC_CH_CNT_FRAMES, GB_TTC_CH_CNT_CRC_FAIL, GB_TTC_CH_CNT_HDR_FAIL,
     GB_TTC_CH_CNT_DROP_SLOT, GB_TTC_CH_CNT_DROP_LOCK, GB_TTC_CH_CNT_DROP_FAIL};
+  static const unsigned weak_ofs[3] = {GB_TTC_CH_WEAK0, GB_TTC_CH_WEAK1, GB_TTC_CH_WEAK2};
+  static const unsigned weak_rst[3] = {
+    GB_TTC_CH_WEAK0_RST, GB_TTC_CH_WEAK1_RST, GB_TTC_CH_WEAK2_RST};
+  static const unsigned weak_mask[3] = {
+    GB_TTC_CH_WEAK0_MASK, GB_TTC_CH_WEAK1_MASK, GB_TTC_CH_WEAK2_MASK};
+  static const unsigned stat_ofs[4] = {
+    GB_TTC_CH_WEAK_RESULT, GB_TTC_CH_WEAK_PEAK, GB_TTC_CH_WEAK_MEAN, GB_TTC_CH_WEAK_SPREAD};
   unsigned build = (nch == 2 && weak_en) ? GB_TTC_BUILD_LARGE : GB_TTC_BUILD_SMALL;
   int ring, ch, k;
 
@@ -99,6 +153,35 @@ int regs_table_build(int nch, int weak_en) {
   add(GB_TTC_IRQ_ENABLE, KIND_RW, 0, GB_TTC_IRQ_ENABLE_MASK, -1, OUT_IRQ_ENABLE);
   add(GB_TTC_DMA_CTRL, KIND_RW, 0, GB_TTC_DMA_CTRL_MASK, -1, OUT_DMA_CTRL);
   add(GB_TTC_DMA_STATUS, KIND_DMA_STATUS, 0, 0, -1, 0);
+  add(GB_TTC_SEU_PARITY, KIND_SEU_PARITY, 0, 0, -1, 0);
+  add(GB_TTC_SEU_ILLEGAL, KIND_ILLEGAL, 0, (1u << GB_TTC_SEU_UNIT_W) - 1u, -1, 0);
+  add(GB_TTC_SEU_ILLEGAL_CNT, KIND_ILLEGAL_CNT, 0, 0, -1, 0);
+  add(GB_TTC_SEU_BUF_ERR_CNT, KIND_BUF_CNT, 0, 0, -1, 0);
+  add(GB_TTC_MEAS_CTRL, KIND_RW, GB_TTC_MEAS_CTRL_RST, GB_TTC_MEAS_CTRL_MASK, -1, OUT_MEAS_CTRL);
+  add(GB_TTC_MEAS_PERIOD, KIND_RW, GB_TTC_MEAS_PERIOD_RST, GB_TTC_MEAS_PERIOD_MASK, -1,
+      OUT_MEAS_PERIOD);
+  add(GB_TTC_MEAS_TRIG, KIND_W1P, 0, 0, -1, 0);
+  add(GB_TTC_MEAS_DROP_CNT, KIND_HW, 0, 0, -1, HW_MEAS_DROP_CNT);
+  add(GB_TTC_MEAS_SEQ, KIND_HW, 0, 0, -1, HW_MEAS_SEQ);
+  for (k = 0; k < GB_TTC_MEAS_WORDS; k++)
+    add(GB_TTC_MEAS_SNAP0 + 4u * (unsigned)k, KIND_HW, 0, 0, -1, HW_MEAS_SNAP + k);
+
+  /* return link */
+  add(GB_TTC_TX_CTRL, KIND_TX_CTRL, GB_TTC_TX_CTRL_RST, GB_TTC_TX_CTRL_MASK, -1, 0);
+  add(GB_TTC_TX_STATUS, KIND_TX_STATUS, 0, 0, -1, 0);
+  add(GB_TTC_TX_SF, KIND_TX_SHADOW, GB_TTC_TX_SF_RST, GB_TTC_TX_SF_MASK, -1, 0);
+  add(GB_TTC_TX_FRAME, KIND_TX_SHADOW, GB_TTC_TX_FRAME_RST, GB_TTC_TX_FRAME_MASK, -1, 1);
+  add(GB_TTC_TX_CODE_TAPS, KIND_RW, GB_TTC_TX_CODE_TAPS_RST, GB_TTC_TX_CODE_TAPS_MASK, -1,
+      OUT_TX_CODE_TAPS);
+  add(GB_TTC_TX_CODE_INIT, KIND_RW, GB_TTC_TX_CODE_INIT_RST, GB_TTC_TX_CODE_INIT_MASK, -1,
+      OUT_TX_CODE_INIT);
+  add(GB_TTC_TX_AMP, KIND_RW, GB_TTC_TX_AMP_RST, GB_TTC_TX_AMP_MASK, -1, OUT_TX_AMP);
+  add(GB_TTC_TX_FIFO_DATA, KIND_FIFO, 0, 0, -1, 0);
+  add(GB_TTC_TX_CNT_FRAMES, KIND_TX_CNT, 0, 0, -1, 0);
+  add(GB_TTC_TX_CNT_IDLE, KIND_TX_CNT, 0, 0, -1, 1);
+  add(GB_TTC_TX_CNT_REFUSED, KIND_TX_CNT, 0, 0, -1, 2);
+  add(GB_TTC_TX_CODE_PHASE, KIND_HW, 0, 0, -1, HW_TX_CODE_PHASE);
+  add(GB_TTC_TX_EPOCH, KIND_HW, 0, 0, -1, HW_TX_EPOCH);
 
   /* rings */
   for (ring = 0; ring < (int)GB_TTC_RING_COUNT; ring++) {
@@ -122,7 +205,52 @@ int regs_table_build(int nch, int weak_en) {
       add(GB_TTC_CH(ch, ro_ofs[k]), KIND_CH_RO, 0, 0, ch, k);
     for (k = 0; k < 6; k++)
       add(GB_TTC_CH(ch, count_ofs[k]), KIND_COUNTER, 0, 0, ch, k);
+    if (weak_en) {
+      for (k = 0; k < 3; k++)
+        add(GB_TTC_CH(ch, weak_ofs[k]), KIND_SHADOW, weak_rst[k], weak_mask[k], ch, 11 + k);
+      for (k = 0; k < 4; k++)
+        add(GB_TTC_CH(ch, stat_ofs[k]), KIND_HW, 0, 0, ch, HW_WEAK_STAT + 4 * ch + k);
+    }
   }
+
+  /* parity words, numbered as in the interface document */
+  par_size = 0;
+  par_add(GB_TTC_IF_FCW, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_IF_FCW);
+  par_add(GB_TTC_CODE_FCW, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_CODE_FCW);
+  par_add(GB_TTC_IRQ_ENABLE, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_IRQ_ENABLE);
+  par_add(GB_TTC_DMA_CTRL, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_DMA_CTRL);
+  par_add(GB_TTC_MEAS_CTRL, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_MEAS_CTRL);
+  par_add(GB_TTC_MEAS_PERIOD, 0, GB_TTC_PAR_GROUP_GLOBAL, GB_TTC_PAR_MEAS_PERIOD);
+  for (ring = 0; ring < (int)GB_TTC_RING_COUNT; ring++) {
+    if (ring == (int)GB_TTC_RING_CH1 && nch < 2) continue;
+    par_add(GB_TTC_RING_BASE(ring), 0, GB_TTC_PAR_GROUP_RINGS, GB_TTC_PAR_RING_BASE(ring));
+    par_add(GB_TTC_RING_SIZE(ring), 0, GB_TTC_PAR_GROUP_RINGS, GB_TTC_PAR_RING_SIZE(ring));
+    par_add(GB_TTC_RING_RPTR(ring), 0, GB_TTC_PAR_GROUP_RINGS, GB_TTC_PAR_RING_RPTR(ring));
+  }
+  for (ch = 0; ch < nch; ch++) {
+    int group = ch == 0 ? GB_TTC_PAR_GROUP_CH0 : GB_TTC_PAR_GROUP_CH1;
+    par_add(GB_TTC_CH(ch, GB_TTC_CH_CTRL), 0, group, GB_TTC_PAR_CH_CTRL);
+    for (k = 0; k < 11; k++) {
+      par_add(GB_TTC_CH(ch, shadow_ofs[k]), 0, group, GB_TTC_PAR_CH_SHADOW(k));
+      par_add(GB_TTC_CH(ch, shadow_ofs[k]), 1, group, GB_TTC_PAR_CH_ACTIVE(k));
+    }
+    for (k = 0; k < 5; k++)
+      par_add(GB_TTC_CH(ch, direct_ofs[k]), 0, group, GB_TTC_PAR_CH_DIRECT(k));
+    if (weak_en) {
+      for (k = 0; k < 3; k++) {
+        par_add(GB_TTC_CH(ch, weak_ofs[k]), 0, group, GB_TTC_PAR_CH_WEAK_SHADOW(k));
+        par_add(GB_TTC_CH(ch, weak_ofs[k]), 1, group, GB_TTC_PAR_CH_WEAK_ACTIVE(k));
+      }
+    }
+  }
+  par_add(GB_TTC_TX_CTRL, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_CTRL);
+  par_add(GB_TTC_TX_SF, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_SF);
+  par_add(GB_TTC_TX_FRAME, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_FRAME);
+  par_add(GB_TTC_TX_SF, 1, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_SF_ACTIVE);
+  par_add(GB_TTC_TX_FRAME, 1, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_FRAME_ACTIVE);
+  par_add(GB_TTC_TX_CODE_TAPS, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_CODE_TAPS);
+  par_add(GB_TTC_TX_CODE_INIT, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_CODE_INIT);
+  par_add(GB_TTC_TX_AMP, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_AMP);
   return table_size;
 }
 
@@ -134,6 +262,32 @@ void regs_table_entry(int i, int *addr, int *kind, int *reset, int *mask, int *u
   *unit = table[i].unit;
   *index = table[i].index;
 }
+
+int regs_par_count(void) { return par_size; }
+
+void regs_par_entry(int i, int *addr, int *active, int *group, int *word) {
+  *addr = (int)par_table[i].addr;
+  *active = par_table[i].active;
+  *group = par_table[i].group;
+  *word = par_table[i].word;
+}
+
+int regs_tx_commit_bit(void) { return (int)(1u << GB_TTC_TX_CTRL_COMMIT); }
+int regs_tx_enable_bit(void) { return (int)(1u << GB_TTC_TX_CTRL_ENABLE); }
+int regs_tx_pending_bit(void) { return (int)(1u << GB_TTC_TX_STATUS_COMMIT_PENDING); }
+int regs_tx_ctrl(void) { return (int)GB_TTC_TX_CTRL; }
+int regs_tx_fifo(void) { return (int)GB_TTC_TX_FIFO_DATA; }
+int regs_tx_cnt_refused(void) { return (int)GB_TTC_TX_CNT_REFUSED; }
+int regs_seu_parity(void) { return (int)GB_TTC_SEU_PARITY; }
+int regs_seu_illegal(void) { return (int)GB_TTC_SEU_ILLEGAL; }
+int regs_meas_trig(void) { return (int)GB_TTC_MEAS_TRIG; }
+int regs_irq_parity(void) { return GB_TTC_IRQ_PARITY; }
+int regs_seu_word_lsb(void) { return GB_TTC_SEU_PARITY_WORD_LSB; }
+int regs_seu_group_lsb(void) { return GB_TTC_SEU_PARITY_FIRST_GROUP_LSB; }
+int regs_seu_valid_bit(void) { return GB_TTC_SEU_PARITY_FIRST_VALID; }
+int regs_dma_range_lsb(void) { return GB_TTC_DMA_STATUS_RANGE_LSB; }
+int regs_dma_parity_lsb(void) { return GB_TTC_DMA_STATUS_PARITY_LSB; }
+int regs_group_rings(void) { return GB_TTC_PAR_GROUP_RINGS; }
 
 int regs_commit_bit(void) { return (int)GB_TTC_CH_CTRL_COMMIT; }
 int regs_pending_bit(void) { return (int)GB_TTC_CH_STATUS_COMMIT_PENDING; }

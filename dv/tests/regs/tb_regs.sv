@@ -16,6 +16,30 @@ module tb_regs;
     output int unit,
     output int index
   );
+  import "DPI-C" function int regs_par_count();
+  import "DPI-C" function void regs_par_entry(
+    input  int i,
+    output int addr,
+    output int active,
+    output int group,
+    output int word
+  );
+  import "DPI-C" function int regs_tx_commit_bit();
+  import "DPI-C" function int regs_tx_enable_bit();
+  import "DPI-C" function int regs_tx_pending_bit();
+  import "DPI-C" function int regs_tx_ctrl();
+  import "DPI-C" function int regs_tx_fifo();
+  import "DPI-C" function int regs_tx_cnt_refused();
+  import "DPI-C" function int regs_seu_parity();
+  import "DPI-C" function int regs_seu_illegal();
+  import "DPI-C" function int regs_meas_trig();
+  import "DPI-C" function int regs_irq_parity();
+  import "DPI-C" function int regs_seu_word_lsb();
+  import "DPI-C" function int regs_seu_group_lsb();
+  import "DPI-C" function int regs_seu_valid_bit();
+  import "DPI-C" function int regs_dma_range_lsb();
+  import "DPI-C" function int regs_dma_parity_lsb();
+  import "DPI-C" function int regs_group_rings();
   import "DPI-C" function int regs_commit_bit();
   import "DPI-C" function int regs_pending_bit();
   import "DPI-C" function int regs_ch_addr(
@@ -55,6 +79,19 @@ module tb_regs;
   localparam int KIND_RING_WPTR = 8;
   localparam int KIND_RING_DROP = 9;
   localparam int KIND_DMA_STATUS = 10;
+  localparam int KIND_SEU_PARITY = 11;
+  localparam int KIND_ILLEGAL = 12;
+  localparam int KIND_ILLEGAL_CNT = 13;
+  localparam int KIND_BUF_CNT = 14;
+  localparam int KIND_W1P = 15;
+  localparam int KIND_HW = 16;
+  localparam int KIND_TX_CTRL = 17;
+  localparam int KIND_TX_SHADOW = 18;
+  localparam int KIND_FIFO = 19;
+  localparam int KIND_TX_CNT = 20;
+  localparam int KIND_TX_STATUS = 21;
+  localparam int SHADOWS = 14;
+  localparam int PARS = 128;
 
   // clock and reset
   logic clk = 1'b0;
@@ -83,6 +120,24 @@ module tb_regs;
   logic                   dma_idle        [DUTS];
   logic [            2:0] dma_evt_drop    [DUTS];
   logic [           23:0] core_irq_evt    [DUTS];
+  logic [    MAXCH*128-1:0] weak_stat     [DUTS];
+  logic [          511:0] meas_snapshot   [DUTS];
+  logic [           15:0] meas_seq        [DUTS];
+  logic [           31:0] meas_drop_count [DUTS];
+  logic                   tx_wr_ready     [DUTS];
+  logic                   tx_frame_boundary[DUTS];
+  logic [           31:0] tx_status       [DUTS];
+  logic                   tx_evt_frame    [DUTS];
+  logic                   tx_evt_idle     [DUTS];
+  logic [            9:0] tx_code_chip    [DUTS];
+  logic [           31:0] tx_code_frac    [DUTS];
+  logic [           31:0] tx_code_epoch   [DUTS];
+  logic                   tx_slaved       [DUTS];
+  logic [           12:0] core_illegal    [DUTS];
+  logic                   dma_evt_buf_err [DUTS];
+  logic [            2:0] dma_ring_range_halt[DUTS];
+  logic [            2:0] dma_ring_par_halt[DUTS];
+  wire  [           23:0] irq_evt_all     [DUTS];
 
   // outputs
   wire  [           31:0] reg_if_fcw      [DUTS];
@@ -101,6 +156,20 @@ module tb_regs;
   wire  [           23:0] reg_irq_clear   [DUTS];
   wire  [           23:0] irq_status      [DUTS];
   wire                    irq             [DUTS];
+  wire  [     MAXCH*96-1:0] reg_weak_cfg    [DUTS];
+  wire  [            2:0] reg_ring_par_err[DUTS];
+  wire  [            1:0] reg_meas_ctrl   [DUTS];
+  wire  [           31:0] reg_meas_period [DUTS];
+  wire                    reg_meas_trig   [DUTS];
+  wire  [            4:0] reg_tx_ctrl     [DUTS];
+  wire  [           14:0] reg_tx_sf       [DUTS];
+  wire  [           10:0] reg_tx_frame_len[DUTS];
+  wire  [           31:0] reg_tx_code_taps[DUTS];
+  wire  [           31:0] reg_tx_code_init[DUTS];
+  wire  [           10:0] reg_tx_amp      [DUTS];
+  wire                    reg_tx_wr_valid [DUTS];
+  wire  [           31:0] reg_tx_wr_data  [DUTS];
+  wire                    reg_evt_parity  [DUTS];
 
   // large build
   wire [2*32-1:0] l_sf, l_srch, l_theta, l_srch_code, l_fll, l_loop0, l_loop1, l_loop2;
@@ -156,6 +225,37 @@ module tb_regs;
       .dma_ring_halted(dma_ring_halted[0]),
       .dma_idle(dma_idle[0]),
       .dma_evt_drop(dma_evt_drop[0]),
+      .reg_weak_cfg(reg_weak_cfg[0]),
+      .weak_stat(weak_stat[0]),
+      .reg_ring_par_err(reg_ring_par_err[0]),
+      .dma_ring_range_halt(dma_ring_range_halt[0]),
+      .dma_ring_par_halt(dma_ring_par_halt[0]),
+      .dma_evt_buf_err(dma_evt_buf_err[0]),
+      .reg_meas_ctrl(reg_meas_ctrl[0]),
+      .reg_meas_period(reg_meas_period[0]),
+      .reg_meas_trig(reg_meas_trig[0]),
+      .meas_snapshot(meas_snapshot[0]),
+      .meas_seq(meas_seq[0]),
+      .meas_drop_count(meas_drop_count[0]),
+      .reg_tx_ctrl(reg_tx_ctrl[0]),
+      .reg_tx_sf(reg_tx_sf[0]),
+      .reg_tx_frame_len(reg_tx_frame_len[0]),
+      .reg_tx_code_taps(reg_tx_code_taps[0]),
+      .reg_tx_code_init(reg_tx_code_init[0]),
+      .reg_tx_amp(reg_tx_amp[0]),
+      .reg_tx_wr_valid(reg_tx_wr_valid[0]),
+      .reg_tx_wr_data(reg_tx_wr_data[0]),
+      .tx_wr_ready(tx_wr_ready[0]),
+      .tx_frame_boundary(tx_frame_boundary[0]),
+      .tx_status(tx_status[0]),
+      .tx_evt_frame(tx_evt_frame[0]),
+      .tx_evt_idle(tx_evt_idle[0]),
+      .tx_code_chip(tx_code_chip[0]),
+      .tx_code_frac(tx_code_frac[0]),
+      .tx_code_epoch(tx_code_epoch[0]),
+      .tx_slaved(tx_slaved[0]),
+      .core_illegal(core_illegal[0]),
+      .reg_evt_parity(reg_evt_parity[0]),
       .reg_irq_enable(reg_irq_enable[0]),
       .reg_irq_clear(reg_irq_clear[0]),
       .irq_status(irq_status[0])
@@ -164,7 +264,7 @@ module tb_regs;
   gb_irq u_irq_large (
       .clk(clk),
       .rst_n(rst_n),
-      .core_irq_evt(core_irq_evt[0]),
+      .core_irq_evt(irq_evt_all[0]),
       .reg_irq_enable(reg_irq_enable[0]),
       .reg_irq_clear(reg_irq_clear[0]),
       .irq_status(irq_status[0]),
@@ -176,6 +276,7 @@ module tb_regs;
   wire [31:0] s_trk, s_frame, s_aos, s_code_taps, s_code_init, s_agc, s_limits, s_dop_centre;
   wire [7:0] s_ctrl;
   wire s_apply;
+  wire [95:0] s_weak_cfg;
 
   gb_regs #(
       .NCH(1),
@@ -227,6 +328,37 @@ module tb_regs;
       .dma_ring_halted(dma_ring_halted[1]),
       .dma_idle(dma_idle[1]),
       .dma_evt_drop(dma_evt_drop[1]),
+      .reg_weak_cfg(s_weak_cfg),
+      .weak_stat(weak_stat[1][127:0]),
+      .reg_ring_par_err(reg_ring_par_err[1]),
+      .dma_ring_range_halt(dma_ring_range_halt[1]),
+      .dma_ring_par_halt(dma_ring_par_halt[1]),
+      .dma_evt_buf_err(dma_evt_buf_err[1]),
+      .reg_meas_ctrl(reg_meas_ctrl[1]),
+      .reg_meas_period(reg_meas_period[1]),
+      .reg_meas_trig(reg_meas_trig[1]),
+      .meas_snapshot(meas_snapshot[1]),
+      .meas_seq(meas_seq[1]),
+      .meas_drop_count(meas_drop_count[1]),
+      .reg_tx_ctrl(reg_tx_ctrl[1]),
+      .reg_tx_sf(reg_tx_sf[1]),
+      .reg_tx_frame_len(reg_tx_frame_len[1]),
+      .reg_tx_code_taps(reg_tx_code_taps[1]),
+      .reg_tx_code_init(reg_tx_code_init[1]),
+      .reg_tx_amp(reg_tx_amp[1]),
+      .reg_tx_wr_valid(reg_tx_wr_valid[1]),
+      .reg_tx_wr_data(reg_tx_wr_data[1]),
+      .tx_wr_ready(tx_wr_ready[1]),
+      .tx_frame_boundary(tx_frame_boundary[1]),
+      .tx_status(tx_status[1]),
+      .tx_evt_frame(tx_evt_frame[1]),
+      .tx_evt_idle(tx_evt_idle[1]),
+      .tx_code_chip(tx_code_chip[1]),
+      .tx_code_frac(tx_code_frac[1]),
+      .tx_code_epoch(tx_code_epoch[1]),
+      .tx_slaved(tx_slaved[1]),
+      .core_illegal(core_illegal[1]),
+      .reg_evt_parity(reg_evt_parity[1]),
       .reg_irq_enable(reg_irq_enable[1]),
       .reg_irq_clear(reg_irq_clear[1]),
       .irq_status(irq_status[1])
@@ -235,7 +367,7 @@ module tb_regs;
   gb_irq u_irq_small (
       .clk(clk),
       .rst_n(rst_n),
-      .core_irq_evt(core_irq_evt[1]),
+      .core_irq_evt(irq_evt_all[1]),
       .reg_irq_enable(reg_irq_enable[1]),
       .reg_irq_clear(reg_irq_clear[1]),
       .irq_status(irq_status[1]),
@@ -297,6 +429,9 @@ module tb_regs;
     {(5 * 32) {1'b0}}, s_dop_centre, s_limits, s_agc, s_code_init, s_code_taps
   };
   assign reg_ch_ctrl[1] = {8'h00, s_ctrl};
+  assign reg_weak_cfg[1] = {96'd0, s_weak_cfg};
+  assign irq_evt_all[0] = core_irq_evt[0] | (24'(reg_evt_parity[0]) << regs_irq_parity());
+  assign irq_evt_all[1] = core_irq_evt[1] | (24'(reg_evt_parity[1]) << regs_irq_parity());
   assign reg_commit_apply[1] = {1'b0, s_apply};
 
   // register table from the header
@@ -309,7 +444,20 @@ module tb_regs;
 
   // expected state
   bit [31:0] exp_val    [DUTS] [WORDS];
-  bit [31:0] exp_active [DUTS] [MAXCH] [11];
+  bit [31:0] exp_active [DUTS] [MAXCH] [SHADOWS];
+  bit [31:0] exp_tx_active[DUTS] [2];
+  bit [31:0] exp_tx_count[DUTS] [3];
+  bit        exp_tx_pending[DUTS];
+  bit [12:0] exp_illegal[DUTS];
+  bit [31:0] exp_illegal_count[DUTS];
+  bit [31:0] exp_buf_count[DUTS];
+  bit        exp_par_err[DUTS] [PARS];
+  int        exp_first[DUTS];
+  int        par_n      [DUTS];
+  int        par_addr   [DUTS] [PARS];
+  int        par_active [DUTS] [PARS];
+  int        par_group  [DUTS] [PARS];
+  int        par_word   [DUTS] [PARS];
   bit [31:0] exp_count  [DUTS] [MAXCH] [ 6];
   bit [31:0] exp_drop   [DUTS] [    3];
   bit [23:0] exp_irq    [DUTS];
@@ -341,6 +489,9 @@ module tb_regs;
         tab_unit[d][addr/4]  = unit;
         tab_index[d][addr/4] = index;
       end
+      par_n[d] = regs_par_count();
+      for (i = 0; i < par_n[d]; i++)
+        regs_par_entry(i, par_addr[d][i], par_active[d][i], par_group[d][i], par_word[d][i]);
     end
   endtask
 
@@ -355,6 +506,15 @@ module tb_regs;
       for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 6; n++) exp_count[d][c][n] = 0;
       for (int r = 0; r < 3; r++) exp_drop[d][r] = 0;
       exp_irq[d] = 0;
+      exp_tx_active[d][0] = exp_val[d][regs_tx_ctrl()/4+2];
+      exp_tx_active[d][1] = exp_val[d][regs_tx_ctrl()/4+3];
+      for (int n = 0; n < 3; n++) exp_tx_count[d][n] = 0;
+      exp_tx_pending[d] = 0;
+      exp_illegal[d] = 0;
+      exp_illegal_count[d] = 0;
+      exp_buf_count[d] = 0;
+      for (int i = 0; i < PARS; i++) exp_par_err[d][i] = 0;
+      exp_first[d] = -1;
     end
   endtask
 
@@ -363,6 +523,40 @@ module tb_regs;
     bit [31:0] result = old;
     for (int lane = 0; lane < 4; lane++) if (strb[lane]) result[lane*8+:8] = data[lane*8+:8];
     return result;
+  endfunction
+
+  // a commit copies every shadow word of the channel
+  function automatic void copy_active(input int d, input int unit);
+    for (int w = 0; w < WORDS; w++)
+    if (tab_kind[d][w] == KIND_SHADOW && tab_unit[d][w] == unit)
+      exp_active[d][unit][tab_index[d][w]] = exp_val[d][w];
+  endfunction
+
+  function automatic void copy_tx_active(input int d);
+    exp_tx_active[d][0] = exp_val[d][regs_tx_ctrl()/4+2];
+    exp_tx_active[d][1] = exp_val[d][regs_tx_ctrl()/4+3];
+    exp_tx_pending[d] = 0;
+  endfunction
+
+  // SEU_PARITY from the words whose errors are expected
+  function automatic bit [31:0] expect_parity(input int d);
+    bit [31:0] value = 0;
+    for (int i = 0; i < par_n[d]; i++) if (exp_par_err[d][i]) value[par_group[d][i]] = 1'b1;
+    if (exp_first[d] >= 0) begin
+      value[regs_seu_word_lsb()+:6] = 6'(par_word[d][exp_first[d]]);
+      value[regs_seu_group_lsb()+:3] = 3'(par_group[d][exp_first[d]]);
+      value[regs_seu_valid_bit()] = 1'b1;
+    end
+    return value;
+  endfunction
+
+  function automatic bit [31:0] expect_hw(input int d, input int index);
+    if (index == 0) return meas_drop_count[d];
+    if (index == 1) return {16'd0, meas_seq[d]};
+    if (index < 18) return meas_snapshot[d][(index-2)*32+:32];
+    if (index == 18) return {tx_slaved[d], 7'd0, tx_code_frac[d][31:24], 6'd0, tx_code_chip[d]};
+    if (index == 19) return tx_code_epoch[d];
+    return weak_stat[d][(index-20)*32+:32];
   endfunction
 
   // expected read data of a mapped word
@@ -376,7 +570,20 @@ module tb_regs;
       KIND_COUNTER: return exp_count[d][unit][index];
       KIND_RING_WPTR: return dma_ring_wptr[d][unit*32+:32];
       KIND_RING_DROP: return exp_drop[d][unit];
-      KIND_DMA_STATUS: return {25'd0, dma_ring_halted[d], 3'd0, dma_idle[d]};
+      KIND_DMA_STATUS: begin
+        bit [31:0] value = {25'd0, dma_ring_halted[d], 3'd0, dma_idle[d]};
+        value[regs_dma_range_lsb()+:3] = dma_ring_range_halt[d];
+        value[regs_dma_parity_lsb()+:3] = dma_ring_par_halt[d];
+        return value;
+      end
+      KIND_SEU_PARITY: return expect_parity(d);
+      KIND_ILLEGAL: return {19'd0, exp_illegal[d]};
+      KIND_ILLEGAL_CNT: return exp_illegal_count[d];
+      KIND_BUF_CNT: return exp_buf_count[d];
+      KIND_HW: return expect_hw(d, index);
+      KIND_TX_CTRL, KIND_TX_SHADOW: return exp_val[d][w];
+      KIND_TX_CNT: return exp_tx_count[d][index];
+      KIND_TX_STATUS: return tx_status[d] | (exp_tx_pending[d] ? 32'(regs_tx_pending_bit()) : 32'h0);
       default: return 32'h0;
     endcase
   endfunction
@@ -387,15 +594,52 @@ module tb_regs;
     int unit = tab_unit[d][w];
     bit [31:0] merged = merge(exp_val[d][w], data, strb) & tab_mask[d][w];
     case (tab_kind[d][w])
-      KIND_RW, KIND_SHADOW, KIND_CTRL: exp_val[d][w] = merged;
+      KIND_RW, KIND_SHADOW, KIND_CTRL, KIND_TX_CTRL, KIND_TX_SHADOW: exp_val[d][w] = merged;
       KIND_W1C: exp_irq[d] = exp_irq[d] & ~merge(32'h0, data, strb);
+      KIND_ILLEGAL: exp_illegal[d] = exp_illegal[d] & ~13'(merge(32'h0, data, strb));
+      KIND_FIFO: if (!tx_wr_ready[d]) exp_tx_count[d][2]++;
       default: ;
     endcase
     if (tab_kind[d][w] == KIND_CTRL && strb[0] && data[$clog2(
             regs_commit_bit()
         )] && seq_state[d][unit*3+:3] != regs_seq_track())
-      for (int k = 0; k < 11; k++)
-      exp_active[d][unit][k] = exp_val[d][regs_ch_addr(unit, table_ofs(d, unit, k))/4];
+      copy_active(d, unit);
+    if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0) begin
+      if ((merged & regs_tx_enable_bit()) == 0) copy_tx_active(d);
+      else exp_tx_pending[d] = 1;
+    end
+    // a rewritten word loses its parity error; the active copy is rewritten by a commit
+    for (int i = 0; i < par_n[d]; i++) begin
+      if (par_addr[d][i] / 4 != w) continue;
+      if (par_active[d][i] == 0 && tab_kind[d][w] != KIND_FIFO) exp_par_err[d][i] = 0;
+    end
+    if (tab_kind[d][w] == KIND_CTRL && strb[0] && data[$clog2(regs_commit_bit())] &&
+        seq_state[d][unit*3+:3] != regs_seq_track())
+      clear_active_errors(d, regs_ch_addr(unit, 0), regs_ch_addr(unit, 'hFC));
+    if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0 &&
+        (merged & regs_tx_enable_bit()) == 0)
+      clear_active_errors(d, regs_tx_ctrl(), regs_tx_ctrl() + 'hFC);
+    if (!has_errors(d)) exp_first[d] = -1;
+  endfunction
+
+  // Active copies take the shadow's stored parity, so they fail again if
+  // their shadow still fails.
+  function automatic void clear_active_errors(input int d, input int lo, input int hi);
+    for (int i = 0; i < par_n[d]; i++) begin
+      if (par_active[d][i] == 0 || par_addr[d][i] < lo || par_addr[d][i] > hi) continue;
+      exp_par_err[d][i] = shadow_error(d, par_addr[d][i]);
+    end
+  endfunction
+
+  function automatic bit shadow_error(input int d, input int addr);
+    for (int i = 0; i < par_n[d]; i++)
+    if (par_active[d][i] == 0 && par_addr[d][i] == addr) return exp_par_err[d][i];
+    return 0;
+  endfunction
+
+  function automatic bit has_errors(input int d);
+    for (int i = 0; i < par_n[d]; i++) if (exp_par_err[d][i]) return 1;
+    return 0;
   endfunction
 
   function automatic int table_ofs(input int d, input int unit, input int k);
@@ -404,6 +648,116 @@ module tb_regs;
       return w * 4 - regs_ch_addr(unit, 0);
     return 0;
   endfunction
+
+  // one stored bit of a register word inverted from the testbench
+  localparam int DUT_OF_FLIP_LARGE = 0;
+  localparam int DUT_OF_FLIP_SMALL = 1;
+
+  task automatic flip_large(input int addr, input int active, input int b);
+    int ofs = addr & 'hFF;
+    int kind = tab_kind[DUT_OF_FLIP_LARGE][addr/4];
+    int index = tab_index[DUT_OF_FLIP_LARGE][addr/4];
+    case (addr)
+      'h008: u_regs_large.if_fcw_q[b] = ~u_regs_large.if_fcw_q[b];
+      'h00C: u_regs_large.code_fcw_q[b] = ~u_regs_large.code_fcw_q[b];
+      'h014: u_regs_large.irq_enable_q[b] = ~u_regs_large.irq_enable_q[b];
+      'h080: u_regs_large.meas_ctrl_q[b] = ~u_regs_large.meas_ctrl_q[b];
+      'h084: u_regs_large.meas_period_q[b] = ~u_regs_large.meas_period_q[b];
+      'h020: if (b == 0) u_regs_large.dma_enable_q = ~u_regs_large.dma_enable_q;
+        else u_regs_large.dma_stop_q = ~u_regs_large.dma_stop_q;
+      'h040: u_regs_large.g_ring[0].g_on.base_q[b] = ~u_regs_large.g_ring[0].g_on.base_q[b];
+      'h044: u_regs_large.g_ring[0].g_on.size_q[b] = ~u_regs_large.g_ring[0].g_on.size_q[b];
+      'h04C: u_regs_large.g_ring[0].g_on.rptr_q[b] = ~u_regs_large.g_ring[0].g_on.rptr_q[b];
+      'h050: u_regs_large.g_ring[1].g_on.base_q[b] = ~u_regs_large.g_ring[1].g_on.base_q[b];
+      'h054: u_regs_large.g_ring[1].g_on.size_q[b] = ~u_regs_large.g_ring[1].g_on.size_q[b];
+      'h05C: u_regs_large.g_ring[1].g_on.rptr_q[b] = ~u_regs_large.g_ring[1].g_on.rptr_q[b];
+      'h060: u_regs_large.g_ring[2].g_on.base_q[b] = ~u_regs_large.g_ring[2].g_on.base_q[b];
+      'h064: u_regs_large.g_ring[2].g_on.size_q[b] = ~u_regs_large.g_ring[2].g_on.size_q[b];
+      'h06C: u_regs_large.g_ring[2].g_on.rptr_q[b] = ~u_regs_large.g_ring[2].g_on.rptr_q[b];
+      'h300: u_regs_large.u_tx.ctrl_q[b] = ~u_regs_large.u_tx.ctrl_q[b];
+      'h308: if (active) u_regs_large.u_tx.sf_active_q[b] = ~u_regs_large.u_tx.sf_active_q[b];
+        else u_regs_large.u_tx.sf_q[b] = ~u_regs_large.u_tx.sf_q[b];
+      'h30C: if (active) u_regs_large.u_tx.frame_active_q[b] = ~u_regs_large.u_tx.frame_active_q[b];
+        else u_regs_large.u_tx.frame_q[b] = ~u_regs_large.u_tx.frame_q[b];
+      'h310: u_regs_large.u_tx.code_taps_q[b] = ~u_regs_large.u_tx.code_taps_q[b];
+      'h314: u_regs_large.u_tx.code_init_q[b] = ~u_regs_large.u_tx.code_init_q[b];
+      'h318: u_regs_large.u_tx.amp_q[b] = ~u_regs_large.u_tx.amp_q[b];
+      default: begin
+        if (addr >> 8 == 1) begin
+          if (ofs == 0) u_regs_large.g_ch[0].u_ch.ctrl_q[b] = ~u_regs_large.g_ch[0].u_ch.ctrl_q[b];
+          else if (kind == KIND_SHADOW && index < 11 && active)
+            u_regs_large.g_ch[0].u_ch.active_q[index*32+b] = ~u_regs_large.g_ch[0].u_ch.active_q[index*32+b];
+          else if (kind == KIND_SHADOW && index < 11)
+            u_regs_large.g_ch[0].u_ch.shadow_q[index*32+b] = ~u_regs_large.g_ch[0].u_ch.shadow_q[index*32+b];
+          else if (kind == KIND_SHADOW && active)
+            u_regs_large.g_ch[0].u_ch.g_weak.weak_active_q[(index-11)*32+b] =
+                ~u_regs_large.g_ch[0].u_ch.g_weak.weak_active_q[(index-11)*32+b];
+          else if (kind == KIND_SHADOW)
+            u_regs_large.g_ch[0].u_ch.g_weak.weak_shadow_q[(index-11)*32+b] =
+                ~u_regs_large.g_ch[0].u_ch.g_weak.weak_shadow_q[(index-11)*32+b];
+          else u_regs_large.g_ch[0].u_ch.direct_q[(index-10)*32+b] = ~u_regs_large.g_ch[0].u_ch.direct_q[(index-10)*32+b];
+        end
+        if (addr >> 8 == 2) begin
+          if (ofs == 0) u_regs_large.g_ch[1].u_ch.ctrl_q[b] = ~u_regs_large.g_ch[1].u_ch.ctrl_q[b];
+          else if (kind == KIND_SHADOW && index < 11 && active)
+            u_regs_large.g_ch[1].u_ch.active_q[index*32+b] = ~u_regs_large.g_ch[1].u_ch.active_q[index*32+b];
+          else if (kind == KIND_SHADOW && index < 11)
+            u_regs_large.g_ch[1].u_ch.shadow_q[index*32+b] = ~u_regs_large.g_ch[1].u_ch.shadow_q[index*32+b];
+          else if (kind == KIND_SHADOW && active)
+            u_regs_large.g_ch[1].u_ch.g_weak.weak_active_q[(index-11)*32+b] =
+                ~u_regs_large.g_ch[1].u_ch.g_weak.weak_active_q[(index-11)*32+b];
+          else if (kind == KIND_SHADOW)
+            u_regs_large.g_ch[1].u_ch.g_weak.weak_shadow_q[(index-11)*32+b] =
+                ~u_regs_large.g_ch[1].u_ch.g_weak.weak_shadow_q[(index-11)*32+b];
+          else u_regs_large.g_ch[1].u_ch.direct_q[(index-10)*32+b] = ~u_regs_large.g_ch[1].u_ch.direct_q[(index-10)*32+b];
+        end
+      end
+    endcase
+  endtask
+
+  task automatic flip_small(input int addr, input int active, input int b);
+    int ofs = addr & 'hFF;
+    int kind = tab_kind[DUT_OF_FLIP_SMALL][addr/4];
+    int index = tab_index[DUT_OF_FLIP_SMALL][addr/4];
+    case (addr)
+      'h008: u_regs_small.if_fcw_q[b] = ~u_regs_small.if_fcw_q[b];
+      'h00C: u_regs_small.code_fcw_q[b] = ~u_regs_small.code_fcw_q[b];
+      'h014: u_regs_small.irq_enable_q[b] = ~u_regs_small.irq_enable_q[b];
+      'h080: u_regs_small.meas_ctrl_q[b] = ~u_regs_small.meas_ctrl_q[b];
+      'h084: u_regs_small.meas_period_q[b] = ~u_regs_small.meas_period_q[b];
+      'h020: if (b == 0) u_regs_small.dma_enable_q = ~u_regs_small.dma_enable_q;
+        else u_regs_small.dma_stop_q = ~u_regs_small.dma_stop_q;
+      'h040: u_regs_small.g_ring[0].g_on.base_q[b] = ~u_regs_small.g_ring[0].g_on.base_q[b];
+      'h044: u_regs_small.g_ring[0].g_on.size_q[b] = ~u_regs_small.g_ring[0].g_on.size_q[b];
+      'h04C: u_regs_small.g_ring[0].g_on.rptr_q[b] = ~u_regs_small.g_ring[0].g_on.rptr_q[b];
+      'h060: u_regs_small.g_ring[2].g_on.base_q[b] = ~u_regs_small.g_ring[2].g_on.base_q[b];
+      'h064: u_regs_small.g_ring[2].g_on.size_q[b] = ~u_regs_small.g_ring[2].g_on.size_q[b];
+      'h06C: u_regs_small.g_ring[2].g_on.rptr_q[b] = ~u_regs_small.g_ring[2].g_on.rptr_q[b];
+      'h300: u_regs_small.u_tx.ctrl_q[b] = ~u_regs_small.u_tx.ctrl_q[b];
+      'h308: if (active) u_regs_small.u_tx.sf_active_q[b] = ~u_regs_small.u_tx.sf_active_q[b];
+        else u_regs_small.u_tx.sf_q[b] = ~u_regs_small.u_tx.sf_q[b];
+      'h30C: if (active) u_regs_small.u_tx.frame_active_q[b] = ~u_regs_small.u_tx.frame_active_q[b];
+        else u_regs_small.u_tx.frame_q[b] = ~u_regs_small.u_tx.frame_q[b];
+      'h310: u_regs_small.u_tx.code_taps_q[b] = ~u_regs_small.u_tx.code_taps_q[b];
+      'h314: u_regs_small.u_tx.code_init_q[b] = ~u_regs_small.u_tx.code_init_q[b];
+      'h318: u_regs_small.u_tx.amp_q[b] = ~u_regs_small.u_tx.amp_q[b];
+      default: begin
+        if (addr >> 8 == 1) begin
+          if (ofs == 0) u_regs_small.g_ch[0].u_ch.ctrl_q[b] = ~u_regs_small.g_ch[0].u_ch.ctrl_q[b];
+          else if (kind == KIND_SHADOW && index < 11 && active)
+            u_regs_small.g_ch[0].u_ch.active_q[index*32+b] = ~u_regs_small.g_ch[0].u_ch.active_q[index*32+b];
+          else if (kind == KIND_SHADOW && index < 11)
+            u_regs_small.g_ch[0].u_ch.shadow_q[index*32+b] = ~u_regs_small.g_ch[0].u_ch.shadow_q[index*32+b];
+          else u_regs_small.g_ch[0].u_ch.direct_q[(index-10)*32+b] = ~u_regs_small.g_ch[0].u_ch.direct_q[(index-10)*32+b];
+        end
+      end
+    endcase
+  endtask
+
+  task automatic flip(input int d, input int addr, input int active, input int b);
+    if (d == 0) flip_large(addr, active, b);
+    else flip_small(addr, active, b);
+  endtask
 
   // APB transfers
   task automatic apb_transfer(input int d, input bit write, input bit [11:0] addr,
@@ -451,7 +805,8 @@ module tb_regs;
     apb_transfer(d, 1'b1, addr, data, strb, rdata, err, waits, aborted);
     if (aborted) return;
     checks++;
-    if (err !== (tab_kind[d][addr/4] == KIND_NONE))
+    if (err !== (tab_kind[d][addr/4] == KIND_NONE ||
+                 (tab_kind[d][addr/4] == KIND_FIFO && !tx_wr_ready[d])))
       fail($sformatf("build %0d write %03h: PSLVERR %0b", d, addr, err));
     model_write(d, addr / 4, data, strb);
   endtask
@@ -490,12 +845,25 @@ module tb_regs;
           4: check32(name, reg_ring_base[d][unit*32+:32], exp_val[d][w]);
           5: check32(name, reg_ring_size[d][unit*32+:32], exp_val[d][w]);
           6: check32(name, reg_ring_rptr[d][unit*32+:32], exp_val[d][w]);
+          7: check32(name, {30'd0, reg_meas_ctrl[d]}, exp_val[d][w]);
+          8: check32(name, reg_meas_period[d], exp_val[d][w]);
+          20: check32(name, reg_tx_code_taps[d], exp_val[d][w]);
+          21: check32(name, reg_tx_code_init[d], exp_val[d][w]);
+          22: check32(name, {21'd0, reg_tx_amp[d]}, exp_val[d][w]);
           default: check32(name, direct_out[d][(unit*5+index-10)*32+:32], exp_val[d][w]);
         endcase
       end else if (tab_kind[d][w] == KIND_CTRL) begin
         check32(name, {24'd0, reg_ch_ctrl[d][unit*8+:8]}, exp_val[d][w]);
-      end else if (tab_kind[d][w] == KIND_SHADOW) begin
+      end else if (tab_kind[d][w] == KIND_SHADOW && index < 11) begin
         check32(name, active_out[d][(unit*11+index)*32+:32], exp_active[d][unit][index]);
+      end else if (tab_kind[d][w] == KIND_SHADOW) begin
+        check32(name, reg_weak_cfg[d][(unit*3+index-11)*32+:32], exp_active[d][unit][index]);
+      end else if (tab_kind[d][w] == KIND_TX_CTRL) begin
+        check32(name, {27'd0, reg_tx_ctrl[d]}, exp_val[d][w]);
+      end else if (tab_kind[d][w] == KIND_TX_SHADOW && index == 0) begin
+        check32(name, {17'd0, reg_tx_sf[d]}, exp_tx_active[d][0]);
+      end else if (tab_kind[d][w] == KIND_TX_SHADOW) begin
+        check32(name, {21'd0, reg_tx_frame_len[d]}, exp_tx_active[d][1]);
       end
     end
   endtask
@@ -537,6 +905,21 @@ module tb_regs;
     core_irq_evt[d] = '0;
   endtask
 
+  // pulses towards the measurement latch and the TX FIFO
+  int        trig_pulses [DUTS];
+  int        fifo_words  [DUTS];
+  bit [31:0] fifo_want   [DUTS];
+  always @(posedge clk) begin
+    for (int d = 0; d < DUTS; d++) begin
+      if (reg_meas_trig[d]) trig_pulses[d]++;
+      if (reg_tx_wr_valid[d]) begin
+        fifo_words[d]++;
+        if (!tx_wr_ready[d]) fail("TX FIFO write passed on while the FIFO was not ready");
+        if (reg_tx_wr_data[d] !== fifo_want[d]) fail("TX FIFO word changed on its way");
+      end
+    end
+  end
+
   // PREADY is never high while the internal reset is asserted
   always @(posedge clk) begin
     for (int d = 0; d < DUTS; d++) if (!rst_n && pready[d]) fail("PREADY high during reset");
@@ -548,6 +931,19 @@ module tb_regs;
     for (int d = 0; d < DUTS; d++)
     for (int r = 0; r < 3; r++) if (reg_ring_init[d][r]) ring_inits[d][r]++;
   end
+
+  // read-only hardware inputs; the core keeps TX_STATUS bit 3 clear
+  task automatic randomize_hw(input int d);
+    for (int k = 0; k < MAXCH * 4; k++) weak_stat[d][k*32+:32] = $urandom;
+    for (int k = 0; k < 16; k++) meas_snapshot[d][k*32+:32] = $urandom;
+    meas_seq[d] = 16'($urandom);
+    meas_drop_count[d] = $urandom;
+    tx_status[d] = $urandom & ~32'(regs_tx_pending_bit());
+    tx_code_chip[d] = 10'($urandom);
+    tx_code_frac[d] = $urandom;
+    tx_code_epoch[d] = $urandom;
+    tx_slaved[d] = 1'($urandom);
+  endtask
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -585,6 +981,17 @@ module tb_regs;
       end
       for (int r = 0; r < 3; r++) dma_ring_wptr[d][r*32+:32] = $urandom;
       for (int r = 0; r < 3; r++) ring_inits[d][r] = 0;
+      randomize_hw(d);
+      tx_wr_ready[d] = 1;
+      tx_frame_boundary[d] = 0;
+      tx_evt_frame[d] = 0;
+      tx_evt_idle[d] = 0;
+      core_illegal[d] = 0;
+      dma_evt_buf_err[d] = 0;
+      dma_ring_range_halt[d] = 0;
+      dma_ring_par_halt[d] = 0;
+      trig_pulses[d] = 0;
+      fifo_words[d] = 0;
     end
 
     load_table();
@@ -606,8 +1013,9 @@ module tb_regs;
     $display("access and byte strobes");
     for (int d = 0; d < DUTS; d++) begin
       for (w = 0; w < WORDS; w++) begin
-        if (tab_kind[d][w] == KIND_NONE || tab_kind[d][w] == KIND_W1C) continue;
-        if (tab_kind[d][w] == KIND_CTRL) continue;
+        if (tab_kind[d][w] inside {KIND_NONE, KIND_W1C, KIND_CTRL, KIND_ILLEGAL, KIND_W1P, KIND_FIFO,
+                                   KIND_TX_CTRL})
+          continue;
         apb_write(d, w * 4, $urandom, 4'hF);
         apb_read_check(d, w * 4);
         apb_write(d, w * 4, $urandom, 4'(1 + $urandom_range(0, 14)));
@@ -668,8 +1076,7 @@ module tb_regs;
         @(posedge clk);
         #1;
         sym_boundary[d][c] = 1'b0;
-        for (int k = 0; k < 11; k++)
-        exp_active[d][c][k] = exp_val[d][regs_ch_addr(c, table_ofs(d, c, k))/4];
+        copy_active(d, c);
         checks++;
         if (!reg_commit_apply[d][c]) fail("no apply pulse after the symbol boundary");
         check_outputs(d);
@@ -712,8 +1119,7 @@ module tb_regs;
         apb_transfer(d, 1'b0, status_word * 4, 0, 0, rdata, err, waits, aborted);
         checks++;
         if (!rdata[$clog2(regs_pending_bit())]) fail("commit in the apply cycle was lost");
-        for (int k = 0; k < 11; k++)
-        exp_active[d][c][k] = exp_val[d][regs_ch_addr(c, table_ofs(d, c, k))/4];
+        copy_active(d, c);
         check_outputs(d);
         sym_boundary[d][c] = 1'b1;
         @(posedge clk);
@@ -777,6 +1183,9 @@ module tb_regs;
       for (int r = 0; r < 3; r++) dma_ring_wptr[d][r*32+:32] = $urandom;
       dma_idle[d] = 0;
       dma_ring_halted[d] = 3'b101;
+      dma_ring_range_halt[d] = 3'b001;
+      dma_ring_par_halt[d] = 3'b100;
+      randomize_hw(d);
       for (w = 0; w < WORDS; w++) if (tab_kind[d][w] != KIND_NONE) apb_read_check(d, w * 4);
     end
 
@@ -843,6 +1252,195 @@ module tb_regs;
       #1;
       checks++;
       if (irq[d]) fail("irq high with no status bit set");
+    end
+
+    // return-link commit: at once while disabled, at a frame boundary while enabled
+    $display("return-link commit");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int ctrl = regs_tx_ctrl();
+      apb_write(d, ctrl, 32'h0);
+      apb_write(d, ctrl + 8, $urandom);
+      apb_write(d, ctrl + 12, $urandom);
+      apb_write(d, ctrl, regs_tx_commit_bit());
+      repeat (2) @(posedge clk);
+      #1;
+      check_outputs(d);
+      apb_read_check(d, ctrl + 4);
+      apb_write(d, ctrl, regs_tx_enable_bit());
+      apb_write(d, ctrl + 8, $urandom);
+      apb_write(d, ctrl + 12, $urandom);
+      apb_write(d, ctrl, regs_tx_enable_bit() | regs_tx_commit_bit());
+      repeat (10) @(posedge clk);
+      #1;
+      check_outputs(d);
+      apb_read_check(d, ctrl + 4);
+      checks++;
+      if (!exp_tx_pending[d]) fail("TX commit not pending while enabled");
+      tx_frame_boundary[d] = 1'b1;
+      @(posedge clk);
+      #1 tx_frame_boundary[d] = 1'b0;
+      copy_tx_active(d);
+      check_outputs(d);
+      apb_read_check(d, ctrl + 4);
+      apb_write(d, ctrl, 32'h0);
+    end
+
+    // TX FIFO words pass only while the FIFO is ready, and refused ones are counted
+    $display("TX FIFO");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int words_before = fifo_words[d];
+      for (int i = 0; i < 20; i++) begin
+        tx_wr_ready[d] = 1'($urandom);
+        fifo_want[d] = $urandom;
+        if (tx_wr_ready[d]) words_before++;
+        apb_write(d, regs_tx_fifo(), fifo_want[d], 4'($urandom));
+        apb_read_check(d, regs_tx_fifo());
+      end
+      tx_wr_ready[d] = 1'b1;
+      checks++;
+      if (fifo_words[d] != words_before) fail($sformatf("%0d TX FIFO words passed on", fifo_words[d]));
+      apb_read_check(d, regs_tx_cnt_refused());
+      for (int i = 0; i < 30; i++) begin
+        @(posedge clk);
+        #1;
+        tx_evt_frame[d] = 1'($urandom);
+        tx_evt_idle[d]  = 1'($urandom);
+        exp_tx_count[d][0] += tx_evt_frame[d];
+        exp_tx_count[d][1] += tx_evt_idle[d];
+      end
+      @(posedge clk);
+      #1;
+      tx_evt_frame[d] = 1'b0;
+      tx_evt_idle[d]  = 1'b0;
+      for (int k = 0; k < 3; k++) apb_read_check(d, regs_tx_cnt_refused() - 8 + 4 * k);
+    end
+
+    // register trigger, one pulse per write of one with strobe 0
+    $display("measurement trigger");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int pulses_before = trig_pulses[d];
+      apb_write(d, regs_meas_trig(), 32'h1);
+      apb_write(d, regs_meas_trig(), 32'h1, 4'h2);
+      apb_write(d, regs_meas_trig(), 32'hFFFF_FFFE);
+      apb_write(d, regs_meas_trig(), 32'h1);
+      repeat (2) @(posedge clk);
+      #1;
+      checks++;
+      if (trig_pulses[d] != pulses_before + 2)
+        fail($sformatf("%0d trigger pulses for two triggers", trig_pulses[d] - pulses_before));
+      apb_read_check(d, regs_meas_trig());
+    end
+
+    // illegal-state events: sticky W1C bits, a count of every event, and buffer errors
+    $display("illegal states and buffer errors");
+    for (int d = 0; d < DUTS; d++) begin
+      for (int i = 0; i < 30; i++) begin
+        @(posedge clk);
+        #1;
+        core_illegal[d] = ($urandom_range(0, 3) == 0) ? 13'($urandom) : 13'h0;
+        dma_evt_buf_err[d] = 1'($urandom);
+        exp_illegal[d] |= core_illegal[d];
+        exp_illegal_count[d] += $countones(core_illegal[d]);
+        exp_buf_count[d] += dma_evt_buf_err[d];
+      end
+      @(posedge clk);
+      #1;
+      core_illegal[d] = 13'h0;
+      dma_evt_buf_err[d] = 1'b0;
+      for (w = regs_seu_illegal() / 4; w < regs_seu_illegal() / 4 + 3; w++) apb_read_check(d, w * 4);
+      apb_write(d, regs_seu_illegal(), 32'h0000_0F0F);
+      apb_read_check(d, regs_seu_illegal());
+      // the event wins against a same-cycle clear
+      fork
+        apb_write(d, regs_seu_illegal(), 32'h0000_1FFF);
+        begin
+          @(posedge penable[d]);
+          core_illegal[d] = 13'h0200;
+          @(posedge clk);
+          #1 core_illegal[d] = 13'h0;
+        end
+      join
+      exp_illegal[d] |= 13'h0200;
+      exp_illegal_count[d] += 1;
+      apb_read_check(d, regs_seu_illegal());
+      apb_read_check(d, regs_seu_illegal() + 4);
+    end
+
+    // parity: one stored bit of every checked word inverted, then rewritten
+    $display("parity");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int status_addr = regs_irq_status();
+      apb_write(d, status_addr, 32'hFFFF_FFFF);
+      for (int i = 0; i < par_n[d]; i++) begin
+        automatic int addr = par_addr[d][i];
+        automatic int active = par_active[d][i];
+        automatic int word = addr / 4;
+        automatic bit [31:0] mask = tab_mask[d][word];
+        automatic int b;
+        automatic bit [31:0] original = exp_val[d][word];
+        do b = $urandom_range(0, 31); while (!mask[b]);
+        // The checker's rule that active values move only on a commit is
+        // broken on purpose here, for the edge that follows the upset.
+        @(posedge clk);
+        #1;
+        if (active) $assertoff;
+        flip(d, addr, active, b);
+        @(posedge clk);
+        #1 $asserton;
+        if (active) begin
+          if (tab_kind[d][word] == KIND_TX_SHADOW)
+            exp_tx_active[d][tab_index[d][word]][b] ^= 1'b1;
+          else exp_active[d][tab_unit[d][word]][tab_index[d][word]][b] ^= 1'b1;
+        end else begin
+          exp_val[d][word][b] ^= 1'b1;
+        end
+        if (exp_first[d] < 0) exp_first[d] = i;
+        exp_par_err[d][i] = 1'b1;
+        exp_irq[d][regs_irq_parity()] = 1'b1;
+        repeat (3) @(posedge clk);
+        #1;
+        check_outputs(d);
+        if (par_group[d][i] == regs_group_rings()) begin
+          checks++;
+          if (!reg_ring_par_err[d][par_word[d][i]/3])
+            fail($sformatf("build %0d ring %0d: no halt request", d, par_word[d][i] / 3));
+        end
+        apb_read_check(d, regs_seu_parity());
+        apb_read_check(d, status_addr);
+        if (!active) apb_read_check(d, addr);
+
+        // a second upset in another group leaves the first word in place
+        if (i == 0) begin
+          automatic int other = par_n[d] - 1;
+          @(posedge clk);
+          #1 flip(d, par_addr[d][other], par_active[d][other], 0);
+          exp_val[d][par_addr[d][other]/4][0] ^= 1'b1;
+          exp_par_err[d][other] = 1'b1;
+          repeat (3) @(posedge clk);
+          apb_read_check(d, regs_seu_parity());
+          apb_write(d, par_addr[d][other], exp_val[d][par_addr[d][other]/4] ^ 32'h1);
+          apb_read_check(d, regs_seu_parity());
+        end
+
+        // rewrite the word, or commit for an active copy
+        if (!active) begin
+          apb_write(d, addr, original);
+        end else if (tab_kind[d][word] == KIND_TX_SHADOW) begin
+          apb_write(d, regs_tx_ctrl(), exp_val[d][regs_tx_ctrl()/4] | regs_tx_commit_bit());
+        end else begin
+          automatic int ctrl = regs_ch_addr(tab_unit[d][word], regs_ofs_ctrl());
+          apb_write(d, ctrl, exp_val[d][ctrl/4] | 32'(regs_commit_bit()));
+        end
+        repeat (3) @(posedge clk);
+        #1;
+        check_outputs(d);
+        checks++;
+        if (reg_ring_par_err[d] != 3'b000) fail("halt request stays after the rewrite");
+        apb_read_check(d, regs_seu_parity());
+        apb_write(d, status_addr, 32'(1 << regs_irq_parity()));
+        apb_read_check(d, status_addr);
+      end
+      read_all(d);
     end
 
     // every word once more, and the unmapped ones answer with PSLVERR

@@ -1,4 +1,7 @@
 +incdir+../../../rtl/include
+../../../rtl/gb_regs_seu.v
+../../../rtl/gb_regs_ch.v
+../../../rtl/gb_regs_tx.v
 ../../../rtl/gb_regs.v
 ../../../rtl/gb_irq.v
 ../../checkers/gb_regs_chk.sv
