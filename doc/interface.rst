@@ -334,9 +334,10 @@ the end of the access cycle.
 The return link has its own commit. ``TX_SF`` and ``TX_FRAME`` are written to
 a shadow copy, and a write of 1 to ``TX_CTRL.COMMIT`` sets the return link's
 commit-pending flag, shown in ``TX_STATUS.COMMIT_PENDING``. The copy takes
-place at the end of the first later cycle in which the flag is set and either
-``TX_CTRL.ENABLE`` is 0 or the modulator marks a frame boundary, so a commit
-while the link is sending waits for the end of the frame on air. The same
+place at the end of the first later cycle in which the flag is set and the
+modulator marks a frame boundary. The modulator marks the first cycle of every
+frame and every cycle in which no frame is being sent, so a commit while a
+frame is on air waits for its end, even after ``TX_CTRL.ENABLE`` is cleared. The same
 rules as above hold for a shadow write or a ``COMMIT`` write in the cycle of
 the copy.
 

@@ -108,7 +108,7 @@ module gb_regs_tx (
       {{(DATA_W - AMP_W) {1'b0}}, amp_q}, pwdata, byte_mask
   ) & REG_TX_AMP_MASK;
   wire commit_write = wr_ctrl && ctrl_merged[TX_CTRL_COMMIT];
-  wire apply_now = pending_q && (!ctrl_q[TX_CTRL_ENABLE] || tx_frame_boundary);
+  wire apply_now = pending_q && tx_frame_boundary;
   wire fifo_take = fifo_access && tx_wr_ready;
   wire fifo_refuse = fifo_access && !tx_wr_ready;
 

@@ -605,7 +605,7 @@ module tb_regs;
         )] && seq_state[d][unit*3+:3] != regs_seq_track())
       copy_active(d, unit);
     if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0) begin
-      if ((merged & regs_tx_enable_bit()) == 0) copy_tx_active(d);
+      if (tx_frame_boundary[d]) copy_tx_active(d);
       else exp_tx_pending[d] = 1;
     end
     // a rewritten word loses its parity error; the active copy is rewritten by a commit
@@ -617,7 +617,7 @@ module tb_regs;
         seq_state[d][unit*3+:3] != regs_seq_track())
       clear_active_errors(d, regs_ch_addr(unit, 0), regs_ch_addr(unit, 'hFC));
     if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0 &&
-        (merged & regs_tx_enable_bit()) == 0)
+        tx_frame_boundary[d])
       clear_active_errors(d, regs_tx_ctrl(), regs_tx_ctrl() + 'hFC);
     if (!has_errors(d)) exp_first[d] = -1;
   endfunction
