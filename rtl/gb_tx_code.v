@@ -39,8 +39,8 @@ module gb_tx_code (
   localparam DIFF_W = GB_CHIP_W + 2;
   localparam [GB_CHIP_W-1:0] LAST_CHIP = 10'd1022;
   localparam [DIFF_W-1:0] CODE_LEN = 12'd1023;
-  localparam [DIFF_W-1:0] HALF_UP = 12'd512;
-  localparam [DIFF_W-1:0] HALF_DOWN = 12'hE00;
+  localparam [DIFF_W-1:0] WRAP_UP = 12'd511;
+  localparam [DIFF_W-1:0] WRAP_DOWN = 12'hE00;
   localparam [CORR_W-1:0] STEER_MAX = 18'h10000;
   localparam [CORR_W-1:0] STEER_MIN = 18'h30000;
   localparam [FRAC_W-1:0] RATE_LOW = 32'h0001_0000;
@@ -199,14 +199,15 @@ module gb_tx_code (
   wire [FRAC_W:0] tx_err_frac = {1'b0, tx_rx_frac_s2} - {1'b0, tx_frac};
   wire [DIFF_W-1:0] tx_err_raw = {2'b00, tx_rx_chip_s2} - {2'b00, tx_chip} -
       {{(DIFF_W - 1) {1'b0}}, tx_err_frac[FRAC_W]};
-  // After the wrap the chip error is -512 .. 511, so its top bits are sign.
+  // After the wrap the chip error is -512 .. 510, so the whole error with its
+  // fraction lies in -512 .. +511 chips, as the code is 1,023 chips long.
   // verilator lint_off UNUSEDSIGNAL
   reg [DIFF_W-1:0] tx_err_chip;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
-    if (!tx_err_raw[DIFF_W-1] && (tx_err_raw >= HALF_UP)) tx_err_chip = tx_err_raw - CODE_LEN;
-    else if (tx_err_raw[DIFF_W-1] && (tx_err_raw < HALF_DOWN)) tx_err_chip = tx_err_raw + CODE_LEN;
+    if (!tx_err_raw[DIFF_W-1] && (tx_err_raw >= WRAP_UP)) tx_err_chip = tx_err_raw - CODE_LEN;
+    else if (tx_err_raw[DIFF_W-1] && (tx_err_raw < WRAP_DOWN)) tx_err_chip = tx_err_raw + CODE_LEN;
     else tx_err_chip = tx_err_raw;
   end
 
