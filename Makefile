@@ -147,3 +147,95 @@ target-pd:
 	          if (snr == -18) print "detection target met"; else print "margin run, reported only" }' || status=1; \
 	done; \
 	exit $$status
+
+# Long return-link runs outside the test list: the steer back from 511.5
+# chips (2^25 cycles) and a whole frame at SF 30,690 at the nominal chip rate.
+LONG_OUT ?= build/long
+
+.PHONY: tx-long
+
+tx-long:
+	@mkdir -p $(LONG_OUT); status=0; seed=1; \
+	for run in "tx_slave +long +watchdog=40000000" "tx_frames_sf30690 +full +watchdog=400000000"; do \
+	  set -- $$run; name=$$1; shift; list=dv/tests/$$name/test.f; top=tb_$$name; \
+	  echo "$$name $$*"; \
+	  if $(SIM_TEST) $$* > $(LONG_OUT)/$$name.log 2>&1 && grep -qx "TEST PASSED" $(LONG_OUT)/$$name.log; then \
+	    echo "  PASS"; \
+	  else \
+	    echo "  FAIL, see $(LONG_OUT)/$$name.log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Weak-signal search figures. The top-level run of channel 1 is repeated at
+# the other early-late spacings and at -40 dB chip SNR, and seeded detection
+# dwells run at -35 and -40 dB and in noise alone. The requirements set no
+# figure for this search, so the target reports the figures and judges only
+# that every run finished.
+WEAK_TRIALS ?= 48
+WEAK_NOISE_TRIALS ?= 24
+WEAK_OUT ?= $(TARGET_OUT)/weak
+
+.PHONY: target-weak
+
+target-weak:
+	@mkdir -p $(WEAK_OUT); rm -f $(WEAK_OUT)/*.log; seed=1; \
+	name=top_weak_large; top=tb_top_weak_large; list=dv/tests/$$name/test.f; \
+	for run in "13 -35 16 2 1 120000000" "3 -35 16 0 0 20000000" "26 -40 32 2 1 200000000"; do \
+	  set -- $$run; log=$(WEAK_OUT)/top_sp$$1_$${2#-}dB.log; \
+	  ( $(SIM_TEST) +spacing=$$1 +snr=$$2 +bits=$$3 +frames=$$4 +track=$$5 +limit=$$6 +pullin_limit=40000000 \
+	    +watchdog=$$(($$6 + 80000000)) > $$log 2>&1 ) & \
+	done; \
+	list=dv/tests/weak_search/trials.f; top=tb_weak_trials; \
+	for job in "-35 16 0 $(WEAK_TRIALS)" "-40 32 0 $(WEAK_TRIALS)" "-35 16 1 $(WEAK_NOISE_TRIALS)"; do \
+	  set -- $$job; per=$$((($$4 + $(TARGET_SHARDS) - 1) / $(TARGET_SHARDS))); first=0; shard=0; \
+	  while [ $$first -lt $$4 ]; do \
+	    count=$$per; [ $$((first + count)) -gt $$4 ] && count=$$(($$4 - first)); \
+	    log=$(WEAK_OUT)/trials_$${1#-}dB_q$$2_n$$3_$$shard.log; \
+	    ( $(SIM_TEST) +snr=$$1 +bits=$$2 +noise=$$3 +first=$$first +trials=$$count > $$log 2>&1 ) & \
+	    first=$$((first + count)); shard=$$((shard + 1)); \
+	  done; \
+	done; wait; status=0; \
+	for log in $(WEAK_OUT)/top_*.log; do \
+	  if grep -q "^TEST PASSED" $$log; then echo "$$log: passed"; \
+	  else echo "$$log: FAILED"; grep -E "Error|ERROR|FATAL|Fatal" $$log | head -5; status=1; fi; \
+	done; \
+	cat $(WEAK_OUT)/trials_*.log | awk ' \
+	  /^TRIAL weak snr/ { key = $$4 " dB, Q " $$8; n[key]++; if ($$NF == "DETECT") hit[key]++; if ($$(NF-1) == 1) pass[key]++ } \
+	  /^TRIAL weak noise/ { nn++; if ($$NF == 1) npass++ } \
+	  /^CELLS weak/ { over[$$6] += $$8; cells[$$6] += $$10 } \
+	  /watchdog|Error|ERROR|FATAL|Fatal/ { bad++ } \
+	  END { for (k in n) printf "weak search %s: detected %d of %d dwells = %.3f (passed the threshold %d)\n", k, hit[k], n[k], hit[k] / n[k], pass[k]; \
+	        printf "noise alone: %d of %d dwells passed the threshold\n", npass, nn; \
+	        for (a in cells) printf "alpha %.2f: %d of %d noise cells above the threshold = %.2e per cell\n", a / 256, over[a], cells[a], over[a] / cells[a]; \
+	        if (bad > 0) { printf "%d error lines in the trial logs\n", bad; exit 1 } }' || status=1; \
+	exit $$status
+
+# Upset tests at more injection seeds, outside CI, one log folder per seed
+SEU_TESTS = $(notdir $(wildcard dv/tests/top_seu_*))
+SEU_SEEDS ?= 2 3 4 5 6
+SEU_OUT ?= build/seu
+
+.PHONY: seu-seeds
+
+seu-seeds:
+	@status=0; \
+	for seed in $(SEU_SEEDS); do \
+	  echo "upset tests, injection seed $$seed"; \
+	  python3 dv/run_tests.py --sim-cmd "$(SIM_TEST_CMD) +seu_seed=$$seed" --random-start "$(SIM_RANDOM_START)" \
+	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known /dev/null --out $(SEU_OUT)/seed_$$seed $(SEU_TESTS) || status=1; \
+	done; \
+	exit $$status
+
+# A long run of both channels, measurements and the return link without any
+# injection, outside CI
+SEU_QUIET_CYCLES ?= 200000000
+
+.PHONY: seu-quiet
+
+seu-quiet:
+	@mkdir -p $(SEU_OUT); seed=1; name=top_seu_quiet_large; top=tb_$$name; list=dv/tests/$$name/test.f; \
+	log=$(SEU_OUT)/quiet.log; \
+	$(SIM_TEST) +quiet_cycles=$(SEU_QUIET_CYCLES) > $$log 2>&1; \
+	if grep -q "^TEST PASSED" $$log; then grep "without an upset event" $$log; \
+	else echo "$$log: FAILED"; grep -E "Error|ERROR|FATAL|Fatal" $$log | head -5; exit 1; fi
