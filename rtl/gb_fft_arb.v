@@ -126,8 +126,6 @@ module gb_fft_arb #(
         arb_weak_wait <= 1'b0;
       end else if (arb_weak_live && arb_own_fll) begin
         arb_weak_wait <= 1'b1;
-      end else if (weak_release && !arb_own_weak) begin
-        arb_weak_wait <= 1'b0;
       end else if (arb_weak_wait && arb_free && (&arb_wait_count)) begin
         arb_weak_wait <= 1'b0;
       end

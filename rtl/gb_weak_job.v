@@ -17,7 +17,7 @@ module gb_weak_job (
     input wire acc_idle,
     input wire acc_bit_end,
     input wire fft_weak_grant,
-    output reg weak_req,
+    output wire weak_req,
     output reg job_hold,
     output wire job_store_set,
     output reg job_store_half,
@@ -33,6 +33,7 @@ module gb_weak_job (
   localparam PA_W = 23;
   localparam [15:0] BITS_MAX = 16'hFFFF;
 
+  reg job_req;
   reg job_first_bit;
   reg [15:0] job_bit;
   reg [D_W-1:0] job_drift_prev;
@@ -52,14 +53,17 @@ module gb_weak_job (
                        (job_ready && (job_ready_half == job_half_new));
   wire job_bits_done = !job_storing && !job_finishing && !job_ready && !job_acc_on;
 
-  assign job_store_set = weak_req && fft_weak_grant && !job_stop;
+  // Drop the request in a stop cycle, because a grant there would leave the
+  // arbiter holding a job that the stopped search never releases.
+  assign weak_req = job_req && !job_stop;
+  assign job_store_set = weak_req && fft_weak_grant;
   assign job_bit_go = job_ready && acc_idle && !job_stop && job_dwell_on;
-  assign job_release = job_hold && job_bits_done && !pmf_bit_done && !weak_req;
+  assign job_release = job_hold && job_bits_done && !pmf_bit_done && !job_req;
   assign job_empty = !job_collect && job_bits_done && !job_hold && !pmf_bit_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weak_req <= 1'b0;
+      job_req <= 1'b0;
       job_hold <= 1'b0;
       job_store_half <= 1'b0;
       job_ready_half <= 1'b0;
@@ -76,7 +80,7 @@ module gb_weak_job (
       job_acc_on <= 1'b0;
       job_acc_half <= 1'b0;
     end else if (job_stop) begin
-      weak_req <= 1'b0;
+      job_req <= 1'b0;
       job_hold <= 1'b0;
       job_ready <= 1'b0;
       job_acc_on <= 1'b0;
@@ -84,7 +88,7 @@ module gb_weak_job (
       job_storing <= 1'b0;
       job_finishing <= 1'b0;
     end else begin
-      weak_req <= 1'b0;
+      job_req <= 1'b0;
 
       // ownership of the FFT memory
       if (job_store_set) job_hold <= 1'b1;
@@ -110,7 +114,7 @@ module gb_weak_job (
         job_storing <= 1'b0;
         // the request goes out in the next cycle
         if (job_collect && !job_half_busy && job_dwell_on) begin
-          weak_req <= 1'b1;
+          job_req <= 1'b1;
           job_store_half <= job_half_new;
         end
       end

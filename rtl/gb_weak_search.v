@@ -374,7 +374,7 @@ module gb_weak_search #(
   );
 
   assign ws_hold_bad  = ws_hold && !ws_busy;
-  assign weak_release = ws_job_release || (ws_busy && ws_stop) || (ws_bad && ws_hold);
+  assign weak_release = ws_job_release || (ws_stop && ws_hold);
   assign ws_visit_go  = (ws_state == ST_RATE) && !ser_busy && (ws_sf >= SF_MIN) && !ws_stop;
 
   // decision

@@ -303,9 +303,9 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
 3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
    granted, so the weak search gets the next bit. The mark is cleared by the
-   next weak grant, by a ``weak_release`` while the weak search holds no job
-   (which the search sends when it stops or is aborted), or after 2^20 free
-   cycles in case the weak search has stopped without one.
+   next weak grant or after 2^20 free cycles. The time-out ends the wait when
+   the weak search was aborted or stopped after a refusal, because a search
+   that holds no job never sends ``weak_release``.
 4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
    choice is round-robin: the search starts at the channel after the last one

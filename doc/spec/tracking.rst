@@ -434,6 +434,54 @@ three time constants after TRACK is entered, so tests check the frequency
 from then on (170,000 cycles at SF 12). A longer wait can be bought with a
 larger ``LOCK_IN``.
 
+Settings for weak signals
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset loop registers suit SF 12, where an interval of eight dumps is
+about 100 chips. The prompt power scaling keeps the error sizes the same at
+every rate, but the correction per interval still grows with the interval's
+length. At SF 2,046 with dumps of 1,023 chips an interval lasts 2.67 ms, and
+the reset ``PLL_GAIN_P`` then turns about four times the phase error per
+interval, so the carrier loop oscillates and never holds carrier lock. The
+FLL also needs far more gain there, because the weak search hands over up to
+half a bin (750 Hz at P = 128) from the carrier, while the reset
+``FLL_GAIN`` removes only about 1.5 % of the frequency error per interval.
+At the weak search's lowest levels (C/N0 about 44 dB-Hz) a dump's prompt
+SNR is about 9 dB, so the noise alone takes the carrier test's ``cos 2φ``
+estimate down to about 0.89, and the threshold is lowered by one step to keep
+a margin.
+
+Software programs these values for a channel at SF 2,046 that is acquired by
+the weak search. With them the carrier loop removes about a third of the
+frequency error per interval in PULL_IN, and a 400 Hz handoff error reaches
+TRACK within about 60 ms, well inside the reset ``LIMIT_PULL_IN``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - fields
+   * - ``CH_TRK``
+     - 0x03FF_001A
+     - ``DUMP_LEN`` 1,023 (two dumps per symbol), ``SPACING`` 26
+   * - ``CH_LOOP0``
+     - 0x307C_0240
+     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x7C0, ``DLL_GAIN`` 0x240
+   * - ``CH_LOOP1``
+     - 0x0844_0580
+     - ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P`` 0x580
+   * - ``CH_LOOP2``
+     - 0x73B8_5B6C
+     - ``CARR_LOCK_TH`` 11, the other fields at reset
+   * - ``CH_LIMITS``
+     - reset
+     - ``LIMIT_PULL_IN`` 16 (205 ms)
+
+At a spacing of 26 the code error ``(SE - SL)/SP`` has about a tenth of the
+slope it has at the reset spacing, so the reset ``DLL_GAIN`` closes only 10
+to 20 % of the code error per interval at this length and stays stable.
+
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -389,9 +389,11 @@ The points of a stored bit are written while it is stored, and its last
 partial sums are written during the first pair of the next bit, so the
 transforms start about two chips after the bit ends. The search releases the
 memory (``weak_release``) once the last cell of a bit is written, when no
-later bit is being stored or waits for its transforms. It also pulses
-``weak_release`` when a search stops or is aborted, which clears the
-arbiter's waiting mark. With no FLL job waiting, the job is never
+later bit is being stored or waits for its transforms. A search that stops
+or is aborted while it holds the memory releases it in the stop cycle. A
+search that holds no job never pulses ``weak_release``, so a waiting mark
+left by a refused bit is cleared by the arbiter's own time-out. With no FLL
+job waiting, the job is never
 released within a dwell, and no bit is skipped. An FLL job's data never
 reaches the accumulator, because every point the search transforms was
 written by the search within the same job.
@@ -415,7 +417,8 @@ Abort
 
 ``seq_abort[c]`` follows the abort handshake of every shared unit. If channel
 c is being served, the search stops at once: no further write to the FFT
-memory or the accumulator, no Doppler set, status or ``weak_done``. It
+memory or the accumulator, no Doppler set, status or ``weak_done``, and a
+bit request due in the abort cycle is withdrawn. It
 releases the FFT job if it holds one, clears the channel's context and then
 raises ``weak_abort_ack[c]`` one cycle after the abort rises, holding it
 until one cycle after the abort falls. A channel that is waiting or not

@@ -170,6 +170,10 @@ module tb_top_weak_large;
     apb.write(ch_reg(1, REG_CH_FLL), (REG_CH_FLL_RST & 32'h00FF_FFFF) | (32'd2 << FLL_UPDATE_LIMIT_LSB));
     apb.write(ch_reg(1, REG_CH_TRK), 32'(spacing1) | (32'(dump1) << TRK_DUMP_LEN_LSB));
     apb.write(ch_reg(1, REG_CH_LIMITS), (REG_CH_LIMITS_RST & ~32'h0000_FF00) | (32'd1 << LIMIT_HOLDOFF_LSB));
+    // loop settings for SF 2,046 at this level, from the tracking specification
+    apb.write(ch_reg(1, REG_CH_LOOP0), 32'h307C_0240);
+    apb.write(ch_reg(1, REG_CH_LOOP1), 32'h0844_0580);
+    apb.write(ch_reg(1, REG_CH_LOOP2), 32'h73B8_5B6C);
     apb.write(ch_reg(1, REG_CH_WEAK0), 32'd128 | (32'(weak_bits) << WEAK0_BITS_LSB) |
               (32'(weak_alpha) << WEAK0_ALPHA_LSB));
     apb.write(ch_reg(1, REG_CH_WEAK1), 32'd1 | (32'd20 << WEAK1_BLOCK_START_LSB) | (32'd0 << WEAK1_SUBBANDS_LSB) |
