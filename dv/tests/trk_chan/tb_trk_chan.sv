@@ -170,6 +170,8 @@ module tb_trk_chan;
   int symbol_chips = 0;
   int boundary_at = -1;
   bit boundaries_on = 0;
+  bit wrap_slew_due = 0;
+  int wrap_slews = 0;
 
   // Search code loads
   int load_start = -1;
@@ -490,6 +492,18 @@ module tb_trk_chan;
       load_bits.delete();
     end
 
+    // the directed slew of +1,023 chips replaces any drawn one
+    if (wrap_slew_due) begin
+      wrap_slew_due = 0;
+      seq_slew_valid = 1'b1;
+      slew_chips = 1023;
+      slew_frac = 0;
+      seq_slew_chips = 11'(slew_chips);
+      seq_slew_frac = 8'(slew_frac);
+      unknown_until = cycle + SETTLE;
+      wrap_slews++;
+    end
+
     correlate(arrived, chips, products);
     desp_due = arrived[1];
     if (arrived[1]) begin
@@ -566,6 +580,20 @@ module tb_trk_chan;
     unknown_until = cycle + SETTLE;
     trk_model_set_spacing(26);
     run(15000, 1);
+
+    // A slew of +1,023 chips in the cycle that carries out of chip 1,022 is
+    // the one step that moves the index past two code lengths.
+    repeat (60000) begin
+      if (wrap_slews == 0 && trk_model_chip() == 1022 &&
+          longint'(unsigned'(trk_model_frac())) + longint'(32'(reg_code_fcw + offset_word)) >=
+          64'h1_0000_0000)
+        wrap_slew_due = 1;
+      step(0);
+    end
+    if (wrap_slews != 1) begin
+      $error("the slew at the code wrap was not applied");
+      errors++;
+    end
 
     // soft reset in mid-traffic with other taps
     reg_srst = 1'b1;
