@@ -306,10 +306,16 @@ def cmd_prove(args):
             handle.write("\n".join(gate))
         top = os.path.basename(row["file"])[:-2]
         include = os.path.join(ROOT, "rtl", "include")
+        # the other modules are read as black boxes, compared at their pins
+        others = " ".join(os.path.join(ROOT, "rtl", name)
+                          for name in sorted(os.listdir(os.path.join(ROOT, "rtl")))
+                          if name.endswith(".v") and "rtl/" + name != row["file"])
+        boxes = "read_verilog -I%s -lib %s\n" % (include, others)
         with open(os.path.join(work, "proof.eqy"), "w") as handle:
-            handle.write("[gold]\nread_verilog -I%s gold.v\nprep -top %s\n\n"
-                         "[gate]\nread_verilog -I%s gate.v\nprep -top %s\n\n"
-                         "[strategy simple]\nuse sat\ndepth 1\n" % (include, top, include, top))
+            handle.write("[gold]\n%sread_verilog -I%s gold.v\nprep -top %s\n\n"
+                         "[gate]\n%sread_verilog -I%s gate.v\nprep -top %s\n\n"
+                         "[strategy simple]\nuse sat\ndepth 1\n"
+                         % (boxes, include, top, boxes, include, top))
         command = args.prove_cmd.format(job="proof.eqy")
         done = subprocess.run(command.split(), cwd=work, capture_output=True, text=True)
         proved = done.returncode == 0 and "Successfully proved designs equivalent" in done.stdout
