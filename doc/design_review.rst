@@ -29,9 +29,11 @@ covers each finding. A finding whose test does not exist yet says so.
        drift shift.
      - ``fft_arb``: both channels and a testbench weak-search requester
        asking in the same cycle and continuously, with the weak requester's
-       stored bits read back unchanged after every FLL job. The check on the
-       weak search's own accumulators is not covered, because that unit is
-       not built yet.
+       stored bits read back unchanged after every FLL job. ``weak_arb``
+       (both FLL requests and a weak bit start in one cycle, all three
+       requesters continuous, accumulators against the model) and
+       ``weak_search`` (an FLL job waiting at a bit start, skipped bits
+       counted, accumulators against the model).
    * - DR-2
      - A weak channel (SF 30,690, chip SNR -30 dB) fades. The squaring FLL never
        locks at that level, so the channel stays in FREQ_ACQ and issues FFT jobs
@@ -77,7 +79,9 @@ covers each finding. A finding whose test does not exist yet says so.
      - Slave only while the channel is in TRACK with code lock, freewheel
        otherwise, and re-align with a bounded rate offset. Measurement records
        say whether the return link was slaved.
-     - Not covered, because the return link is not built yet.
+     - ``top_tx_loss_small`` (loss of the uplink while slaved and
+       reacquisition, code phase continuous, steering rate inside its bound,
+       slaved flag in the records), ``tx_slave`` and ``top_tx_turnaround_small``.
    * - DR-6
      - With SF counted per information bit, SF 12 gives 6-chip coded symbols and
        a single-dwell Pd near 53 % at N = 32.
@@ -94,8 +98,8 @@ covers each finding. A finding whose test does not exist yet says so.
      - Medium
      - Weak-search jobs use one fixed scaling schedule for every transform.
      - ``fft`` in fixed-schedule mode and ``fft_arb`` with weak-search jobs.
-       The accumulator check against the model is not covered, because the
-       weak search is not built yet.
+       ``weak_search`` compares every bin and accumulator cell with the model
+       bit for bit.
    * - DR-8
      - At SF 30,690, slots of 1,918 chips leave the dump edge up to 6.25 % off,
        about 0.55 dB lost on symbols with a transition.
@@ -188,8 +192,8 @@ Each has a directed test or a rule in the specification.
      - The next bit is stored in the other half of the memory while the
        previous bit is transformed, unless an FLL job is waiting, and the
        memory is released after both halves.
-     - Not covered, because the weak search is not built yet. The rule and
-       its tests are in the weak-search section of the specification.
+     - ``weak_search`` (the search alone for Q bits, none skipped, and an
+       FLL job waiting at a bit start) and ``weak_smoke``.
    * - DR-16
      - No register, state machine or memory is protected against upsets.
        One flipped code-tap bit makes every search fail, and the channel
@@ -197,8 +201,8 @@ Each has a directed test or a rule in the specification.
      - High
      - The state whose upset persists is listed in the specification with
        the protection intended for each class.
-     - Not covered. The protection is not built, and the fault-injection
-       test is in the test plan only.
+     - The upset protection of the specification, covered by the
+       ``top_seu_*`` tests and the unit tests listed there.
    * - DR-17
      - With ``|T|²/4`` in the chain, the plan's normalized value
        ``R_N·L/(M·A²)`` is 0.25 for a perfect signal, below the threshold of
@@ -209,3 +213,68 @@ Each has a directed test or a rule in the specification.
        perfect signal gives about 1.0 (0.889 for levels of 1 and 1, because
        the table rounds 2·√2 to 3).
      - ``srch_norm``.
+
+Review of the later units and the upset protection
+---------------------------------------------------
+
+A third reading, of the plan for the weak-signal search, the measurement
+latch, the return link and the upset protection, raised the cases below
+before those units were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - Burst 5 of a 16-burst record has sent 6 of 16 W beats, with bursts 6
+       to 8 accepted, when the DMA state register takes an illegal value.
+       Going straight to idle leaves 58 beats and 4 B responses owed, so the
+       interconnect hangs or stale responses move the next record's pointer.
+     - High
+     - The recovery drains first: owed beats go out with WSTRB zero and the
+       right WLAST, every outstanding B is taken, and the rings with records
+       in flight halt without moving their write pointers. The drain counters
+       are voted copies.
+     - ``top_seu_dma_drain_small`` and ``dma``.
+   * - DR-19
+     - A 64 KiB ring with its read pointer at 0x2000 and write pointer at
+       0x6000. Bit 14 of the write pointer flips, so the ring looks empty and
+       16 unread frames are overwritten without a drop count.
+     - High
+     - Write pointers, in-record burst addresses and the owed-beat and
+       outstanding-burst counts are kept in three copies with the vote
+       written back every cycle, and every burst is checked against its
+       ring before AW.
+     - ``top_seu_dma_tmr_large`` and ``dma``.
+   * - DR-20
+     - One upset in a return-link LFSR while it freewheels changes the
+       transmitted Gold code until a reset, and a flip of bit 20 of the held
+       rate moves the chip rate by 0.65 %.
+     - High
+     - Both return-link generators are reloaded at every transmit code
+       epoch, and the held rate word is kept in three copies.
+     - ``top_seu_tx_small`` and ``tx_hold_vote``.
+   * - DR-21
+     - SF 12 is committed while a weak-search acquisition tracks. After a
+       fade the channel returns to WEAK_SEARCH, where one bit's transforms
+       take about 90 bits, and a commit in a dwell mixes bin widths.
+     - Medium
+     - WEAK_SEARCH is entered only while the active SF is at least 2,046,
+       otherwise the channel goes to FREQ_ACQ, and the search latches SF, P,
+       Q and alpha at each dwell start.
+     - ``chan_seq`` (every route at SF 2,045 and 2,046), ``top_weak_large``
+       (routes below SF 2,046 at the top level) and ``weak_search`` (commits
+       during dwells).
+   * - DR-22
+     - An early-late spacing of a quarter chip leaves the 32 weak-search
+       hypotheses at gaps of 1/4 and 3/4 chip, and a spacing of one chip
+       repeats 15 of them.
+     - Medium
+     - In WEAK_SEARCH the early grid sits exactly half a chip ahead of
+       prompt, and the programmed spacing returns at PULL_IN.
+     - ``rx_weak_grid`` (spacings 0, 5, 13 and 26) and ``top_weak_large``.
