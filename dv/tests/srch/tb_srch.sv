@@ -107,6 +107,10 @@ module tb_srch;
   int sf [NCH];
   int m0 [NCH];
   bit alt_data [NCH];
+  real echo_amplitude [NCH];    // a second copy of the code, echo_lead chips ahead
+  int echo_lead [NCH];
+  int echo_chips [NCH];         // served chips after the code load that still carry it
+  bit nco_slew [NCH];           // a slew also moves the next chip strobe forward
 
   // job under test
   int served = -1;
@@ -162,6 +166,9 @@ module tb_srch;
       r = rho >>> 8;
       fr = rho & 255;
       s = amplitude[c] * ((256 - fr) * data_sign(c, r) * code_sign(r) + fr * data_sign(c, r + 1) * code_sign(r + 1)) / 256.0;
+      if (echo_chips[c] > 0)
+        s += echo_amplitude[c] * ((256 - fr) * data_sign(c, r + echo_lead[c]) * code_sign(r + echo_lead[c]) +
+                                  fr * data_sign(c, r + 1 + echo_lead[c]) * code_sign(r + 1 + echo_lead[c])) / 256.0;
       xi = s + noise[c] * gb_dpi_gauss();
       xq = s + noise[c] * gb_dpi_gauss();
       ci = quant(xi);
@@ -176,6 +183,7 @@ module tb_srch;
     trk_chip_q[c*4 +: 4] <= cq[3:0];
     trk_chip_index[c*10 +: 10] <= idx[9:0];
     if (c == served && model_active) begin
+      if (echo_chips[c] > 0) echo_chips[c]--;
       act = gb_srchm_chip(ci, cq, idx);
       if (act != 0) begin
         action_cycle = cycle + 1;
@@ -216,6 +224,8 @@ module tb_srch;
           if (srch_slew_frac !== 8'(256 >> job_klog2))
             fail($sformatf("slew fraction %0d, expected %0d", srch_slew_frac, 256 >> job_klog2));
           phase_off[c] -= srch_slew_frac;
+          // The code NCO jumps ahead by the slew, so its next chip ends early.
+          if (nco_slew[c]) chip_acc[c] += 320 * srch_slew_frac;
           action_seen = 1;
           slews++;
         end
@@ -399,6 +409,10 @@ module tb_srch;
     alt_data[c] = alt;
     sf[c] = sf_chips;
     m0[c] = m0_chip;
+    echo_amplitude[c] = 0.0;
+    echo_lead[c] = 0;
+    echo_chips[c] = 0;
+    nco_slew[c] = 0;
   endtask
 
   int found_count;
@@ -415,6 +429,10 @@ module tb_srch;
       sf[c] = 12;
       m0[c] = 0;
       alt_data[c] = 0;
+      echo_amplitude[c] = 0.0;
+      echo_lead[c] = 0;
+      echo_chips[c] = 0;
+      nco_slew[c] = 0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -465,6 +483,28 @@ module tb_srch;
       end
     end
     if (found_count != 2) fail($sformatf("planted code phase found in %0d of 2 trials", found_count));
+
+    // A strong echo 700 chips ahead gives the first crossing of pass 1 near
+    // chip 400. It lasts into the first dwell only, so pass 1 fails with one
+    // crossing, and pass 2 must hand over the true phase, which sits near chip
+    // 1,100 of pass 1. The first chip after the slew comes early.
+    set_source(0, MODE_PLANT, 5.0, 3.0, 256 * 31 + 96, 1, 12, 2);
+    echo_amplitude[0] = 8.0;
+    echo_lead[0] = 700;
+    echo_chips[0] = 1800;
+    nco_slew[0] = 1;
+    run_job(0, 5, 2, 3, 2, 4, 19661, start_for(0, 1100), 0, 0);
+    if (gb_srchm_pass() != 1 || slews != 1)
+      fail($sformatf("echo: model ended in pass %0d after %0d slews, a rejected first pass expected",
+                     gb_srchm_pass(), slews));
+    if (!job_result_found) begin
+      fail("echo: true code phase not found in the second pass");
+    end else begin
+      int diff;
+      diff = ((job_result_target - truth_chip) % 1023 + 1023 + 511) % 1023 - 511;
+      if (diff < -1 || diff > 1)
+        fail($sformatf("echo: handoff target %0d, received chip %0d", job_result_target, truth_chip));
+    end
 
     $display("%0d jobs, %0d observations checked, %0d errors, %0d cycles", jobs, obs_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
