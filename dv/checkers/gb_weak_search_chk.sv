@@ -21,7 +21,9 @@ module gb_weak_search_chk #(
     input logic ws_hold,
     input logic ws_busy,
     input logic ram_we,
-    input logic ram_cs
+    input logic ram_cs,
+    input logic acc_bit_end,
+    input logic job_acc_on
 );
 
   wire [NCH-1:0] served_abort = weak_grant & seq_abort;
@@ -66,6 +68,10 @@ module gb_weak_search_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) weak_abort_ack[c] == $past(seq_abort[c]));
   end
 
+  // a bit's accumulation ends only while the job has one running
+  a_bit_end_running :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_bit_end |-> job_acc_on);
+
   // upset check
   a_illegal_idle :
   assert property (@(posedge clk) disable iff (!rst_n) weak_illegal |=> !ws_busy && !ws_hold);
@@ -94,5 +100,7 @@ bind gb_weak_search gb_weak_search_chk #(
     .ws_hold(ws_hold),
     .ws_busy(ws_busy),
     .ram_we(u_acc.ram_we),
-    .ram_cs(u_acc.ram_cs)
+    .ram_cs(u_acc.ram_cs),
+    .acc_bit_end(acc_bit_end),
+    .job_acc_on(u_job.job_acc_on)
 );
