@@ -64,7 +64,9 @@ with channel ``c`` in bits ``[c*W +: W]``.
        code phase out
    * - ``gb_weak_search``
      - shared, large build
-     - not built yet; ports below
+     - prompt and early chip codes and local code in; FFT jobs, sub-band
+       Doppler words and the handoff code phase and Doppler word out; ports
+       below
    * - ``gb_viterbi``
      - shared
      - soft symbols in; decoded bits out
@@ -76,10 +78,12 @@ with channel ``c`` in bits ``[c*W +: W]``.
      - frames and measurement records in; AXI4 writes out
    * - ``gb_meas``
      - shared
-     - not built yet; ports below
+     - phases and lock states of every channel and the return link in;
+       measurement records to the DMA out; ports below
    * - ``gb_tx_mod``
      - shared
-     - not built yet; ports below
+     - TX FIFO words and the slave channel's code phase in; DAC samples and
+       the return-link code phase out; ports below
    * - ``gb_regs``, ``gb_irq``
      - shared
      - APB4 registers, shadowing and commit, counters, interrupt status
