@@ -1,4 +1,5 @@
 /* Goatsbeard-TTC back-end reference model */
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 #include "gb_model_back.h"
@@ -151,6 +152,11 @@ void gbm_link_init(gbm_link_t *link, const gbm_aos_cfg_t *aos, uint32_t first_co
 void gbm_link_add_frames(gbm_link_t *link, int count)
 {
     int k, i, b;
+    if (link->frames + count > GBM_MAX_FRAMES) {
+        fprintf(stderr, "model: a link holds at most %d frames, %d asked\n", GBM_MAX_FRAMES,
+                link->frames + count);
+        exit(1);
+    }
     for (k = 0; k < count && link->frames < GBM_MAX_FRAMES; k++) {
         uint8_t *frame = link->frame[link->frames];
         gbm_aos_frame(&link->aos, (link->first_count + (uint32_t)link->frames) & 0xFFFFFFu, frame);

@@ -13,7 +13,7 @@ extern "C" {
 #define GBM_FECF_BYTES 2
 #define GBM_MAX_CHAN 2
 #define GBM_MAX_FRAME 1024
-#define GBM_MAX_FRAMES 512
+#define GBM_MAX_FRAMES 2048
 
 /* CRC-16-CCITT, 0x1021, preset 0xFFFF, no reflection, no final inversion */
 uint16_t gbm_crc16(const uint8_t *data, int len);
