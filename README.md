@@ -133,7 +133,7 @@ The weak-signal search is in the large build only. The top-level runs of the
 weak search inside `make target-weak` at spacings of 13 and 26 sixteenths of a
 chip did not reach TRACK within their limits, and the run at spacing 3 passed.
 
-In CI, `make test` runs every test in `dv/tests` (72 tests and the NumPy check
+In CI, `make test` runs every test in `dv/tests` (73 tests and the NumPy check
 of the model's FFT). Three tests fail and are listed as failing in
 `dv/known_issues.txt`: `top_regs_large` (a verified sidelobe of the code
 search at high chip SNR), `top_hard_reset_large` (carrier lock lost after the
