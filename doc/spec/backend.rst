@@ -105,18 +105,20 @@ to check this pairing.
 
 After each step the decoder finds ``best[t]``, the smallest of the 64 new
 metrics, and adds ``best[t] - best[t-1]`` (0 to 14, taken modulo 256, with
-``best[-1] = 0``) to a growth sum ``G``. Every 256 steps (steps 255, 511,
-and so on after a restart) it compares ``G`` with 224 and then clears
-``G``:
+``best[-1] = 0``) to a growth sum ``G``. At the end of every window of
+``S = 256 >> NODE_WINDOW`` steps (steps S-1, 2S-1 and so on after a restart)
+it compares ``G`` with ``T = 224 >> NODE_WINDOW`` and then clears ``G``.
+``NODE_WINDOW`` is ``CH_FRAME`` bits 25:24 (reset 0, so S = 256 and
+T = 224):
 
 .. list-table::
    :header-rows: 1
 
    * - result
      - action
-   * - ``G < 224``
+   * - ``G < T``
      - ``vit_node_lock[c]`` is set
-   * - ``G >= 224``
+   * - ``G >= T``
      - ``vit_node_lock[c]`` is cleared and one symbol is slipped
 
 A slip discards the first symbol after the pair of the step that ended the
@@ -126,6 +128,13 @@ meaningful. With the test quantizer below, a correctly paired stream grows by
 at most about 210 per window at Eb/N0 = 2 dB and a mispaired stream by at
 least about 226 at any Eb/N0 from -1 dB up, so pairing is resolved within
 one or two windows at 2 dB and above.
+
+Shorter windows resolve the pairing sooner but need a stronger signal, and
+they suit the slow symbol rates. For example, at SF 2,046 a 256-step window
+lasts 28 million cycles, while with ``NODE_WINDOW = 2`` (64 steps, T = 56) a
+mispaired start is slipped after 7 million. The growth of either pairing
+spreads more, relative to its mean, over a shorter window, so software should
+shorten the window only for a strong signal.
 
 Restart
 ~~~~~~~

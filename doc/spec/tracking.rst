@@ -279,6 +279,11 @@ Registers
      - ``ERR_SHIFT``
      - 8
      - extra right shift of the errors, after scaling by the prompt power
+   * - LOOP1
+     - 31:29
+     - ``POWER_AVG``
+     - 0
+     - averaging of the scaling power over about 2^n intervals
    * - LOOP2
      - 15:0
      - ``AID_RATIO``
@@ -305,7 +310,7 @@ Registers
      - 7
      - bad intervals to drop lock, minus one
 
-LOOP1 bits 31:29 read as zero. A gain field holds an 8-bit mantissa ``m`` in
+A gain field holds an 8-bit mantissa ``m`` in
 bits 7:0 and an exponent ``x`` in bits 11:8, and the gain applied to an error
 ``e`` is ``g(e) = (e*m) << x``. The loop registers are rate registers, so a
 change takes effect at a commit.
@@ -351,10 +356,13 @@ Per interval
 
 The dump that is the ``2^DUMPS_LOG2``-th since the channel became active or
 since the last interval end ends an interval. After its sums have been
-added, the errors are scaled by the prompt power of the interval, so that a
-set of gains gives the same loop bandwidths at every spreading factor and
-signal level. Let ``b`` be the bit length of ``SP`` (0 for ``SP = 0``, and
-``floor(log2(SP)) + 1`` otherwise), and
+added, the errors are scaled by the prompt power, so that a set of gains
+gives the same loop bandwidths at every spreading factor and signal level.
+The scaling power ``A`` (42 bits, not negative) is ``SP`` at the first
+interval after the channel becomes active and
+``A <- A + ((SP - A) >>> POWER_AVG)`` at every later one, so with
+``POWER_AVG = 0`` it is the interval's own ``SP``. Let ``b`` be the bit length
+of ``A`` (0 for ``A = 0``, and ``floor(log2(A)) + 1`` otherwise), and
 
 * ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
 * ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error
@@ -376,7 +384,12 @@ search can leave. A finer scale saturates near 0.1 chip, and the DLL then
 closes a handoff error at a fixed slow rate. For example, an
 interval with ``SP = 1,000,000`` (``b = 20``) and ``SC = 50,000`` gives
 ``s = 5`` and ``e_pll = 1,562``, whatever the dump length was. An interval
-with ``SP = 0`` (no signal at all) is not scaled.
+with ``A = 0`` (no signal at all) is not scaled.
+
+At weak signals the prompt power of single intervals varies widely. Scaled by
+its own ``SP``, an interval with a power dip gives a code step several times
+the usual size. Averaging ``A`` over several intervals keeps the steps in
+proportion to the signal.
 
 The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
 fraction bits of a Doppler word LSB) and the code filter keeps none:

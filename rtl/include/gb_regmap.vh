@@ -154,7 +154,7 @@ localparam FLL_UPDATE_LIMIT_W = 8;
 // loop gains and lock detectors
 localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
 localparam REG_CH_LOOP0_RST = 32'h3044_0240;
-localparam REG_CH_LOOP1_MASK = 32'h1FFF_FFFF;
+localparam REG_CH_LOOP1_MASK = 32'hFFFF_FFFF;
 localparam REG_CH_LOOP1_RST = 32'h0844_0880;
 localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
 localparam REG_CH_LOOP2_RST = 32'h73C8_5B6C;
@@ -172,6 +172,8 @@ localparam LOOP1_PLL_GAIN_P_LSB = 0;
 localparam LOOP1_PLL_GAIN_I_LSB = 12;
 localparam LOOP1_ERR_SHIFT_LSB = 24;
 localparam LOOP1_ERR_SHIFT_W = 5;
+localparam LOOP1_POWER_AVG_LSB = 29;
+localparam LOOP1_POWER_AVG_W = 3;
 localparam LOOP2_AID_RATIO_LSB = 0;
 localparam LOOP2_AID_RATIO_W = 16;
 localparam LOOP2_CODE_LOCK_TH_LSB = 16;
@@ -205,7 +207,7 @@ localparam LIMIT_SEARCHES_LSB = 16;
 localparam LIMIT_WEAK_LSB = 24;
 localparam LIMIT_W = 8;
 
-localparam REG_CH_FRAME_MASK = 32'h00F7_77FF;
+localparam REG_CH_FRAME_MASK = 32'h03F7_77FF;
 localparam REG_CH_FRAME_RST = 32'h0032_0400;
 localparam FRAME_LEN_LSB = 0;
 localparam FRAME_SEARCH_TOL_LSB = 12;
@@ -213,6 +215,8 @@ localparam FRAME_CHECK_TOL_LSB = 16;
 localparam FRAME_TOL_W = 3;
 localparam FRAME_FLYWHEEL_LSB = 20;
 localparam FRAME_FLYWHEEL_W = 4;
+localparam FRAME_NODE_WINDOW_LSB = 24;
+localparam FRAME_NODE_WINDOW_W = 2;
 
 localparam REG_CH_AOS_MASK = 32'h0001_FF03;
 localparam REG_CH_AOS_RST = 32'h0000_0001;
