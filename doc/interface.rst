@@ -309,15 +309,24 @@ and the channel keeps its own bit 8 at zero. The copy takes place at the end of
 the first later cycle in which the flag is set and either the channel's
 sequencer is not in TRACK or ``sym_boundary`` of the channel is high. In that
 cycle the flag clears, and in the next cycle the new active values appear on
-the channel's configuration outputs, together with a one-cycle
-``reg_commit_apply`` pulse. So a commit outside TRACK takes effect two cycles
-after its access cycle, and a commit in TRACK takes effect one cycle after the
-next symbol boundary.
+the channel's configuration outputs. So a commit outside TRACK takes effect
+two cycles after its access cycle, and a commit in TRACK takes effect one
+cycle after the next symbol boundary.
 
-For example, software in TRACK writes ``CH_SF`` and ``CH_FRAME`` and then sets
-``COMMIT``. ``CH_STATUS`` reads with bit 8 set until the next symbol boundary,
-and the symbol sync, node sync and frame sync restart on the new rate from the
-cycle of the apply pulse.
+The copy restarts symbol sync, node sync and frame sync with a one-cycle
+``reg_commit_apply`` pulse, in the cycle in which the new values appear, only
+if it changes at least one bit of the active ``CH_SF``, ``CH_FRAME`` or
+``CH_AOS``. A commit that leaves those three words as they were gives no
+pulse, and the other new values simply take effect. Software can therefore
+rewrite the whole configuration from time to time to repair upsets, and a
+rewrite of unchanged words costs no frame and no lock. The code and carrier
+loops are never restarted by a commit. Their NCOs run on, so a new SF keeps
+code and carrier phase continuous.
+
+For example, software in TRACK writes a new ``CH_SF`` and ``CH_FRAME`` and
+then sets ``COMMIT``. ``CH_STATUS`` reads with bit 8 set until the next symbol
+boundary, and the symbol sync, node sync and frame sync restart on the new
+rate from the cycle of the apply pulse.
 
 A shadow write whose access cycle is the cycle of the copy reaches only the
 shadow. The active copy takes the old shadow value, and the new one waits for

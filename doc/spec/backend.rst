@@ -312,7 +312,7 @@ with a bad header. In the same cycle the frame's outcome is decided:
 
 A frame in progress that is cut short raises ``fsy_evt_drop_lock`` and frees
 its slot, if it had one. That happens when ``seq_track[c]`` is low, when
-``seq_abort[c]`` is high, and at a rate commit. In each case the channel's
+``seq_abort[c]`` is high, and at a rate commit that restarts the sync chain (``reg_commit_apply[c]``). In each case the channel's
 sync context returns to SEARCH with nothing shifted in. While
 ``seq_track[c]`` is low or ``seq_abort[c]`` is high the channel's bits are
 taken and ignored. An abort is acknowledged on ``fsy_abort_ack[c]`` the cycle

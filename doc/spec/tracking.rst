@@ -35,7 +35,7 @@ Ports
    * - ``reg_commit_apply``
      - in
      - 1
-     - one-cycle pulse when a rate commit takes effect, restarts symbol sync
+     - one-cycle pulse when a commit changes the active SF, frame or AOS word, restarts symbol sync
    * - ``reg_sf``
      - in
      - 15
