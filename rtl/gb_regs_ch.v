@@ -1,6 +1,7 @@
 // Register block of one receive channel. Rate registers are written to a
 // shadow copy and moved to the active copy by a commit, at the next symbol
-// boundary while the channel tracks and at once in any other state. Every
+// boundary while the channel tracks and at once in any other state. The copy
+// restarts the sync chain only if it changes the SF, frame or AOS word. Every
 // writable word carries a parity bit, and par_fail flags the words whose
 // stored parity no longer matches.
 module gb_regs_ch #(
@@ -44,6 +45,11 @@ module gb_regs_ch #(
   localparam STAT_N = 4;
   localparam CTRL_W = 8;
   localparam [CTRL_W-1:0] CTRL_MASK = 8'hF3;
+
+  // shadowed words that set the symbol and frame timing
+  localparam SH_SF = 0;
+  localparam SH_FRAME = 9;
+  localparam SH_AOS = 10;
 
   // parity word numbers within the channel group
   localparam PAR_CTRL = 0;
@@ -177,6 +183,16 @@ module gb_regs_ch #(
   wire commit_write = wr_ctrl && ctrl_merged[CH_CTRL_COMMIT];
   wire in_track = (seq_state == GB_SEQ_TRACK);
   wire apply_now = pending_q && (!in_track || sym_boundary);
+  wire [DATA_W-1:0] active_sf = active_q[SH_SF*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] active_frame = active_q[SH_FRAME*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] active_aos = active_q[SH_AOS*DATA_W+:DATA_W];
+
+  // The stored words are compared, parity aside. A commit that repairs an
+  // upset active SF, frame or AOS word therefore restarts the sync chain,
+  // because the channel really was running on another value.
+  wire sync_change = (shadow_q[SH_SF*DATA_W+:DATA_W] != active_sf) ||
+      (shadow_q[SH_FRAME*DATA_W+:DATA_W] != active_frame) ||
+      (shadow_q[SH_AOS*DATA_W+:DATA_W] != active_aos);
   wire [DATA_W-1:0] ro_status = ro_words[RO_STATUS*DATA_W+:DATA_W];
 
   // decoded writes and the values they store
@@ -204,7 +220,7 @@ module gb_regs_ch #(
         active_par_q[index] <= ^SHADOW_RST[index*DATA_W+:DATA_W];
       end
     end else begin
-      apply_q <= apply_now;
+      apply_q <= apply_now && sync_change;
       if (commit_write) begin
         pending_q <= 1'b1;
       end else if (apply_now) begin

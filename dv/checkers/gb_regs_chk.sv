@@ -17,14 +17,6 @@ module gb_regs_chk #(
     input logic [ NCH*3-1:0] seq_state,
     input logic [   NCH-1:0] sym_boundary,
     input logic [NCH*32-1:0] reg_ch_sf,
-    input logic [NCH*32-1:0] reg_ch_srch,
-    input logic [NCH*32-1:0] reg_ch_theta,
-    input logic [NCH*32-1:0] reg_ch_srch_code,
-    input logic [NCH*32-1:0] reg_ch_fll,
-    input logic [NCH*32-1:0] reg_ch_loop0,
-    input logic [NCH*32-1:0] reg_ch_loop1,
-    input logic [NCH*32-1:0] reg_ch_loop2,
-    input logic [NCH*32-1:0] reg_ch_trk,
     input logic [NCH*32-1:0] reg_ch_frame,
     input logic [NCH*32-1:0] reg_ch_aos,
     input logic [       2:0] reg_ring_init,
@@ -93,35 +85,18 @@ module gb_regs_chk #(
   a_clear_from_write :
   assert property (@(posedge clk) (reg_irq_clear != 24'h0) |-> access && pwrite);
 
-  // commit: active values move only with the apply pulse
+  // commit: the timing words move only with the apply pulse, and the pulse
+  // comes only with a move of one of them
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch++) begin : g_ch
-      a_active_moves_on_apply :
+      wire [95:0] timing = {reg_ch_sf[ch*32+:32], reg_ch_frame[ch*32+:32], reg_ch_aos[ch*32+:32]};
+
+      a_timing_moves_on_apply :
       assert property (@(posedge clk) disable iff (!rst_n) $past(
           rst_n
-      ) && !reg_commit_apply[ch] |-> $stable(
-          reg_ch_sf[ch*32+:32]
-      ) && $stable(
-          reg_ch_srch[ch*32+:32]
-      ) && $stable(
-          reg_ch_theta[ch*32+:32]
-      ) && $stable(
-          reg_ch_srch_code[ch*32+:32]
-      ) && $stable(
-          reg_ch_fll[ch*32+:32]
-      ) && $stable(
-          reg_ch_loop0[ch*32+:32]
-      ) && $stable(
-          reg_ch_loop1[ch*32+:32]
-      ) && $stable(
-          reg_ch_loop2[ch*32+:32]
-      ) && $stable(
-          reg_ch_trk[ch*32+:32]
-      ) && $stable(
-          reg_ch_frame[ch*32+:32]
-      ) && $stable(
-          reg_ch_aos[ch*32+:32]
+      ) |-> reg_commit_apply[ch] == !$stable(
+          timing
       ));
 
       a_apply_at_boundary_in_track :
@@ -169,14 +144,6 @@ bind gb_regs gb_regs_chk #(
     .seq_state(seq_state),
     .sym_boundary(sym_boundary),
     .reg_ch_sf(reg_ch_sf),
-    .reg_ch_srch(reg_ch_srch),
-    .reg_ch_theta(reg_ch_theta),
-    .reg_ch_srch_code(reg_ch_srch_code),
-    .reg_ch_fll(reg_ch_fll),
-    .reg_ch_loop0(reg_ch_loop0),
-    .reg_ch_loop1(reg_ch_loop1),
-    .reg_ch_loop2(reg_ch_loop2),
-    .reg_ch_trk(reg_ch_trk),
     .reg_ch_frame(reg_ch_frame),
     .reg_ch_aos(reg_ch_aos),
     .reg_ring_init(reg_ring_init),
@@ -184,4 +151,35 @@ bind gb_regs gb_regs_chk #(
     .reg_tx_wr_valid(reg_tx_wr_valid),
     .tx_wr_ready(tx_wr_ready),
     .reg_meas_trig(reg_meas_trig)
+);
+
+// Inside one channel's block: every active word moves only at a copy, which
+// comes with or without the apply pulse.
+module gb_regs_ch_chk (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             apply_now,
+    input logic [11*32-1:0] active,
+    input logic [ 3*32-1:0] weak_cfg
+);
+
+  a_active_moves_on_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      apply_now
+  ) |-> $stable(
+      active
+  ) && $stable(
+      weak_cfg
+  ));
+
+endmodule
+
+bind gb_regs_ch gb_regs_ch_chk u_gb_regs_ch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apply_now(apply_now),
+    .active(active),
+    .weak_cfg(weak_cfg)
 );
