@@ -122,8 +122,6 @@ module gb_ddc_freq #(
   reg [CIC_W-1:0] ddc_even_i[0:2];
   reg [CIC_W-1:0] ddc_even_q[0:2];
   reg ddc_cic_odd;
-  reg [2:0] ddc_hb_step;
-  reg ddc_hb_busy;
   integer tap;
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,6 +166,12 @@ module gb_ddc_freq #(
   end
 
   // Half-band taps, one per cycle, I in steps 0-3 and Q in steps 4-7
+  // The eight steps fill the cycles after an odd CIC output, while the even
+  // lines are still, so the step is the CIC phase. The run flag only holds the
+  // filter off until the first odd output after a reset.
+  reg ddc_hb_run;
+  wire ddc_hb_active = ddc_hb_run && !ddc_cic_odd;
+  wire [2:0] ddc_hb_step = ddc_cic_count - (CIC_PHASE + 3'd1);
   reg [HB_SUM_W-1:0] ddc_hb_pre;
   wire ddc_hb_rail_q = ddc_hb_step[2];
   wire [1:0] ddc_hb_tap = ddc_hb_step[1:0];
@@ -230,16 +234,14 @@ module gb_ddc_freq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ddc_hb_step <= 3'd0;
-      ddc_hb_busy <= 1'b0;
+      ddc_hb_run <= 1'b0;
       ddc_hb_acc <= {HB_ACC_W{1'b0}};
       ddc_hb_i_hold <= {GB_FQ_W{1'b0}};
       ddc_fq_i_out <= {GB_FQ_W{1'b0}};
       ddc_fq_q_out <= {GB_FQ_W{1'b0}};
       ddc_fq_valid_out <= 1'b0;
     end else if (reg_srst) begin
-      ddc_hb_step <= 3'd0;
-      ddc_hb_busy <= 1'b0;
+      ddc_hb_run <= 1'b0;
       ddc_hb_acc <= {HB_ACC_W{1'b0}};
       ddc_hb_i_hold <= {GB_FQ_W{1'b0}};
       ddc_fq_i_out <= {GB_FQ_W{1'b0}};
@@ -247,16 +249,11 @@ module gb_ddc_freq #(
       ddc_fq_valid_out <= 1'b0;
     end else begin
       ddc_fq_valid_out <= 1'b0;
-      if (ddc_hb_start) begin
-        ddc_hb_busy <= 1'b1;
-        ddc_hb_step <= 3'd0;
-        ddc_hb_acc  <= {HB_ACC_W{1'b0}};
-      end else if (ddc_hb_busy) begin
-        ddc_hb_step <= ddc_hb_step + 3'd1;
-        ddc_hb_acc  <= (ddc_hb_tap == 2'd3) ? {HB_ACC_W{1'b0}} : ddc_hb_sum;
+      if (ddc_hb_start) ddc_hb_run <= 1'b1;
+      if (ddc_hb_active) begin
+        ddc_hb_acc <= (ddc_hb_tap == 2'd3) ? {HB_ACC_W{1'b0}} : ddc_hb_sum;
         if (ddc_hb_step == 3'd3) ddc_hb_i_hold <= ddc_hb_out;
         if (ddc_hb_step == 3'd7) begin
-          ddc_hb_busy <= 1'b0;
           ddc_fq_i_out <= ddc_hb_i_hold;
           ddc_fq_q_out <= ddc_hb_out;
           ddc_fq_valid_out <= 1'b1;
