@@ -1,9 +1,11 @@
 // Code NCO and code generators of one tracking channel. The NCO sets the
 // prompt chip grid, and the early and late grids sit delta ahead of and
 // behind it, so all three strobes come from the same phase. A tracking
-// generator follows the prompt index, and each grid's chip index and code bit
-// ride a fixed delay line to meet its AGC code. A second generator replays
-// the code from a given chip for the search.
+// generator sits one chip behind the prompt index and reads four chips ahead,
+// and each grid's chip index and code bit ride a fixed delay line to meet its
+// AGC code. A replay generator plays the code from a given chip for the
+// search, and between loads it runs ahead to the index of a pending slew,
+// which then takes effect and hands its state to the tracking generator.
 module gb_trk_code (
     input wire clk,
     input wire rst_n,
@@ -50,13 +52,13 @@ module gb_trk_code (
   localparam [STEP_W-1:0] CODE_LEN2 = 13'd2046;
   localparam [GB_CHIP_W-1:0] LAST_CHIP = 10'd1022;
   localparam [GB_LFSR_W-1:0] LFSR_RST = 10'h3FF;
-  localparam AHEAD = 2;
   localparam FAST_STEPS = 4;
   localparam DELAY = 6;
   localparam INFO_W = GB_CHIP_W + 1;
   localparam GRIDS = 3;
   localparam LOAD_W = 9;
   localparam [LOAD_W-1:0] LOAD_LEN = 9'd256;
+  localparam [LOAD_W-1:0] SLEW_DELAY = 9'd352;
   localparam [GB_CODE_FRAC_W-1:0] HALF_CHIP = 32'h8000_0000;
 
   // LFSR helpers
@@ -105,20 +107,35 @@ module gb_trk_code (
     end
   end
 
+  // Slew in effect
+  // A request of 0 chips with nothing pending goes to the NCO at once. Any
+  // other request waits until the replay generator stands at its index, which
+  // takes SLEW_DELAY cycles from the start of the alignment.
+  reg trk_slew_pend;
+  reg [SLEW_W-1:0] trk_slew_chips_q;
+  reg [GB_SLEW_FRAC_W-1:0] trk_slew_frac_q;
+  reg trk_align;
+  reg [LOAD_W-1:0] trk_load_left;
+  wire trk_slew_now = seq_slew_valid && (seq_slew_chips == {SLEW_W{1'b0}}) && !trk_slew_pend;
+  wire trk_slew_hold = seq_slew_valid && !trk_slew_now;
+  wire trk_swap = trk_align && (trk_load_left == {{(LOAD_W - 1) {1'b0}}, 1'b1});
+  wire [GB_SLEW_FRAC_W-1:0] trk_slew_frac = trk_swap ? trk_slew_frac_q :
+      trk_slew_now ? seq_slew_frac : {GB_SLEW_FRAC_W{1'b0}};
+
   // Code NCO next phase
   reg [GB_CHIP_W-1:0] trk_chip;
   reg [GB_CODE_FRAC_W-1:0] trk_frac;
   reg trk_early_carry;
   reg trk_late_carry;
-  wire [GB_CODE_FRAC_W-1:0] trk_slew_frac_word =
-      seq_slew_valid ? {seq_slew_frac, {(GB_CODE_FRAC_W - GB_SLEW_FRAC_W) {1'b0}}} :
-      {GB_CODE_FRAC_W{1'b0}};
+  wire [GB_CODE_FRAC_W-1:0] trk_slew_frac_word = {
+    trk_slew_frac, {(GB_CODE_FRAC_W - GB_SLEW_FRAC_W) {1'b0}}
+  };
   wire [GB_CODE_FRAC_W+1:0] trk_frac_sum =
       {2'b00, trk_frac} + {2'b00, trk_rate} + {2'b00, trk_slew_frac_word};
   wire [GB_CODE_FRAC_W-1:0] trk_frac_next = trk_frac_sum[GB_CODE_FRAC_W-1:0];
   wire [1:0] trk_carry = trk_frac_sum[GB_CODE_FRAC_W+1:GB_CODE_FRAC_W];
   wire [STEP_W-1:0] trk_slew_step =
-      seq_slew_valid ? {{(STEP_W - SLEW_W) {seq_slew_chips[SLEW_W-1]}}, seq_slew_chips} :
+      trk_swap ? {{(STEP_W - SLEW_W) {trk_slew_chips_q[SLEW_W-1]}}, trk_slew_chips_q} :
       {STEP_W{1'b0}};
   wire [STEP_W-1:0] trk_advance = trk_slew_step + {{(STEP_W - 2) {1'b0}}, trk_carry};
   wire [STEP_W-1:0] trk_target = {{(STEP_W - GB_CHIP_W) {1'b0}}, trk_chip} + trk_advance;
@@ -212,114 +229,84 @@ module gb_trk_code (
   assign trk_code_frac  = trk_frac;
   assign trk_code_epoch = trk_epoch;
 
-  // Tracking generator, held at prompt index plus two
+  // Tracking generator, one chip behind the prompt index
+  // In the cycle of a slew the chain starts from the replay generator instead,
+  // which stands one chip behind the slewed index.
   reg [GB_LFSR_W-1:0] trk_gen1;
   reg [GB_LFSR_W-1:0] trk_gen2;
-  reg [GB_CHIP_W-1:0] trk_gen_index;
-  reg [2:0] trk_window;
-  reg [1:0] trk_gen_fill;
+  reg trk_gen_lock;
+  reg [GB_LFSR_W-1:0] trk_load1;
+  reg [GB_LFSR_W-1:0] trk_load2;
+  reg [GB_CHIP_W-1:0] trk_load_index;
+  wire [GB_CHIP_W-1:0] trk_gen_index = trk_swap ? trk_load_index : chip_add(trk_chip, LAST_CHIP);
   reg [GB_LFSR_W-1:0] trk_run1[0:FAST_STEPS];
   reg [GB_LFSR_W-1:0] trk_run2[0:FAST_STEPS];
-  reg [FAST_STEPS-1:0] trk_run_bits;
+  reg [FAST_STEPS:0] trk_run_bits;
   integer step;
 
+  // Both chains reload after chip 1,022, which keeps the period at 1,023 chips
+  // for any taps.
   always @(*) begin
-    trk_run1[0] = trk_gen1;
-    trk_run2[0] = trk_gen2;
+    trk_run1[0] = trk_swap ? trk_load1 : trk_gen1;
+    trk_run2[0] = trk_swap ? trk_load2 : trk_gen2;
     for (step = 0; step < FAST_STEPS; step = step + 1) begin
-      trk_run_bits[step] = trk_run1[step][GB_LFSR_W-1] ^ trk_run2[step][GB_LFSR_W-1];
-      trk_run1[step+1]   = lfsr_step(trk_run1[step], reg_g1_taps);
-      trk_run2[step+1]   = lfsr_step(trk_run2[step], reg_g2_taps);
+      trk_run1[step+1] = lfsr_step(trk_run1[step], reg_g1_taps);
+      trk_run2[step+1] = lfsr_step(trk_run2[step], reg_g2_taps);
+      if (trk_gen_index == LAST_CHIP - step[GB_CHIP_W-1:0]) begin
+        trk_run1[step+1] = reg_g1_init;
+        trk_run2[step+1] = reg_g2_init;
+      end
     end
+    for (step = 0; step <= FAST_STEPS; step = step + 1)
+    trk_run_bits[step] = trk_run1[step][GB_LFSR_W-1] ^ trk_run2[step][GB_LFSR_W-1];
   end
 
-  wire [GB_CHIP_W-1:0] trk_gen_goal = chip_add(trk_chip, AHEAD[GB_CHIP_W-1:0]);
-  wire [GB_CHIP_W-1:0] trk_gen_gap = chip_add(
-      trk_gen_goal, CODE_LEN[GB_CHIP_W-1:0] - trk_gen_index
-  );
-  wire [GB_CHIP_W:0] trk_gen_room = {1'b0, CODE_LEN[GB_CHIP_W-1:0]} - {1'b0, trk_gen_index};
-  wire trk_gen_filled = (trk_gen_fill == 2'd3);
-  wire trk_gen_sync = (trk_gen_gap == {GB_CHIP_W{1'b0}}) && trk_gen_filled && !seq_slew_valid;
-  reg [2:0] trk_gen_steps;
-
-  always @(*) begin
-    if (trk_gen_sync) trk_gen_steps = {2'b00, trk_carry[0]};
-    else if (trk_gen_gap == {GB_CHIP_W{1'b0}}) trk_gen_steps = trk_gen_filled ? 3'd0 : 3'd1;
-    else begin
-      trk_gen_steps = 3'd4;
-      if (trk_gen_gap < 10'd4) trk_gen_steps = trk_gen_gap[2:0];
-      if (trk_gen_room < {8'd0, trk_gen_steps}) trk_gen_steps = trk_gen_room[2:0];
-    end
-  end
-
-  wire [5:0] trk_gen_seq = {trk_run_bits, trk_window[2:1]};
+  // the carry is never 3
   reg [GB_LFSR_W-1:0] trk_gen_jump1;
   reg [GB_LFSR_W-1:0] trk_gen_jump2;
-  reg [2:0] trk_gen_window;
+  reg [2:0] trk_code_near;
 
-  // steps never exceed FAST_STEPS
   always @(*) begin
-    case (trk_gen_steps)
-      3'd1: begin
-        trk_gen_jump1  = trk_run1[1];
-        trk_gen_jump2  = trk_run2[1];
-        trk_gen_window = trk_gen_seq[2:0];
+    case (trk_carry)
+      2'd0: begin
+        trk_gen_jump1 = trk_run1[0];
+        trk_gen_jump2 = trk_run2[0];
+        trk_code_near = trk_run_bits[2:0];
       end
-      3'd2: begin
-        trk_gen_jump1  = trk_run1[2];
-        trk_gen_jump2  = trk_run2[2];
-        trk_gen_window = trk_gen_seq[3:1];
-      end
-      3'd3: begin
-        trk_gen_jump1  = trk_run1[3];
-        trk_gen_jump2  = trk_run2[3];
-        trk_gen_window = trk_gen_seq[4:2];
+      2'd1: begin
+        trk_gen_jump1 = trk_run1[1];
+        trk_gen_jump2 = trk_run2[1];
+        trk_code_near = trk_run_bits[3:1];
       end
       default: begin
-        trk_gen_jump1  = trk_run1[FAST_STEPS];
-        trk_gen_jump2  = trk_run2[FAST_STEPS];
-        trk_gen_window = trk_gen_seq[5:3];
+        trk_gen_jump1 = trk_run1[2];
+        trk_gen_jump2 = trk_run2[2];
+        trk_code_near = trk_run_bits[4:2];
       end
     endcase
   end
-  wire [GB_CHIP_W:0] trk_gen_landing = {1'b0, trk_gen_index} + {8'd0, trk_gen_steps};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_gen1 <= LFSR_RST;
       trk_gen2 <= LFSR_RST;
-      trk_gen_index <= {GB_CHIP_W{1'b0}};
-      trk_window <= 3'd0;
-      trk_gen_fill <= 2'd0;
+      trk_gen_lock <= 1'b0;
     end else if (reg_srst) begin
       trk_gen1 <= reg_g1_init;
       trk_gen2 <= reg_g2_init;
-      trk_gen_index <= {GB_CHIP_W{1'b0}};
-      trk_window <= 3'd0;
-      trk_gen_fill <= 2'd0;
-    end else if (trk_gen_steps != 3'd0) begin
-      trk_window <= trk_gen_window;
-      if (!trk_gen_filled) trk_gen_fill <= trk_gen_fill + 2'd1;
-      if (trk_gen_landing == {1'b0, CODE_LEN[GB_CHIP_W-1:0]}) begin
-        trk_gen1 <= reg_g1_init;
-        trk_gen2 <= reg_g2_init;
-        trk_gen_index <= {GB_CHIP_W{1'b0}};
-      end else begin
-        trk_gen1 <= trk_gen_jump1;
-        trk_gen2 <= trk_gen_jump2;
-        trk_gen_index <= trk_gen_landing[GB_CHIP_W-1:0];
-      end
+      trk_gen_lock <= 1'b0;
+    end else begin
+      trk_gen1 <= trk_gen_jump1;
+      trk_gen2 <= trk_gen_jump2;
+      if (trk_swap) trk_gen_lock <= 1'b1;
     end
   end
 
   // Code bits of the chips that start at the next edge
-  wire trk_next_after = trk_gen_sync && trk_carry[0];
-  wire trk_code_plus = trk_next_after ? trk_run_bits[0] : trk_window[2];
-  wire trk_code_here = trk_next_after ? trk_window[2] : trk_window[1];
-  wire trk_code_minus = trk_next_after ? trk_window[1] : trk_window[0];
-  wire trk_early_bit = trk_gen_sync & (trk_early_carry_next ? trk_code_plus : trk_code_here);
-  wire trk_prompt_bit = trk_gen_sync & trk_code_here;
-  wire trk_late_bit = trk_gen_sync & (trk_late_carry_next ? trk_code_here : trk_code_minus);
+  wire trk_code_ok = trk_gen_lock || trk_swap;
+  wire trk_early_bit = trk_code_ok & (trk_early_carry_next ? trk_code_near[2] : trk_code_near[1]);
+  wire trk_prompt_bit = trk_code_ok & trk_code_near[1];
+  wire trk_late_bit = trk_code_ok & (trk_late_carry_next ? trk_code_near[1] : trk_code_near[0]);
   wire [GB_CHIP_W-1:0] trk_early_index = trk_early_carry_next ? chip_add(
       trk_chip_next, 10'd1
   ) : trk_chip_next;
@@ -363,13 +350,9 @@ module gb_trk_code (
   assign trk_late_chip   = trk_ended[2*INFO_W+:GB_CHIP_W];
   assign trk_late_code   = trk_ended[2*INFO_W+GB_CHIP_W];
 
-  // Search code load from the second generator
-  reg [GB_LFSR_W-1:0] trk_load1;
-  reg [GB_LFSR_W-1:0] trk_load2;
-  reg [GB_CHIP_W-1:0] trk_load_index;
+  // Replay generator for the search's loads and the slew alignment
   reg [GB_CHIP_W-1:0] trk_load_start;
   reg trk_load_seek;
-  reg [LOAD_W-1:0] trk_load_left;
   reg trk_code_valid_q;
   reg trk_code_bit_q;
   reg [GB_LFSR_W-1:0] trk_seek1[0:FAST_STEPS];
@@ -381,12 +364,50 @@ module gb_trk_code (
     for (step = 0; step < FAST_STEPS; step = step + 1) begin
       trk_seek1[step+1] = lfsr_step(trk_seek1[step], reg_g1_taps);
       trk_seek2[step+1] = lfsr_step(trk_seek2[step], reg_g2_taps);
+      if (trk_load_index == LAST_CHIP - step[GB_CHIP_W-1:0]) begin
+        trk_seek1[step+1] = reg_g1_init;
+        trk_seek2[step+1] = reg_g2_init;
+      end
     end
   end
 
+  // Alignment goal, one chip behind the slewed prompt index
+  wire [SLEW_W:0] trk_slew_less = {trk_slew_chips_q[SLEW_W-1], trk_slew_chips_q} - 12'd1;
+  reg [GB_CHIP_W-1:0] trk_slew_offset;
+
+  always @(*) begin
+    if (!trk_slew_less[SLEW_W]) trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0];
+    else if ($signed(trk_slew_less) >= -12'sd1023)
+      trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
+    else trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0] + CODE_LEN2[GB_CHIP_W-1:0];
+  end
+
+  wire [GB_CHIP_W-1:0] trk_align_goal = chip_add(trk_chip, trk_slew_offset);
+  wire [GB_CHIP_W-1:0] trk_align_gap = chip_add(
+      trk_align_goal, CODE_LEN[GB_CHIP_W-1:0] - trk_load_index
+  );
+
+  // Steps this cycle, never more than FAST_STEPS
+  // Once the gap is closed the alignment follows the NCO's carry, which is
+  // at most 1 while a slew is pending.
   wire [GB_CHIP_W-1:0] trk_load_gap = trk_load_start - trk_load_index;
-  wire [2:0] trk_load_steps = (trk_load_gap < 10'd4) ? trk_load_gap[2:0] : 3'd4;
-  wire trk_load_output = !trk_load_seek && (trk_load_left != {LOAD_W{1'b0}});
+  reg [2:0] trk_load_steps;
+
+  always @(*) begin
+    if (trk_align) begin
+      if (trk_align_gap > 10'd3) trk_load_steps = 3'd4;
+      else trk_load_steps = trk_align_gap[2:0] + {1'b0, trk_carry};
+    end else if (trk_load_gap < 10'd4) trk_load_steps = trk_load_gap[2:0];
+    else trk_load_steps = 3'd4;
+  end
+
+  wire [GB_CHIP_W:0] trk_load_landing = {1'b0, trk_load_index} + {8'd0, trk_load_steps};
+  wire [GB_CHIP_W:0] trk_load_wrapped = trk_load_landing - {1'b0, CODE_LEN[GB_CHIP_W-1:0]};
+  wire trk_load_output = !trk_load_seek && !trk_align && (trk_load_left != {LOAD_W{1'b0}});
+  wire trk_load_busy = trk_load_seek || trk_load_output;
+  wire trk_load_last = trk_load_output && (trk_load_left == {{(LOAD_W - 1) {1'b0}}, 1'b1});
+  wire trk_align_start = trk_slew_hold && !trk_load_busy;
+  wire trk_align_after = trk_load_last && (trk_slew_pend || trk_slew_hold);
   reg [GB_LFSR_W-1:0] trk_load_jump1;
   reg [GB_LFSR_W-1:0] trk_load_jump2;
 
@@ -404,13 +425,19 @@ module gb_trk_code (
         trk_load_jump1 = trk_seek1[3];
         trk_load_jump2 = trk_seek2[3];
       end
-      default: begin
+      3'd4: begin
         trk_load_jump1 = trk_seek1[FAST_STEPS];
         trk_load_jump2 = trk_seek2[FAST_STEPS];
+      end
+      default: begin
+        trk_load_jump1 = trk_load1;
+        trk_load_jump2 = trk_load2;
       end
     endcase
   end
 
+  // A reset leaves a slew of 0 chips pending, which aligns the tracking
+  // generator for the first time.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_load1 <= LFSR_RST;
@@ -418,7 +445,8 @@ module gb_trk_code (
       trk_load_index <= {GB_CHIP_W{1'b0}};
       trk_load_start <= {GB_CHIP_W{1'b0}};
       trk_load_seek <= 1'b0;
-      trk_load_left <= {LOAD_W{1'b0}};
+      trk_align <= 1'b1;
+      trk_load_left <= SLEW_DELAY;
       trk_code_valid_q <= 1'b0;
       trk_code_bit_q <= 1'b0;
     end else if (reg_srst) begin
@@ -427,7 +455,8 @@ module gb_trk_code (
       trk_load_index <= {GB_CHIP_W{1'b0}};
       trk_load_start <= {GB_CHIP_W{1'b0}};
       trk_load_seek <= 1'b0;
-      trk_load_left <= {LOAD_W{1'b0}};
+      trk_align <= 1'b1;
+      trk_load_left <= SLEW_DELAY;
       trk_code_valid_q <= 1'b0;
       trk_code_bit_q <= 1'b0;
     end else if (srch_code_req) begin
@@ -436,6 +465,7 @@ module gb_trk_code (
       trk_load_index <= {GB_CHIP_W{1'b0}};
       trk_load_start <= srch_code_start;
       trk_load_seek <= 1'b1;
+      trk_align <= 1'b0;
       trk_load_left <= LOAD_LEN;
       trk_code_valid_q <= 1'b0;
     end else if (trk_load_seek) begin
@@ -446,12 +476,33 @@ module gb_trk_code (
         trk_load2 <= trk_load_jump2;
         trk_load_index <= trk_load_index + {7'd0, trk_load_steps};
       end
+    end else if (trk_align_start) begin
+      trk_code_valid_q <= 1'b0;
+      trk_load1 <= reg_g1_init;
+      trk_load2 <= reg_g2_init;
+      trk_load_index <= {GB_CHIP_W{1'b0}};
+      trk_align <= 1'b1;
+      trk_load_left <= SLEW_DELAY;
+    end else if (trk_align) begin
+      trk_code_valid_q <= 1'b0;
+      trk_load1 <= trk_load_jump1;
+      trk_load2 <= trk_load_jump2;
+      trk_load_index <= trk_load_wrapped[GB_CHIP_W] ? trk_load_landing[GB_CHIP_W-1:0] :
+          trk_load_wrapped[GB_CHIP_W-1:0];
+      trk_load_left <= trk_load_left - 1'b1;
+      if (trk_swap) trk_align <= 1'b0;
     end else begin
       trk_code_valid_q <= trk_load_output;
       if (trk_load_output) begin
         trk_code_bit_q <= trk_load1[GB_LFSR_W-1] ^ trk_load2[GB_LFSR_W-1];
         trk_load_left  <= trk_load_left - 1'b1;
-        if (trk_load_index == LAST_CHIP) begin
+        if (trk_align_after) begin
+          trk_load1 <= reg_g1_init;
+          trk_load2 <= reg_g2_init;
+          trk_load_index <= {GB_CHIP_W{1'b0}};
+          trk_align <= 1'b1;
+          trk_load_left <= SLEW_DELAY;
+        end else if (trk_load_index == LAST_CHIP) begin
           trk_load1 <= reg_g1_init;
           trk_load2 <= reg_g2_init;
           trk_load_index <= {GB_CHIP_W{1'b0}};
@@ -462,6 +513,23 @@ module gb_trk_code (
         end
       end
     end
+  end
+
+  // Pending slew
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_slew_pend <= 1'b1;
+      trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
+    end else if (reg_srst) begin
+      trk_slew_pend <= 1'b1;
+      trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
+    end else if (trk_slew_hold) begin
+      trk_slew_pend <= 1'b1;
+      trk_slew_chips_q <= seq_slew_chips;
+      trk_slew_frac_q <= seq_slew_frac;
+    end else if (trk_swap) trk_slew_pend <= 1'b0;
   end
 
   assign trk_code_valid = trk_code_valid_q;

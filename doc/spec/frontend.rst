@@ -268,7 +268,8 @@ reset). An offset taken in cycle *k* is used from the step out of cycle
 *k + 1*. The nominal ``reg_code_fcw`` is 0x0997_3333, which is
 3.069/81.92 * 2^32.
 
-In every cycle the fraction takes the rate and, in a slew cycle, the slew:
+In every cycle the fraction takes the rate and, in the cycle in which a slew
+takes effect, the slew:
 
 ``f' = f + R + (slew_frac << 24)``, carry ``k = floor(f' / 2^32)`` (0 .. 2)
 
@@ -276,9 +277,10 @@ In every cycle the fraction takes the rate and, in a slew cycle, the slew:
 
 ``(n, E) = (t mod 1023, E + floor(t / 1023))``, ``f = f' mod 2^32``
 
-where a slew is ``seq_slew_valid`` high, with ``seq_slew_chips`` signed
-(-1,024 .. 1,023) and ``seq_slew_frac`` in 1/256 chip. Outside a slew cycle
-both are 0. A positive slew moves the local code ahead, so it reaches a given
+where ``slew_chips`` is signed (-1,024 .. 1,023) and ``slew_frac`` is in
+1/256 chip. They come from ``seq_slew_chips`` and ``seq_slew_frac``, either in
+the request cycle or later (see Slews below), and in every other cycle both
+are 0. A positive slew moves the local code ahead, so it reaches a given
 chip earlier. The epoch count wraps modulo 2^32 and counts down on a borrow.
 For example, with n = 1,020, f = 0xF000_0000 and a slew of +3 chips and
 128/256 at the nominal rate, f' = 0x1_7997_3333, so k = 1 and t = 1,024, and
@@ -331,20 +333,80 @@ chip. That chip has code index ``chip number mod 1023``, and it is despread
 with the code bit of that index. A slew that moves a chip number gives one
 strobe, however far it moves it.
 
-After a slew the tracking generator has to catch up with the new index. It
-steps forward by up to 4 chips per cycle (never past chip 1,022, where it
-reloads), starting in the cycle after the slew, until it holds the new prompt
-index plus two. A chip that starts in a slew cycle or while the generator
-catches up is despread with code bit 0. A slew of d chips forward takes
-about d/4 cycles, and a slew backward by b chips about (1023 - b)/4 cycles.
-The search never needs this generator, and in tracking there are no slews.
-After a reset the generator starts from the initial states at chip 0 and has
-to go once round the code before it is aligned, so chips that start in the
-first 300 cycles are despread with code bit 0 as well. A soft reset loads
-``reg_g1_init`` and ``reg_g2_init``, and a hard reset loads all ones. Taps and
-initial states should be changed only while the channel is held in soft
-reset, because the running generator takes new initial states only at its
-next reload.
+The tracking generator holds the code at index n - 1 and looks up to four
+chips ahead of it, so it serves every step of the NCO in one cycle, up to the
+two chips of a carry with a slew fraction. A slew of whole chips needs more
+time, which the next section describes.
+
+Slews
+~~~~~
+
+A slew request is a cycle with ``seq_slew_valid`` high. A request of 0 chips
+takes effect in its own cycle when no slew is pending, so the fractional slews
+that the search makes between its passes move the NCO at once, as the search
+expects. Every other request becomes the pending slew, and its chips and
+fraction are held until it takes effect, exactly 352 cycles after its
+alignment starts. Until then the NCO runs on without it.
+
+While a slew is pending, the replay generator (the one that serves the
+search's code loads) is loaded with the initial states and stepped, up to 4
+chips a cycle, until it holds code index ``(n + slew_chips - 1) mod 1023``
+for the NCO's current n, and it then follows the NCO's carries. In the cycle
+in which the slew takes effect the tracking generator takes over the replay
+generator's state, so every chip is despread with its own code bit, before
+the slew and after it. From index 0 the replay generator needs at most 341
+cycles at any rate, which 352 covers with some margin.
+
+The alignment starts at the end of one cycle *a*, and the slew takes effect
+in cycle *a + 352*:
+
+* Normally *a* is the request cycle.
+* A code load holds the replay generator from its ``srch_code_req`` cycle to
+  the cycle before its last ``trk_code_valid``. A request in that time waits,
+  and *a* is the last cycle of the load's hold.
+* A ``srch_code_req`` in cycles *a + 1* to *a + 351* breaks the alignment
+  off. The load runs as usual, the slew stays pending, and *a* becomes the
+  last cycle of that load's hold. A ``srch_code_req`` in cycle *a* is the
+  case above, and one in cycle *a + 352* leaves the slew alone.
+
+For example, a request of +401 chips in cycle 1,000 with no load running takes
+effect in cycle 1,352. If n is 880 in that cycle with a carry of 0, the NCO
+moves to chip 258 and the strobes of the new chips come in cycle 1,353.
+
+A request while a slew is pending replaces the pending slew and starts a new
+alignment. In the cycle in which the pending slew takes effect, that slew is
+still applied, and the request becomes the next pending slew. The sequencer
+never sends a slew while one is pending, and the checker flags it. The only
+place where it is expected is right after a reset, as described below.
+
+Because a slew is an offset, the delay changes nothing in the phase that the
+handoff leaves behind. The sequencer sends ``seq_slew_chips = d`` one cycle
+after ``srch_done`` (or ``weak_done``), with d taken against
+``trk_code_chip`` of the done cycle, and the slew takes effect 352 cycles
+later. From then on the prompt phase is the target plus the chips that the
+NCO's rate has carried it since the done cycle, the same as with an immediate
+slew. The search's code load always ends before its first pass, so nothing
+holds the replay generator at a handoff, and the weak search never uses it.
+The loop becomes active when PULL_IN is entered, so its first dumps hold about
+13 chips (352 cycles at the nominal rate) despread at the phase before the
+handoff. They carry noise and no correlation peak, so they only add a little
+noise to the first loop interval.
+
+A hard or soft reset leaves a slew of 0 chips and fraction 0 pending, with
+*a* the last cycle of the reset, so it takes effect in cycle 351 when the
+first cycle out of reset is cycle 0. Its only purpose is to align the tracking
+generator, and until then the generator holds no valid state. Chips that
+start in cycles 0 to 351 (or later, if a code load or a slew request comes in
+that time) are despread with code bit 0. We keep this because those chips
+never matter: the loops use dumps only once the channel is in PULL_IN, which
+comes after a frequency acquisition and a search, thousands of chips after
+the reset. A slew request in this time replaces the reset's slew, which is
+the intended use of a replacement.
+
+A soft reset loads ``reg_g1_init`` and ``reg_g2_init`` into both generators,
+and a hard reset loads all ones. Taps and initial states should be changed
+only while the channel is held in soft reset, because the generators take new
+initial states only at their next reload.
 
 Chip codes and despreading
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,7 +455,8 @@ Local code for the search
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A pulse of ``srch_code_req`` with ``srch_code_start`` = S starts a code load
-from a second generator, so tracking is never touched. The second generator
+from the replay generator, so tracking is never touched. A load takes the
+replay generator from a pending slew's alignment, as described under Slews. The second generator
 is loaded with the initial states and stepped forward S chips, 4 per cycle,
 and then ``trk_code_valid`` is high for exactly 256 consecutive cycles with
 ``trk_code_bit`` carrying code bits S, S+1, .. S+255, wrapping after 1,022.
@@ -416,7 +479,10 @@ The bound checkers also flag a Doppler word write from a unit that is not the
 owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
 request while the previous dump still waits for its late chip, a search code
 load that is broken off or starts late, a chip dump that does not follow its
-strobe by four cycles, and a gain change inside an AGC window.
+strobe by four cycles, a gain change inside an AGC window, a slew request
+while a slew is pending (outside the time after a reset), a pending slew with
+the replay generator neither aligning nor loading, and a replay generator
+that is not at its index when its slew takes effect.
 
 Logic size
 ~~~~~~~~~~
@@ -424,11 +490,17 @@ Logic size
 Per channel, the DDC has two 10 by 10 signed multipliers (the mixer) and two
 copies of the 256-entry, 9-bit quarter-wave table (4,608 bits of constant
 logic). The CIC and half-band use adders only, and the half-band computes one
-tap per cycle with shift-and-add constants. The AGC has no multiplier: it
+tap per cycle with shift-and-add constants. It takes its tap from the CIC's
+decimation count, so its only state besides the sums is one flag that holds it
+off until the first odd CIC output after a reset. The AGC has no multiplier: it
 compares each dump with seven multiples of the step (42 comparators of 17
 bits). The tracking channel has one 5 by 32 multiplier for δ, which only
-changes with the registers, and two generators that step up to four chips per
-cycle.
+changes with the registers, a tracking generator that steps up to two chips
+per cycle and reads four ahead, and a replay generator that steps up to four
+chips per cycle for the search's loads and the slews. The slew alignment
+reuses the replay generator's index and bit counter and adds the 19-bit
+pending slew and three flags, and the tracking generator keeps no index of
+its own, because it always sits one chip behind the NCO.
 
 
 Phase outputs and their latency
@@ -506,7 +578,9 @@ would keep an upset, so they are protected:
   every time it passes chip 1,022, so a flipped LFSR bit gives wrong code
   bits for at most the rest of that code period.
 * The search's replay generator is loaded from the initial states at every
-  ``srch_code_req``, so a flipped bit spoils at most the load in progress.
+  ``srch_code_req`` and at the start of every slew alignment, so a flipped
+  bit spoils at most the load in progress, or, through the slew, the rest of
+  the tracking generator's code period.
 
 Synthesis would merge identical copies, so the copies have their own
 registers, and the synthesis script keeps them by name. Fault-injection tests

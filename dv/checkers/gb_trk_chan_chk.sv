@@ -15,7 +15,16 @@ module gb_trk_chan_chk (
     input logic trk_code_valid,
     input logic [9:0] trk_code_chip,
     input logic [9:0] trk_chip_index,
-    input logic [9:0] trk_gen_index
+    input logic [9:0] trk_gen_index,
+    input logic seq_slew_valid,
+    input logic [10:0] seq_slew_chips,
+    input logic trk_slew_pend,
+    input logic [10:0] trk_slew_chips_q,
+    input logic trk_swap,
+    input logic trk_align,
+    input logic trk_load_seek,
+    input logic [8:0] trk_load_left,
+    input logic [9:0] trk_load_index
 );
 
   localparam int CODE_LEN = 1023;
@@ -40,7 +49,8 @@ module gb_trk_chan_chk (
   // Indices stay in the code
   index_in_code :
   assert property (@(posedge clk) disable iff (!active)
-      trk_code_chip < CODE_LEN && trk_chip_index < CODE_LEN && trk_gen_index < CODE_LEN)
+      trk_code_chip < CODE_LEN && trk_chip_index < CODE_LEN && trk_gen_index < CODE_LEN &&
+      trk_load_index < CODE_LEN)
   else $error("chip index outside the code");
 
   // A dump waiting for its late chip is never overtaken
@@ -83,6 +93,34 @@ module gb_trk_chan_chk (
   assert property (@(posedge clk) disable iff (!active) trk_code_valid |-> load_open)
   else $error("search code bit outside a load");
 
+  // Slews wait for the replay generator
+  logic slew_asked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slew_asked <= 1'b0;
+    else if (reg_srst) slew_asked <= 1'b0;
+    else if (seq_slew_valid && (seq_slew_chips != 11'd0 || trk_slew_pend)) slew_asked <= 1'b1;
+    else if (trk_swap) slew_asked <= 1'b0;
+  end
+
+  one_slew_pending :
+  assert property (@(posedge clk) disable iff (!active) seq_slew_valid |-> !slew_asked)
+  else $error("slew request while another slew is pending");
+
+  pending_slew_aligns :
+  assert property (@(posedge clk) disable iff (!active)
+      trk_slew_pend |-> trk_align || trk_load_seek || trk_load_left != 9'd0)
+  else $error("pending slew with the replay generator idle");
+
+  function automatic int slew_goal(logic [9:0] chip, logic [10:0] chips);
+    return ((int'(chip) + int'($signed(chips)) - 1) % CODE_LEN + 2 * CODE_LEN) % CODE_LEN;
+  endfunction
+
+  aligned_at_slew :
+  assert property (@(posedge clk) disable iff (!active)
+      trk_swap |-> int'(trk_load_index) == slew_goal(trk_code_chip, trk_slew_chips_q))
+  else $error("replay generator not at the slew's index when the slew takes effect");
+
 endmodule
 
 bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
@@ -101,5 +139,14 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .trk_code_valid(trk_code_valid),
     .trk_code_chip(trk_code_chip),
     .trk_chip_index(trk_chip_index),
-    .trk_gen_index(u_code.trk_gen_index)
+    .trk_gen_index(u_code.trk_gen_index),
+    .seq_slew_valid(seq_slew_valid),
+    .seq_slew_chips(seq_slew_chips),
+    .trk_slew_pend(u_code.trk_slew_pend),
+    .trk_slew_chips_q(u_code.trk_slew_chips_q),
+    .trk_swap(u_code.trk_swap),
+    .trk_align(u_code.trk_align),
+    .trk_load_seek(u_code.trk_load_seek),
+    .trk_load_left(u_code.trk_load_left),
+    .trk_load_index(u_code.trk_load_index)
 );

@@ -64,6 +64,8 @@ module gb_trk_code_probe (
     input logic seq_slew_valid,
     input logic [10:0] seq_slew_chips,
     input logic [7:0] seq_slew_frac,
+    input logic srch_code_req,
+    input logic trk_code_valid,
     input logic [9:0] trk_code_chip,
     input logic [31:0] trk_code_frac,
     input logic [31:0] trk_code_epoch
@@ -76,6 +78,18 @@ module gb_trk_code_probe (
   logic [31:0] next_frac;
   logic [31:0] next_epoch;
   bit predicted = 1'b0;
+
+  // Slew timing: a slew waits SLEW_ALIGN cycles for the replay generator, or
+  // longer while a search code load holds it. A reset leaves a slew of 0 pending.
+  localparam int SLEW_ALIGN = 352;
+  localparam int LOAD_BITS = 256;
+  longint since_reset = 0;
+  bit pending = 1'b0;
+  int pending_chips = 0;
+  int pending_frac = 0;
+  longint due = 0;
+  bit holding = 1'b0;
+  int load_bits = 0;
 
   initial begin
     id = code_probes;
@@ -93,11 +107,19 @@ module gb_trk_code_probe (
     if (!rst_n || reg_srst) begin
       predicted = 1'b0;
       offset_used = '0;
+      since_reset = 0;
+      pending = 1'b1;
+      pending_chips = 0;
+      pending_frac = 0;
+      due = SLEW_ALIGN - 1;
+      holding = 1'b0;
     end else begin
       logic [33:0] sum;
       int t;
       int carry;
       int slew_chips;
+      int slew_frac;
+      bit apply;
 
       if (predicted) begin
         nco_checked[id]++;
@@ -109,9 +131,43 @@ module gb_trk_code_probe (
         end
       end
 
-      slew_chips = seq_slew_valid ? int'($signed(seq_slew_chips)) : 0;
+      // the slew that takes effect in this cycle
+      if (trk_code_valid === 1'b1 && holding) begin
+        load_bits++;
+        if (load_bits == LOAD_BITS) begin
+          holding = 1'b0;
+          if (pending && due < 0) due = since_reset - 1 + SLEW_ALIGN;
+        end
+      end
+      if (srch_code_req === 1'b1) begin
+        holding = 1'b1;
+        load_bits = 0;
+        if (pending && due != since_reset) due = -1;
+      end
+      apply = 1'b0;
+      slew_chips = 0;
+      slew_frac = 0;
+      if (pending && due == since_reset) begin
+        apply = 1'b1;
+        slew_chips = pending_chips;
+        slew_frac = pending_frac;
+        pending = 1'b0;
+      end
+      if (seq_slew_valid === 1'b1) begin
+        if (!apply && !pending && seq_slew_chips == 11'd0) begin
+          apply = 1'b1;
+          slew_frac = int'(seq_slew_frac);
+        end else begin
+          pending = 1'b1;
+          pending_chips = int'($signed(seq_slew_chips));
+          pending_frac = int'(seq_slew_frac);
+          due = holding ? -1 : since_reset + SLEW_ALIGN;
+        end
+      end
+      since_reset++;
+
       sum = 34'(trk_code_frac) + 34'(32'(reg_code_fcw + offset_used)) +
-            (seq_slew_valid ? 34'(seq_slew_frac) << 24 : 34'd0);
+            (apply ? 34'(slew_frac) << 24 : 34'd0);
       carry = int'(sum[33:32]);
       t = int'(trk_code_chip) + carry + slew_chips;
       next_frac = sum[31:0];
@@ -285,6 +341,8 @@ bind gb_trk_chan gb_trk_code_probe u_trk_code_probe (
     .seq_slew_valid(seq_slew_valid),
     .seq_slew_chips(seq_slew_chips),
     .seq_slew_frac(seq_slew_frac),
+    .srch_code_req(srch_code_req),
+    .trk_code_valid(trk_code_valid),
     .trk_code_chip(trk_code_chip),
     .trk_code_frac(trk_code_frac),
     .trk_code_epoch(trk_code_epoch)

@@ -1,5 +1,5 @@
-// Tracking channel against the model's code NCO and Gold code, with the
-// despreading and dump rules of the specification written out here
+// Tracking channel against the model's code NCO, slew timing and Gold code,
+// with the despreading and dump rules of the specification written out here
 module tb_trk_chan;
 
   import "DPI-C" function void trk_model_init(
@@ -8,11 +8,17 @@ module tb_trk_chan;
   );
   import "DPI-C" function void trk_model_set_offset(input int offset);
   import "DPI-C" function void trk_model_set_spacing(input int spacing);
-  import "DPI-C" function void trk_model_step(
+  import "DPI-C" function int trk_model_cycle(
+    input int cycle,
     input int slew_valid,
     input int slew_chips,
-    input int slew_frac
+    input int slew_frac,
+    input int load_req
   );
+  import "DPI-C" function void trk_model_load_end(input int cycle);
+  import "DPI-C" function int trk_model_pending();
+  import "DPI-C" function int trk_model_ready();
+  import "DPI-C" function int trk_model_wraps_in(input int cycles);
   import "DPI-C" function int trk_model_strobe(input int grid);
   import "DPI-C" function int trk_model_chip();
   import "DPI-C" function int trk_model_frac();
@@ -30,6 +36,8 @@ module tb_trk_chan;
   localparam int SETTLE = 320;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
   localparam int LEN = 1023;
+  localparam int SLEW_ALIGN = 352;
+  localparam int AFTER_SLEW = 1500;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -173,6 +181,16 @@ module tb_trk_chan;
   bit wrap_slew_due = 0;
   int wrap_slews = 0;
 
+  // Directed requests for the next cycle, and the dumps checked after each slew
+  bit next_slew = 0;
+  int next_chips, next_frac;
+  bit next_load = 0;
+  bit quiet = 0;
+  int last_effect = -AFTER_SLEW - 1;
+  int dumps_after_slew = 0;
+  int directed = 0;
+  int directed_short = 0;
+
   // Search code loads
   int load_start = -1;
   int load_got = 0;
@@ -232,7 +250,8 @@ module tb_trk_chan;
     load_start = -1;
     cycle = 0;
     last_epoch = 0;
-    unknown_until = SETTLE;
+    unknown_until = 0;
+    last_effect = -AFTER_SLEW - 1;
     trk_model_init(int'(reg_code_fcw), int'(reg_spacing));
     offset_word = '0;
   endtask
@@ -285,6 +304,7 @@ module tb_trk_chan;
       dump_checks++;
       if (dump_exp[0].known && dump_exp[1].known && dump_exp[2].known) begin
         dump_values++;
+        if (cycle - last_effect <= AFTER_SLEW) dumps_after_slew++;
         if ($signed(
                 trk_early_i
             ) !== dump_exp[0].i || $signed(
@@ -321,6 +341,7 @@ module tb_trk_chan;
         load_bits.push_back(int'(trk_code_bit));
         load_got++;
         load_checks++;
+        if (load_got == 256) trk_model_load_end(cycle);
       end
     end
   endtask
@@ -344,7 +365,7 @@ module tb_trk_chan;
         a.chip = current[g];
         arrivals.push_back(a);
         current[g].index = (g == 0) ? early_index : (g == 1 ? n : late_index);
-        current[g].code  = trk_model_code_bit(current[g].index);
+        current[g].code  = trk_model_ready() ? trk_model_code_bit(current[g].index) : 0;
         current[g].known = known;
       end
     end
@@ -467,21 +488,29 @@ module tb_trk_chan;
     srch_code_req = 1'b0;
     slew_chips = 0;
     slew_frac = 0;
-    if (allow_slew && $urandom_range(0, 599) == 0) begin
+    if (allow_slew && !quiet && !trk_model_pending() && $urandom_range(0, 599) == 0) begin
       seq_slew_valid = 1'b1;
       slew_chips = $urandom_range(0, 3) == 0 ? int'($urandom_range(0, 2047)) - 1024 :
           int'($urandom_range(0, 4)) - 2;
       slew_frac = $urandom_range(0, 255);
       seq_slew_chips = 11'(slew_chips);
       seq_slew_frac = 8'(slew_frac);
-      unknown_until = cycle + SETTLE;
     end
-    if ($urandom_range(0, 999) == 0) begin
+    if (next_slew) begin
+      next_slew = 0;
+      seq_slew_valid = 1'b1;
+      slew_chips = next_chips;
+      slew_frac = next_frac;
+      seq_slew_chips = 11'(slew_chips);
+      seq_slew_frac = 8'(slew_frac);
+    end
+    if (!quiet && $urandom_range(0, 999) == 0) begin
       loop_code_valid = 1'b1;
       loop_code_offset = $urandom_range(0, 2) == 0 ? $urandom() % 32'h0040_0000 :
           32'(-int'($urandom_range(0, 1000000)));
     end
-    if ($urandom_range(0, 2999) == 0) begin
+    if (next_load || (!quiet && $urandom_range(0, 2999) == 0)) begin
+      next_load = 0;
       srch_code_req   = 1'b1;
       srch_code_start = 10'($urandom_range(0, LEN - 1));
       if (load_start >= 0 && load_got != 256 && load_got != 0) begin
@@ -500,7 +529,6 @@ module tb_trk_chan;
       slew_frac = 0;
       seq_slew_chips = 11'(slew_chips);
       seq_slew_frac = 8'(slew_frac);
-      unknown_until = cycle + SETTLE;
       wrap_slews++;
     end
 
@@ -520,7 +548,8 @@ module tb_trk_chan;
       end
     end
 
-    trk_model_step(int'(seq_slew_valid), slew_chips, slew_frac);
+    if (trk_model_cycle(cycle, int'(seq_slew_valid), slew_chips, slew_frac, int'(srch_code_req)) != 0)
+      last_effect = cycle;
     if (loop_code_valid) begin
       offset_word = loop_code_offset;
     end
@@ -532,6 +561,61 @@ module tb_trk_chan;
 
   task automatic run(int count, bit allow_slew);
     repeat (count) step(allow_slew);
+  endtask
+
+  // One slew with none pending, then its effect and the dumps after it. A
+  // load request goes load_after cycles after the slew request, or first
+  // when load_after is negative.
+  task automatic directed_slew(int chips, int frac, int load_after = -SLEW_ALIGN - 1);
+    int start_count;
+    int requested;
+    bit plain;
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    if (load_after < 0 && load_after > -SLEW_ALIGN) begin
+      next_load = 1;
+      run(-load_after, 0);
+    end
+    next_slew  = 1;
+    next_chips = chips;
+    next_frac  = frac;
+    next_load  = load_after == 0;
+    requested  = cycle;
+    step(0);
+    if (load_after > 0) begin
+      run(load_after - 1, 0);
+      next_load = 1;
+    end
+    while (trk_model_pending()) step(0);
+    quiet = 0;
+    plain = load_after <= -SLEW_ALIGN || load_after >= SLEW_ALIGN;
+    if (plain && last_effect != requested + (chips == 0 ? 0 : SLEW_ALIGN)) begin
+      $error("slew of %0d chips requested in cycle %0d took effect in cycle %0d", chips, requested, last_effect);
+      errors++;
+    end
+    start_count = dumps_after_slew;
+    run(AFTER_SLEW, 0);
+    directed++;
+    if (dumps_after_slew - start_count < 2) begin
+      $error("slew of %0d chips and %0d/256: %0d dumps checked after it", chips, frac,
+             dumps_after_slew - start_count);
+      directed_short++;
+    end
+  endtask
+
+  // whole-chip slews both ways, with and without a fraction, and fractional ones
+  task automatic directed_set();
+    int sizes[5] = '{1, 37, 300, 511, 1023};
+    foreach (sizes[i]) begin
+      directed_slew(sizes[i], 0);
+      directed_slew(-sizes[i], 0);
+      directed_slew(sizes[i], (83 * i + 19) % 256);
+      directed_slew(-sizes[i], (83 * i + 141) % 256);
+    end
+    directed_slew(-1024, 255);
+    directed_slew(0, 1);
+    directed_slew(0, 128);
+    directed_slew(0, 255);
   endtask
 
   // Gold code properties from the model's generator, taken from full loads
@@ -558,12 +642,43 @@ module tb_trk_chan;
     // the grid spacing reaches the crossing logic one cycle after reset
     strobe_skip = 3;
 
-    // steady tracking with symbol boundaries
+    // A fractional slew inside the alignment after the reset waits like a
+    // whole-chip one, because the reset's slew is pending.
     boundaries_on = 1;
-    run(30000, 0);
+    run(50, 0);
+    next_slew  = 1;
+    next_chips = 0;
+    next_frac  = 100;
+    step(0);
+    if (trk_model_pending() == 0) begin
+      $error("the fractional slew after the reset was not held");
+      errors++;
+    end
 
-    // dump length as well, then slews
+    // steady tracking with symbol boundaries, then slews with dumps at the
+    // boundaries as in TRACK
+    run(30000, 0);
+    directed_set();
+
+    // slews with counted dumps and no boundaries yet, as early in PULL_IN.
+    // The count dumps start while boundaries still clear the chip count,
+    // because a count already past the new length gives no dump.
     reg_dump_len = 10'd5;
+    run(2000, 0);
+    boundaries_on = 0;
+    run(3000, 0);
+    directed_set();
+
+    // slews against code loads: a load first, in the request cycle, breaking
+    // the alignment off, and in the cycle in which the slew takes effect
+    directed_slew(300, 40, -50);
+    directed_slew(-37, 0, 0);
+    directed_slew(511, 200, 100);
+    directed_slew(-300, 7, SLEW_ALIGN - 1);
+    directed_slew(37, 99, SLEW_ALIGN);
+
+    // dump length and boundaries together, then random slews and loads
+    boundaries_on = 1;
     sf = 17;
     run(20000, 0);
     run(40000, 1);
@@ -582,13 +697,22 @@ module tb_trk_chan;
     run(15000, 1);
 
     // A slew of +1,023 chips in the cycle that carries out of chip 1,022 is
-    // the one step that moves the index past two code lengths.
+    // the one step that moves the index past two code lengths. It is
+    // requested one alignment ahead, with no offset change or load meanwhile.
+    while (trk_model_pending()) step(0);
+    quiet = 1;
     repeat (60000) begin
-      if (wrap_slews == 0 && trk_model_chip() == 1022 &&
-          longint'(unsigned'(trk_model_frac())) + longint'(32'(reg_code_fcw + offset_word)) >=
-          64'h1_0000_0000)
+      int epoch_now = trk_model_epoch();
+      if (wrap_slews == 0 && !trk_model_pending() && trk_model_wraps_in(SLEW_ALIGN) != 0)
         wrap_slew_due = 1;
       step(0);
+      if (wrap_slews != 0 && quiet && !trk_model_pending()) begin
+        quiet = 0;
+        if (trk_model_epoch() - epoch_now != 2) begin
+          $error("the slew at the code wrap missed the carry out of chip 1,022");
+          errors++;
+        end
+      end
     end
     if (wrap_slews != 1) begin
       $error("the slew at the code wrap was not applied");
@@ -611,11 +735,19 @@ module tb_trk_chan;
     clear_model();
     strobe_skip = 3;
     sf = 12;
+
+    // a slew inside the alignment after the reset replaces the reset's own
+    run(100, 0);
+    next_slew  = 1;
+    next_chips = -300;
+    next_frac  = 60;
     run(30000, 0);
 
-    $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d",
-             strobe_checks, desp_checks, dump_checks, dump_values, load_checks, wraps);
-    if (errors == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
+    $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d", strobe_checks,
+             desp_checks, dump_checks, dump_values, load_checks, wraps);
+    $display("%0d directed slews, %0d dumps checked within %0d cycles after a slew", directed, dumps_after_slew,
+             AFTER_SLEW);
+    if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
