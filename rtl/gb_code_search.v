@@ -1,8 +1,9 @@
 // Shared N-segment code search. One channel's job runs at a time: load 256
 // code chips, then passes of 1,279 chips, each scanning 1,023 hypotheses and
-// verifying the first crossing on later code periods, with a 1/K chip slew
-// between passes. The correlator and chain produce R_N per chip; this level
-// keeps the job, the normalizer, the peak and the verification count.
+// verifying the largest crossing of the scan on later code periods, with a
+// 1/K chip slew between passes. The correlator and chain produce R_N per
+// chip; this level keeps the job, the normalizer, the peak and the
+// verification count.
 module gb_code_search #(
     parameter NCH = 2
 ) (
@@ -261,7 +262,6 @@ module gb_code_search #(
   reg [PROD_W-1:0] srch_pb_x3;
   reg srch_hit_x3;
 
-  reg srch_ref_valid;
   reg [RN_W-1:0] srch_ref_rn;
   reg [A2_W-1:0] srch_ref_a2;
   reg [P_W-1:0] srch_ref_p;
@@ -324,15 +324,23 @@ module gb_code_search #(
   reg [3:0] srch_dwells_left;
   reg [P_W-1:0] srch_end_p;
   reg srch_end_found;
-  reg [1:0] srch_end_e;
+  reg [CHIP_W-1:0] srch_end_e;
   reg [7:0] srch_pass_count;
   reg [RN_W-1:0] srch_peak;
 
   wire srch_hyp = srch_valid_x3 && (srch_state == ST_PASS) && (srch_phase != PH_END) &&
                   (srch_p_x3 >= FIRST_HYP);
-  // the candidate is at most two chips behind
+
+  // A strong signal also crosses theta at sidelobes of the code piece, and
+  // they repeat on every code period, so the whole scan runs and the largest
+  // crossing is verified. PH_CAND marks a scan that holds a candidate.
+  wire srch_take = srch_hit_x3 && ((srch_phase == PH_SCAN) || srch_better_x3);
+  wire srch_any = srch_hit_x3 || (srch_phase == PH_CAND);
+  wire [P_W-1:0] srch_best_p = srch_take ? srch_p_x3 : srch_ref_p;
+  wire [RN_W-1:0] srch_best_rn = srch_take ? srch_rn_x3 : srch_ref_rn;
+  // the candidate lies within the scan, so the gap is below 1,023
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [P_W-1:0] srch_cand_gap = srch_p_x3 - srch_ref_p;
+  wire [P_W-1:0] srch_best_gap = LAST_SCAN - srch_best_p;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] srch_cross_next = {1'b0, srch_crossings} + {4'd0, srch_hit_x3};
   wire [3:0] srch_left_next = srch_dwells_left - 4'd1;
@@ -352,8 +360,10 @@ module gb_code_search #(
   wire srch_slew_now = srch_end_strobe && !srch_end_found && !srch_last_pass &&
                        (srch_cfg_klog2 != 2'd0);
 
-  wire [10:0] srch_target_sum = {1'b0, srch_cfg_start} + TARGET_LEAD + {9'd0, srch_end_e};
-  // one subtraction brings the sum below 1,023
+  // target chip, each sum brought below 1,023 by one subtraction
+  wire [10:0] srch_lead_sum = TARGET_LEAD + {1'b0, srch_end_e};
+  wire [10:0] srch_lead = (srch_lead_sum >= CODE_LEN) ? srch_lead_sum - CODE_LEN : srch_lead_sum;
+  wire [10:0] srch_target_sum = {1'b0, srch_cfg_start} + srch_lead;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] srch_target_wrap = (srch_target_sum >= CODE_LEN) ? srch_target_sum - CODE_LEN :
                                  srch_target_sum;
@@ -384,7 +394,6 @@ module gb_code_search #(
       srch_chip_no <= {P_W{1'b0}};
       srch_phase <= PH_SCAN;
       srch_pass_count <= 8'd0;
-      srch_ref_valid <= 1'b0;
       srch_ref_rn <= {RN_W{1'b0}};
       srch_ref_a2 <= {A2_W{1'b0}};
       srch_ref_p <= {P_W{1'b0}};
@@ -393,7 +402,7 @@ module gb_code_search #(
       srch_dwells_left <= 4'd0;
       srch_end_p <= {P_W{1'b0}};
       srch_end_found <= 1'b0;
-      srch_end_e <= 2'd0;
+      srch_end_e <= {CHIP_W{1'b0}};
       srch_peak <= {RN_W{1'b0}};
       srch_code_req_r <= 1'b0;
       srch_obs_valid_r <= 1'b0;
@@ -443,7 +452,6 @@ module gb_code_search #(
             if (srch_pass_start) begin
               srch_chip_no <= {{(P_W - 1) {1'b0}}, 1'b1};
               srch_phase <= PH_SCAN;
-              srch_ref_valid <= 1'b0;
               if (srch_no_pass) begin
                 srch_state <= ST_GAP;
                 srch_busy  <= 1'b0;
@@ -478,48 +486,26 @@ module gb_code_search #(
           srch_obs_amag_r <= srch_a_x3;
           srch_obs_hit_r <= srch_hit_x3;
           case (srch_phase)
-            PH_SCAN: begin
-              if (srch_hit_x3) begin
+            PH_SCAN, PH_CAND: begin
+              if (srch_take) begin
                 srch_phase <= PH_CAND;
-                if (!srch_ref_valid || srch_better_x3) begin
-                  srch_ref_valid <= 1'b1;
-                  srch_ref_rn <= srch_rn_x3;
-                  srch_ref_a2 <= srch_a2_x3;
-                  srch_ref_p <= srch_p_x3;
-                end
-              end else begin
-                srch_ref_valid <= 1'b1;
                 srch_ref_rn <= srch_rn_x3;
                 srch_ref_a2 <= srch_a2_x3;
                 srch_ref_p <= srch_p_x3;
-                if (srch_p_x3 == LAST_SCAN) begin
+              end
+              if (srch_p_x3 == LAST_SCAN) begin
+                if (srch_any) srch_peak <= srch_best_rn;
+                srch_verify_p <= srch_best_p + CODE_PERIOD;
+                srch_crossings <= 4'd0;
+                srch_dwells_left <= srch_cfg_dwells;
+                if (!srch_any || srch_accept_now || srch_reject_now) begin
                   srch_phase <= PH_END;
                   srch_end_p <= srch_p_x3 + 15'd2;
-                  srch_end_found <= 1'b0;
-                  srch_end_e <= 2'd0;
+                  srch_end_found <= srch_any && srch_accept_now;
+                  srch_end_e <= srch_best_gap[CHIP_W-1:0];
+                end else begin
+                  srch_phase <= PH_VERIFY;
                 end
-              end
-            end
-            PH_CAND: begin
-              if (srch_better_x3) begin
-                srch_ref_rn <= srch_rn_x3;
-                srch_ref_a2 <= srch_a2_x3;
-                srch_ref_p <= srch_p_x3;
-                srch_peak <= srch_rn_x3;
-                srch_verify_p <= srch_p_x3 + CODE_PERIOD;
-              end else begin
-                srch_peak <= srch_ref_rn;
-                srch_verify_p <= srch_ref_p + CODE_PERIOD;
-              end
-              srch_crossings   <= 4'd0;
-              srch_dwells_left <= srch_cfg_dwells;
-              if (srch_accept_now || srch_reject_now) begin
-                srch_phase <= PH_END;
-                srch_end_p <= srch_p_x3 + 15'd2;
-                srch_end_found <= srch_accept_now;
-                srch_end_e <= srch_better_x3 ? 2'd0 : srch_cand_gap[1:0];
-              end else begin
-                srch_phase <= PH_VERIFY;
               end
             end
             PH_VERIFY: begin
@@ -531,7 +517,7 @@ module gb_code_search #(
                   srch_phase <= PH_END;
                   srch_end_p <= srch_p_x3 + 15'd2;
                   srch_end_found <= srch_dwell_pass;
-                  srch_end_e <= 2'd0;
+                  srch_end_e <= {CHIP_W{1'b0}};
                 end
               end
             end

@@ -127,7 +127,6 @@ static void outcome(gb_srch_job_t *job, int remaining)
    action due in this chip's strobe cycle. */
 int gb_srch_job_chip(gb_srch_job_t *job, int code_i, int code_q, int index)
 {
-    int k, action = GB_SRCH_ACT_NONE;
     int t = job->chip;
     gb_srch_result_t r;
 
@@ -178,31 +177,29 @@ int gb_srch_job_chip(gb_srch_job_t *job, int code_i, int code_q, int index)
         job->obs_total++;
 
         if (job->state == GB_SRCH_SCAN) {
-            if (r.hit && t <= 1278) {
-                job->t0 = t;
+            /* largest crossing of the scan */
+            if (r.hit && (!job->have_cand ||
+                          srch_larger(r.rn, r.amag, job->cand_rn, job->cand_a))) {
+                if (!job->have_cand)
+                    job->t0 = t;
+                job->have_cand = 1;
                 job->cand = t;
                 job->cand_rn = r.rn;
                 job->cand_a = r.amag;
-                if (t > 256 && !srch_larger(r.rn, r.amag, job->prev_rn, job->prev_a)) {
-                    job->cand = t - 1;
-                    job->cand_rn = job->prev_rn;
-                    job->cand_a = job->prev_a;
+            }
+
+            /* settle at the last scan hypothesis */
+            if (t == 1278) {
+                if (job->have_cand) {
+                    job->peak_metric = job->cand_rn;
+                    job->crossings = 0;
+                    job->dwell = 0;
+                    job->state = GB_SRCH_VERIFY;
+                    outcome(job, job->dwells);
+                } else {
+                    pass_end(job, 0);
                 }
-                job->state = GB_SRCH_SETTLE;
-            } else if (t == 1278) {
-                pass_end(job, 0);
             }
-        } else if (job->state == GB_SRCH_SETTLE) {
-            if (srch_larger(r.rn, r.amag, job->cand_rn, job->cand_a)) {
-                job->cand = t;
-                job->cand_rn = r.rn;
-                job->cand_a = r.amag;
-            }
-            job->peak_metric = job->cand_rn;
-            job->crossings = 0;
-            job->dwell = 0;
-            job->state = GB_SRCH_VERIFY;
-            outcome(job, job->dwells);
         } else if (job->state == GB_SRCH_VERIFY) {
             if (t == job->cand + 1023 * (job->dwell + 1)) {
                 job->dwell++;
@@ -210,10 +207,7 @@ int gb_srch_job_chip(gb_srch_job_t *job, int code_i, int code_q, int index)
                 outcome(job, job->dwells - job->dwell);
             }
         }
-        job->prev_rn = r.rn;
-        job->prev_a = r.amag;
     }
-    (void)k;
     job->chip++;
-    return action;
+    return GB_SRCH_ACT_NONE;
 }

@@ -84,6 +84,8 @@ module tb_srch;
   int errors = 0;
   int jobs = 0;
   int obs_checked = 0;
+  int job_obs = 0;
+  int first_hit_lag = -1;     // claimed minus received code chip at the job's first hit
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -208,6 +210,8 @@ module tb_srch;
           fail($sformatf("cycle %0d: observation %0d not expected", cycle, srch_obs_index));
         end else begin
           obs_checked++;
+          job_obs++;
+          if (srch_obs_hit && first_hit_lag < 0) first_hit_lag = claim_lag(srch_obs_index);
           if (srch_obs_index !== oi[9:0] || srch_obs_rn !== orn[31:0] || srch_obs_amag !== oa[15:0] ||
               srch_obs_hit !== oh[0])
             fail($sformatf("job %0d pass %0d: obs index %0d rn %0d A %0d hit %0d, model index %0d rn %0d A %0d hit %0d",
@@ -317,6 +321,8 @@ module tb_srch;
     done_seen = 0;
     code_reqs = 0;
     slews = 0;
+    job_obs = 0;
+    first_hit_lag = -1;
     seq_srch_req[c] <= 1'b1;
     waited = 0;
     while (srch_grant[c] !== 1'b1) begin
@@ -392,6 +398,19 @@ module tb_srch;
     jobs++;
     $display("job %0d ch %0d aborted after %0d chips, errors %0d", jobs, c, after_chips, errors);
   endtask
+
+  // 0 when the hypothesis that ends on local chip index lines up with the
+  // received code, valid for whole-chip offsets until the first slew
+  function automatic int claim_lag(input int index);
+    int rx;
+    rx = (index * 256 + phase_off[served]) >>> 8;
+    return (((job_start + 255 - rx) % 1023) + 1023) % 1023;
+  endfunction
+
+  // received phase that puts a given code start's planted phase near scan chip lead
+  function automatic int offset_for(input int c, input int start, input int lead);
+    return 256 * ((((start + 244 - lead - local_chip[c]) % 1023) + 1023) % 1023);
+  endfunction
 
   // choose a code start that puts the planted phase near the start of the scan
   function automatic int start_for(input int c, input int lead);
@@ -484,7 +503,7 @@ module tb_srch;
     end
     if (found_count != 2) fail($sformatf("planted code phase found in %0d of 2 trials", found_count));
 
-    // A strong echo 700 chips ahead gives the first crossing of pass 1 near
+    // A strong echo 700 chips ahead gives the largest crossing of pass 1, near
     // chip 400. It lasts into the first dwell only, so pass 1 fails with one
     // crossing, and pass 2 must hand over the true phase, which sits near chip
     // 1,100 of pass 1. The first chip after the slew comes early.
@@ -505,6 +524,39 @@ module tb_srch;
       if (diff < -1 || diff > 1)
         fail($sformatf("echo: handoff target %0d, received chip %0d", job_result_target, truth_chip));
     end
+
+    // Noise-free 3 + 3j chips put R^ at 1.125 on the true phase, and code start
+    // 961 has sidelobes of 0.332 and 0.301 at 644 and 649 chips past it. With
+    // the true phase near chip 900 of the pass both sidelobes cross first, and they
+    // recur on every dwell, so only the largest crossing hands over correctly.
+    set_source(0, MODE_PLANT, 3.0, 0.0, offset_for(0, 961, 900), 0, 12, 0);
+    run_job(0, 5, 2, 3, 2, 1, 19661, 961, 0, 0);
+    $display("sidelobe: first crossing %0d chips off the true phase", first_hit_lag);
+    if (first_hit_lag <= 1 || first_hit_lag >= 1022)
+      fail($sformatf("sidelobe: first crossing %0d chips off the true phase, a sidelobe expected", first_hit_lag));
+    if (!job_result_found || job_result_target != truth_chip)
+      fail($sformatf("sidelobe: found %0d target %0d, received chip %0d", job_result_found, job_result_target,
+                     truth_chip));
+
+    // accept count 0 succeeds at the end of the scan, e = 1,278 - b
+    set_source(0, MODE_PLANT, 15.0, 0.0, 256 * 77, 0, 12, 0);
+    run_job(0, 5, 2, 3, 0, 1, 19661, start_for(0, 500), 0, 0);
+    if (!job_result_found || job_result_target != truth_chip)
+      fail($sformatf("accept 0: found %0d target %0d, received chip %0d", job_result_found, job_result_target,
+                     truth_chip));
+    if (job_obs != 1023) fail($sformatf("accept 0: %0d hypotheses, the scan alone expected", job_obs));
+
+    // accept count 0 still needs a crossing
+    set_source(1, MODE_RANDOM, 0.0, 0.0, 0, 0, 12, 0);
+    run_job(1, 5, 0, 3, 0, 1, 65535, 321, 0, 0);
+    if (job_result_found || job_obs != 1023)
+      fail($sformatf("accept 0 without a crossing: found %0d after %0d hypotheses", job_result_found, job_obs));
+
+    // an accept count above V fails every pass at the end of its scan
+    set_source(0, MODE_PLANT, 15.0, 0.0, 256 * 90, 0, 12, 0);
+    run_job(0, 5, 2, 2, 3, 2, 19661, start_for(0, 300), 0, 0);
+    if (job_result_found || job_obs != 2046 || slews != 1)
+      fail($sformatf("accept above V: found %0d after %0d hypotheses and %0d slews", job_result_found, job_obs, slews));
 
     $display("%0d jobs, %0d observations checked, %0d errors, %0d cycles", jobs, obs_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");

@@ -449,11 +449,10 @@ module tb_srch_norm;
       fail($sformatf("N = %0d level %0d: normalized value %0.4f, expected %0.4f", 1 << nlog2, level, got, r_hat));
     if (!peak_hit) fail($sformatf("N = %0d level %0d: aligned hypothesis below theta 0.3", 1 << nlog2, level));
     if (!job_result_found) fail($sformatf("N = %0d level %0d: code not found", 1 << nlog2, level));
-    // At N = 64 the off-peak R^ of a Gold code is near the noise-alone 0.318,
-    // so theta 0.3 can accept a wrong phase there and only N <= 32 is held to
-    // the received chip.
+    // At N = 64 many off-peak phases cross theta 0.3 as well, and the
+    // handoff holds only because the largest crossing is verified.
     diff = ((job_result_target - truth_chip) % 1023 + 1023 + 511) % 1023 - 511;
-    if (job_result_found && nlog2 < 6 && (diff < -1 || diff > 1))
+    if (job_result_found && (diff < -1 || diff > 1))
       fail($sformatf("N = %0d level %0d: handoff chip %0d, received chip %0d", 1 << nlog2, level, job_result_target,
                      truth_chip));
   endtask
