@@ -151,6 +151,44 @@ The reset value of ``reg_srch_theta`` is 19,661 (0.3).
 When two hypotheses a and b are compared, b is larger when
 R_N(b)·A(a)² > R_N(a)·A(b)², so a tie keeps a.
 
+Threshold against N
+~~~~~~~~~~~~~~~~~~~
+
+Noise alone gives an R^ that grows in proportion to N, so theta has to grow
+with N as well. The reset theta of 0.3 suits N = 32. At N = 64 it lies below
+the mean noise-alone R^ of about 0.316, so more than half of the noise cells
+cross it and verification is left to reject them. Software should therefore set
+``reg_srch_theta`` with N from the table below, which keeps the false alarm
+rate at or below 2.5·10⁻⁵ per tested cell.
+
+We measured the table on the search model with ``make srch-theta``. The chip
+samples are Gaussian noise through the AGC quantizer, and each N is scanned
+over 4,000,000 consecutive hypotheses at two quantizer steps. One is the step
+at which the AGC settles (a mean level magnitude of 5), the other the coarser
+step at the low edge of its dead band (a mean magnitude of 4.375), which gives
+a slightly higher tail. The tail columns give the R^ that a fraction
+2.5·10⁻⁵ of the cells reach. Theta is the higher tail plus at least 0.005,
+rounded up to the next 0.01, and the last column counts the cells at the
+coarse step that still reach it.
+
+=== ======= ============= ============= ===== ================== ============
+N   mean R^ tail, settled tail, coarse  theta ``reg_srch_theta`` cells at or
+                                                                 above theta
+=== ======= ============= ============= ===== ================== ============
+1   0.0049  0.052         0.052         0.06  3,933              16
+2   0.0099  0.064         0.064         0.07  4,588              36
+4   0.0198  0.085         0.086         0.10  6,554              8
+8   0.0395  0.119         0.121         0.13  8,520              26
+16  0.0790  0.178         0.180         0.19  12,452             24
+32  0.1581  0.282         0.287         0.30  19,661             20
+64  0.3161  0.470         0.475         0.49  32,113             21
+=== ======= ============= ============= ===== ================== ============
+
+The mean matches N/256·4/π to within 1 %. Consecutive hypotheses share 255
+of their chips, so the cells are not independent, and repeated runs with
+other noise moved the tail at N = 64 by up to 0.01. The margin and the
+coarse step cover that.
+
 Widths and worst cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -196,12 +234,21 @@ takes 1,279 chips.
 Candidate and peak
 ~~~~~~~~~~~~~~~~~~
 
-The first scan hypothesis t0 with hit(t0) starts the candidate. The candidate is
-the largest R^ among t0-1, t0 and t0+1, where t0-1 only counts if it is a
-hypothesis of the pass (t0 > 256). The comparison runs in time order, t0
-against t0-1 and then t0+1 against the winner, with ties going to the earlier
-hypothesis. t0+1 is examined even if t0 is the last scan hypothesis. The
-candidate is settled at hypothesis t0+1, and ``srch_peak_metric`` takes its R_N.
+The scan does not stop at the first crossing. The first scan hypothesis with a
+hit becomes the candidate, and every later scan hypothesis t with hit(t)
+replaces it if its R^ is larger, so a tie keeps the earlier one. The candidate
+b is settled at the last scan hypothesis (chip 1,278), and
+``srch_peak_metric`` takes its R_N.
+
+We verify the largest crossing rather than the first because a strong signal
+also crosses theta at sidelobes of the 256-chip code piece. Without noise they
+reach R^ 0.23 to 0.34 at N = 32, and they come back on every code period, so
+verification cannot reject them. At 3 dB chip SNR, for example, one scan held
+ten sidelobes between 0.30 and 0.34 and the true phase at 0.82. Near the
+detection limit a noise cell crosses theta in only about one scan in 40 (1,023
+cells at 2.5e-5), so the choice costs no detection probability. It costs time
+instead, because a pass with a crossing always runs the whole scan before its
+first dwell.
 
 Verification
 ~~~~~~~~~~~~
@@ -210,8 +257,8 @@ The candidate b is tested again at hypotheses b + 1,023·d for d = 1 to V,
 which see the same code phase on fresh samples. Each of them that hits counts
 as a crossing. The pass succeeds as soon as the crossings reach the accept
 count, and fails as soon as the crossings plus the dwells still to come are
-below it. The outcome is checked first at t0+1, before any dwell, so an accept
-count of 0 succeeds there and an accept count above V fails there. The reset
+below it. The outcome is checked first at chip 1,278, before any dwell, so an
+accept count of 0 succeeds there and an accept count above V fails there. The reset
 values give V = 3 and an accept count of 2.
 
 End of a pass and of the job
@@ -236,7 +283,7 @@ Handoff target
 ~~~~~~~~~~~~~~
 
 Let b be the accepted candidate and e = (h_d - b) mod 1,023, which is 0 after
-a verification dwell and 0, 1 or 2 when the accept count is 0. Chip h_d carries
+a verification dwell and 1,278 - b when the accept count is 0. Chip h_d carries
 received code chip (s + 255 + e) mod 1,023, and ``srch_done`` is asserted in
 the strobe cycle of chip h_d + 2, so the received code chip that starts at the
 end of that chip is
