@@ -203,9 +203,9 @@ Offset Name               Access Reset      Mask       Notes
 0x18   ``CH_CODE_TAPS``   RW     0x03A60204 0x03FF03FF Gold code taps
 0x1C   ``CH_CODE_INIT``   RW     0x03FF03FF 0x03FF03FF Gold code initial states
 0x20   ``CH_FLL``         RW sh  0x28083CC0 0xFFFFFFFF FLL settings
-0x24   ``CH_LOOP0``       RW sh  0x30440240 0xFFFFFFFF Loop gains
+0x24   ``CH_LOOP0``       RW sh  0x30640240 0xFFFFFFFF Loop gains
 0x28   ``CH_LOOP1``       RW sh  0x08440880 0xFFFFFFFF Loop gains
-0x2C   ``CH_LOOP2``       RW sh  0x73C85B6C 0xFFFFFFFF Aiding and lock detectors
+0x2C   ``CH_LOOP2``       RW sh  0x7FC85B6C 0xFFFFFFFF Aiding and lock detectors
 0x30   ``CH_AGC``         RW     0x01000008 0x0FFF0F3F AGC settings
 0x34   ``CH_TRK``         RW sh  0x0000000D 0x03FF001F Correlator spacing, dump
 0x38   ``CH_LIMITS``      RW     0x10104010 0xFFFFFFFF Sequencer limits

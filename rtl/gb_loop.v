@@ -14,6 +14,8 @@ module gb_loop #(
     input wire [NCH*32-1:0] reg_loop2,
     input wire [NCH*3-1:0] seq_state,
     input wire [NCH-1:0] seq_abort,
+    input wire [NCH*15-1:0] reg_sf,
+    input wire [NCH*10-1:0] reg_dump_len,
     input wire [NCH*32-1:0] ddc_doppler_fcw,
     input wire [NCH-1:0] trk_dump_valid,
     input wire [NCH*24-1:0] trk_early_i,
@@ -45,31 +47,27 @@ module gb_loop #(
   localparam DOP_W = GB_DOP_W;
   localparam OP_W = 16;
   localparam DUMP_W = 6 * OP_W;
-  localparam MUL_W = 18;
-  localparam PROD_W = 2 * MUL_W;
+  localparam PROD_W = 36;
   localparam SUM_W = 42;
   localparam WIDE_W = 64;
   localparam GAIN_W = 40;
+  localparam FLL_TERM_W = 52;
   localparam FREQ_W = 48;
   localparam FREQ_FRAC = 16;
   localparam CODE_FRAC = 7;
   localparam AID_SHIFT = 24;
-  localparam TEST_W = SUM_W + 6;
   localparam LOCK_W = LOOP2_LOCK_FIELD_W;
   localparam COUNT_W = 8;
   localparam STEP_W = 5;
-  localparam LEN_W = 6;
-  localparam SHIFT_W = 7;
-  localparam [SHIFT_W-1:0] NORM_BITS = 7'd23;
-  localparam [SHIFT_W-1:0] CODE_NORM_BITS = 7'd22;
+  localparam SF_W = GB_SF_W;
+  localparam DUMP_LEN_W = TRK_DUMP_LEN_W;
+  localparam BOOST_W = 4;
 
   // engine steps
+  localparam [STEP_W-1:0] STEP_POWER = 5'd9;
   localparam [STEP_W-1:0] STEP_DUMP_END = 5'd12;
-  localparam [STEP_W-1:0] STEP_ERR = 5'd13;
-  localparam [STEP_W-1:0] STEP_TEST = 5'd14;
   localparam [STEP_W-1:0] STEP_FREQ = 5'd20;
   localparam [STEP_W-1:0] STEP_AID = 5'd21;
-  localparam [STEP_W-1:0] STEP_AID_LO = 5'd22;
   localparam [STEP_W-1:0] STEP_AID_HI_P = 5'd23;
   localparam [STEP_W-1:0] STEP_LAST = 5'd24;
 
@@ -100,13 +98,6 @@ module gb_loop #(
     end
   endfunction
 
-  function signed [MUL_W-1:0] widen;
-    input signed [OP_W-1:0] value;
-    begin
-      widen = {{(MUL_W - OP_W) {value[OP_W-1]}}, value};
-    end
-  endfunction
-
   function signed [OP_W-1:0] scale_dump;
     input [CORR_W-1:0] value;
     input [LOOP0_DUMP_SHIFT_W-1:0] shift;
@@ -114,15 +105,6 @@ module gb_loop #(
     begin
       wide = {{(WIDE_W - CORR_W) {value[CORR_W-1]}}, value};
       scale_dump = sat16(wide >>> shift);
-    end
-  endfunction
-
-  // threshold times a sum, by shift and add
-  function signed [TEST_W-1:0] scale4;
-    input [LOCK_W-1:0] factor;
-    input signed [TEST_W-1:0] value;
-    begin
-      scale4 = (factor[0] ? value : {TEST_W{1'b0}}) + (factor[1] ? value <<< 1 : {TEST_W{1'b0}}) + (factor[2] ? value <<< 2 : {TEST_W{1'b0}}) + (factor[3] ? value <<< 3 : {TEST_W{1'b0}});
     end
   endfunction
 
@@ -155,12 +137,10 @@ module gb_loop #(
   reg signed [SUM_W-1:0] sum_sn_q[0:NCH-1];
   reg signed [SUM_W-1:0] sum_sc_q[0:NCH-1];
   reg signed [SUM_W-1:0] sum_sx_q[0:NCH-1];
+  reg signed [SUM_W-1:0] power_q[0:NCH-1];
+  reg [NCH-1:0] power_ok_q;
   reg signed [FREQ_W-1:0] freq_q[0:NCH-1];
   reg [COUNT_W-1:0] dump_count_q[0:NCH-1];
-  reg [NCH-1:0] code_lock_q;
-  reg [NCH-1:0] carr_lock_q;
-  reg [LOCK_W-1:0] code_count_q[0:NCH-1];
-  reg [LOCK_W-1:0] carr_count_q[0:NCH-1];
   reg [NCH-1:0] active_q;
   reg [NCH-1:0] aid_seen_q;
   reg [DOP_W-1:0] aid_word_q[0:NCH-1];
@@ -186,29 +166,23 @@ module gb_loop #(
   reg signed [OP_W-1:0] w_pi0_q;
   reg signed [OP_W-1:0] w_pq0_q;
   reg w_prev_ok_q;
-  reg signed [MUL_W-1:0] mul_a_q;
-  reg signed [MUL_W-1:0] mul_b_q;
-  reg signed [PROD_W-1:0] prod_q;
+  wire signed [PROD_W-1:0] prod_q;
   reg signed [PROD_W-1:0] cross_a_q;
   reg signed [PROD_W-1:0] cross_q;
   reg signed [PROD_W-1:0] dot_a_q;
-  reg [SHIFT_W-1:0] norm_shift_q;
-  reg [SHIFT_W-1:0] code_shift_q;
-  reg signed [OP_W-1:0] e_code_q;
-  reg signed [OP_W-1:0] e_pll_q;
-  reg signed [OP_W-1:0] e_fll_q;
-  reg signed [TEST_W-1:0] code_lhs_q;
-  reg signed [TEST_W-1:0] code_rhs_q;
-  reg signed [TEST_W-1:0] carr_lhs_q;
-  reg signed [TEST_W-1:0] carr_rhs_q;
-  reg code_good_q;
-  reg carr_good_q;
   reg signed [GAIN_W-1:0] g_dll_q;
   reg signed [GAIN_W-1:0] g_pp_q;
   reg signed [GAIN_W-1:0] g_pi_q;
-  reg signed [GAIN_W-1:0] g_fll_q;
+  reg signed [FLL_TERM_W-1:0] g_fll_q;
   reg signed [DOP_W-1:0] word_q;
   reg signed [PROD_W-1:0] aid_hi_q;
+  wire signed [SUM_W-1:0] power_next;
+  wire signed [OP_W-1:0] e_code;
+  wire signed [OP_W-1:0] e_pll;
+  wire signed [OP_W-1:0] e_fll;
+  wire [BOOST_W-1:0] fll_boost;
+  wire code_good;
+  wire carr_good;
 
   // channel status
   wire [NCH-1:0] track_state;
@@ -284,6 +258,7 @@ module gb_loop #(
   wire [LOOP_GAIN_W-1:0] gain_pp = loop1[LOOP1_PLL_GAIN_P_LSB+:LOOP_GAIN_W];
   wire [LOOP_GAIN_W-1:0] gain_pi = loop1[LOOP1_PLL_GAIN_I_LSB+:LOOP_GAIN_W];
   wire [LOOP1_ERR_SHIFT_W-1:0] err_shift = loop1[LOOP1_ERR_SHIFT_LSB+:LOOP1_ERR_SHIFT_W];
+  wire [LOOP1_POWER_AVG_W-1:0] power_avg = loop1[LOOP1_POWER_AVG_LSB+:LOOP1_POWER_AVG_W];
   wire [LOOP2_AID_RATIO_W-1:0] aid_ratio = loop2[LOOP2_AID_RATIO_LSB+:LOOP2_AID_RATIO_W];
   wire [LOCK_W-1:0] code_th = loop2[LOOP2_CODE_LOCK_TH_LSB+:LOCK_W];
   wire [LOCK_W-1:0] carr_th = loop2[LOOP2_CARR_LOCK_TH_LSB+:LOCK_W];
@@ -291,6 +266,8 @@ module gb_loop #(
   wire [LOCK_W-1:0] lock_out = loop2[LOOP2_LOCK_OUT_LSB+:LOCK_W];
   wire [STATE_W-1:0] job_state = seq_state[ch_entry(job_ch_q)*STATE_W+:STATE_W];
   wire fll_on = (job_state == GB_SEQ_PULL_IN) | (fll_track & (job_state == GB_SEQ_TRACK));
+  wire [SF_W-1:0] job_sf = reg_sf[ch_entry(job_ch_q)*SF_W+:SF_W];
+  wire [DUMP_LEN_W-1:0] job_dump_len = reg_dump_len[ch_entry(job_ch_q)*DUMP_LEN_W+:DUMP_LEN_W];
   wire [COUNT_W-1:0] pick_count = dump_count_q[ch_entry(pick_ch)];
   wire [LOOP0_DUMPS_LOG2_W-1:0] pick_log2 = reg_loop0[ch_entry(
       pick_ch
@@ -315,88 +292,30 @@ module gb_loop #(
   wire start = ~busy_q & pick_valid & ~loop_state_bad;
   wire start_dump = start & hold_valid_q[ch_entry(pick_ch)] & active_now[ch_entry(pick_ch)];
 
-  // multiplier operands
-  reg signed [MUL_W-1:0] op_a;
-  reg signed [MUL_W-1:0] op_b;
-  wire signed [MUL_W-1:0] ratio_op = {{(MUL_W - LOOP2_AID_RATIO_W) {1'b0}}, aid_ratio};
-  always @(*) begin
-    op_a = {MUL_W{1'b0}};
-    op_b = {MUL_W{1'b0}};
-    case (step_q)
-      5'd0: begin
-        op_a = widen(w_ei_q);
-        op_b = widen(w_ei_q);
-      end
-      5'd1: begin
-        op_a = widen(w_eq_q);
-        op_b = widen(w_eq_q);
-      end
-      5'd2: begin
-        op_a = widen(w_li_q);
-        op_b = widen(w_li_q);
-      end
-      5'd3: begin
-        op_a = widen(w_lq_q);
-        op_b = widen(w_lq_q);
-      end
-      5'd4: begin
-        op_a = widen(w_pi_q);
-        op_b = widen(w_pi_q);
-      end
-      5'd5: begin
-        op_a = widen(w_pq_q);
-        op_b = widen(w_pq_q);
-      end
-      5'd6: begin
-        op_a = widen(w_pi_q);
-        op_b = widen(w_pq_q);
-      end
-      5'd7: begin
-        op_a = widen(w_pi0_q);
-        op_b = widen(w_pq_q);
-      end
-      5'd8: begin
-        op_a = widen(w_pq0_q);
-        op_b = widen(w_pi_q);
-      end
-      5'd9: begin
-        op_a = widen(w_pi0_q);
-        op_b = widen(w_pi_q);
-      end
-      5'd10: begin
-        op_a = widen(w_pq0_q);
-        op_b = widen(w_pq_q);
-      end
-      5'd14: begin
-        op_a = widen(e_code_q);
-        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_dll[LOOP_GAIN_MANT_W-1:0]};
-      end
-      5'd15: begin
-        op_a = widen(e_pll_q);
-        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_pp[LOOP_GAIN_MANT_W-1:0]};
-      end
-      5'd16: begin
-        op_a = widen(e_pll_q);
-        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_pi[LOOP_GAIN_MANT_W-1:0]};
-      end
-      5'd17: begin
-        op_a = widen(e_fll_q);
-        op_b = {{(MUL_W - LOOP_GAIN_MANT_W) {1'b0}}, gain_fll[LOOP_GAIN_MANT_W-1:0]};
-      end
-      STEP_AID: begin
-        op_a = {{(MUL_W - OP_W) {word_q[DOP_W-1]}}, word_q[DOP_W-1:OP_W]};
-        op_b = ratio_op;
-      end
-      STEP_AID_LO: begin
-        op_a = {{(MUL_W - OP_W) {1'b0}}, word_q[OP_W-1:0]};
-        op_b = ratio_op;
-      end
-      default: begin
-        op_a = {MUL_W{1'b0}};
-        op_b = {MUL_W{1'b0}};
-      end
-    endcase
-  end
+  // multiplier
+  gb_loop_mul u_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step_q),
+      .ei(w_ei_q),
+      .eq(w_eq_q),
+      .pi(w_pi_q),
+      .pq(w_pq_q),
+      .li(w_li_q),
+      .lq(w_lq_q),
+      .pi0(w_pi0_q),
+      .pq0(w_pq0_q),
+      .e_code(e_code),
+      .e_pll(e_pll),
+      .e_fll(e_fll),
+      .mant_dll(gain_dll[LOOP_GAIN_MANT_W-1:0]),
+      .mant_pp(gain_pp[LOOP_GAIN_MANT_W-1:0]),
+      .mant_pi(gain_pi[LOOP_GAIN_MANT_W-1:0]),
+      .mant_fll(gain_fll[LOOP_GAIN_MANT_W-1:0]),
+      .word(word_q),
+      .aid_ratio(aid_ratio),
+      .prod_q(prod_q)
+  );
 
   // products widened for the sums
   wire signed [SUM_W-1:0] prod_wide = {{(SUM_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
@@ -406,6 +325,10 @@ module gb_loop #(
   wire [LOOP_GAIN_EXP_W-1:0] step_exp = (step_q == 5'd16) ? gain_dll[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : (step_q == 5'd17) ? gain_pp[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : (step_q == 5'd18) ? gain_pi[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W] : gain_fll[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W];
   wire signed [GAIN_W-1:0] gain_out = {{(GAIN_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q} <<< step_exp;
 
+  // The FLL term takes the dump-length shift on top of its exponent.
+  wire [BOOST_W:0] fll_exp = {1'b0, gain_fll[LOOP_GAIN_W-1:LOOP_GAIN_MANT_W]} + {1'b0, fll_boost};
+  wire signed [FLL_TERM_W-1:0] fll_out = {{(FLL_TERM_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q} <<< fll_exp;
+
   // sums of the job's channel
   wire signed [SUM_W-1:0] job_se = sum_se_q[ch_entry(job_ch_q)];
   wire signed [SUM_W-1:0] job_sl = sum_sl_q[ch_entry(job_ch_q)];
@@ -413,37 +336,41 @@ module gb_loop #(
   wire signed [SUM_W-1:0] job_sn = sum_sn_q[ch_entry(job_ch_q)];
   wire signed [SUM_W-1:0] job_sc = sum_sc_q[ch_entry(job_ch_q)];
   wire signed [SUM_W-1:0] job_sx = sum_sx_q[ch_entry(job_ch_q)];
-  // We scale the errors by the prompt power, so one set of gains holds for
-  // every dump length and signal level. The shift brings SP just below
-  // 2^(23 - ERR_SHIFT), and is taken one step early to keep the leading-one
-  // encoder off the error path.
-  reg [LEN_W-1:0] sp_len;
-  integer k;
-  always @(*) begin
-    sp_len = {LEN_W{1'b0}};
-    for (k = 0; k < SUM_W - 1; k = k + 1) if (job_sp[k]) sp_len = k[LEN_W-1:0] + 1'b1;
-  end
-  wire [SHIFT_W-1:0] norm_sum = {1'b0, sp_len} + {{(SHIFT_W - LOOP1_ERR_SHIFT_W) {1'b0}}, err_shift};
-  wire [SHIFT_W-1:0] norm_shift = (norm_sum > NORM_BITS) ? norm_sum - NORM_BITS : {SHIFT_W{1'b0}};
-  wire [SHIFT_W-1:0] code_shift = (norm_sum > CODE_NORM_BITS) ? norm_sum - CODE_NORM_BITS : {SHIFT_W{1'b0}};
+  wire signed [SUM_W-1:0] job_power = power_q[ch_entry(job_ch_q)];
 
-  wire signed [SUM_W-1:0] code_diff = job_se - job_sl;
-  wire signed [WIDE_W-1:0] code_err_wide = $signed(
-      {{(WIDE_W - SUM_W) {code_diff[SUM_W-1]}}, code_diff}
-  ) >>> code_shift_q;
-  wire signed [WIDE_W-1:0] pll_err_wide = $signed(
-      {{(WIDE_W - SUM_W) {job_sc[SUM_W-1]}}, job_sc}
-  ) >>> norm_shift_q;
-  wire signed [WIDE_W-1:0] fll_err_wide = $signed(
-      {{(WIDE_W - SUM_W) {job_sx[SUM_W-1]}}, job_sx}
-  ) >>> norm_shift_q;
-  wire signed [TEST_W-1:0] sp_test = {{(TEST_W - SUM_W) {job_sp[SUM_W-1]}}, job_sp};
-  wire signed [TEST_W-1:0] sn_test = {{(TEST_W - SUM_W) {job_sn[SUM_W-1]}}, job_sn};
-  wire signed [TEST_W-1:0] el_test = {{(TEST_W - SUM_W) {job_se[SUM_W-1]}}, job_se} + {{(TEST_W - SUM_W) {job_sl[SUM_W-1]}}, job_sl};
+  // error scaling and lock tests
+  gb_loop_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step_q),
+      .job_end(busy_q & job_end_q),
+      .job_se(job_se),
+      .job_sl(job_sl),
+      .job_sp(job_sp),
+      .job_sn(job_sn),
+      .job_sc(job_sc),
+      .job_sx(job_sx),
+      .job_power(job_power),
+      .job_power_ok(power_ok_q[ch_entry(job_ch_q)]),
+      .err_shift(err_shift),
+      .power_avg(power_avg),
+      .code_th(code_th),
+      .carr_th(carr_th),
+      .fll_on(fll_on),
+      .sf(job_sf),
+      .dump_len(job_dump_len),
+      .power_next(power_next),
+      .e_code_q(e_code),
+      .e_pll_q(e_pll),
+      .e_fll_q(e_fll),
+      .fll_boost_q(fll_boost),
+      .code_good_q(code_good),
+      .carr_good_q(carr_good)
+  );
 
   // carrier filter and code offset
   wire signed [FREQ_W-1:0] job_freq = freq_q[ch_entry(job_ch_q)];
-  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - FREQ_W) {job_freq[FREQ_W-1]}}, job_freq} + {{(WIDE_W - GAIN_W) {g_pi_q[GAIN_W-1]}}, g_pi_q} + {{(WIDE_W - GAIN_W) {g_fll_q[GAIN_W-1]}}, g_fll_q};
+  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - FREQ_W) {job_freq[FREQ_W-1]}}, job_freq} + {{(WIDE_W - GAIN_W) {g_pi_q[GAIN_W-1]}}, g_pi_q} + {{(WIDE_W - FLL_TERM_W) {g_fll_q[FLL_TERM_W-1]}}, g_fll_q};
   wire signed [FREQ_W-1:0] freq_new = sat48(freq_sum);
   wire signed [WIDE_W-1:0] word_sum = $signed(
       {{(WIDE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new} + {{(WIDE_W - GAIN_W) {g_pp_q[GAIN_W-1]}}, g_pp_q}
@@ -474,34 +401,16 @@ module gb_loop #(
       w_pi0_q <= {OP_W{1'b0}};
       w_pq0_q <= {OP_W{1'b0}};
       w_prev_ok_q <= 1'b0;
-      mul_a_q <= {MUL_W{1'b0}};
-      mul_b_q <= {MUL_W{1'b0}};
-      prod_q <= {PROD_W{1'b0}};
       cross_a_q <= {PROD_W{1'b0}};
       cross_q <= {PROD_W{1'b0}};
       dot_a_q <= {PROD_W{1'b0}};
-      norm_shift_q <= {SHIFT_W{1'b0}};
-      code_shift_q <= {SHIFT_W{1'b0}};
-      e_code_q <= {OP_W{1'b0}};
-      e_pll_q <= {OP_W{1'b0}};
-      e_fll_q <= {OP_W{1'b0}};
-      code_lhs_q <= {TEST_W{1'b0}};
-      code_rhs_q <= {TEST_W{1'b0}};
-      carr_lhs_q <= {TEST_W{1'b0}};
-      carr_rhs_q <= {TEST_W{1'b0}};
-      code_good_q <= 1'b0;
-      carr_good_q <= 1'b0;
       g_dll_q <= {GAIN_W{1'b0}};
       g_pp_q <= {GAIN_W{1'b0}};
       g_pi_q <= {GAIN_W{1'b0}};
-      g_fll_q <= {GAIN_W{1'b0}};
+      g_fll_q <= {FLL_TERM_W{1'b0}};
       word_q <= {DOP_W{1'b0}};
       aid_hi_q <= {PROD_W{1'b0}};
     end else begin
-      mul_a_q <= op_a;
-      mul_b_q <= op_b;
-      prod_q  <= mul_a_q * mul_b_q;
-
       if (loop_state_bad) begin
         busy_q <= 1'b0;
         if (!job_ch_known) job_ch_q <= {CH_W{1'b0}};
@@ -538,27 +447,10 @@ module gb_loop #(
           5'd9: cross_a_q <= prod_q;
           5'd10: cross_q <= cross_a_q - prod_q;
           5'd11: dot_a_q <= prod_q;
-          STEP_DUMP_END: begin
-            norm_shift_q <= norm_shift;
-            code_shift_q <= code_shift;
-          end
-          STEP_ERR: begin
-            e_code_q <= sat16(code_err_wide);
-            e_pll_q <= sat16(pll_err_wide);
-            e_fll_q <= fll_on ? sat16(fll_err_wide) : {OP_W{1'b0}};
-            code_lhs_q <= sp_test <<< 3;
-            code_rhs_q <= scale4(code_th, el_test);
-            carr_lhs_q <= sn_test <<< 4;
-            carr_rhs_q <= scale4(carr_th, sp_test);
-          end
-          STEP_TEST: begin
-            code_good_q <= (code_lhs_q >= code_rhs_q);
-            carr_good_q <= (carr_lhs_q >= carr_rhs_q);
-          end
           5'd16: g_dll_q <= gain_out;
           5'd17: g_pp_q <= gain_out;
           5'd18: g_pi_q <= gain_out;
-          5'd19: g_fll_q <= gain_out;
+          5'd19: g_fll_q <= fll_out;
           STEP_FREQ: word_q <= word_new;
           STEP_AID_HI_P: aid_hi_q <= prod_q;
           default: ;
@@ -574,8 +466,7 @@ module gb_loop #(
       hold_valid_q <= {NCH{1'b0}};
       spare_valid_q <= {NCH{1'b0}};
       prev_ok_q <= {NCH{1'b0}};
-      code_lock_q <= {NCH{1'b0}};
-      carr_lock_q <= {NCH{1'b0}};
+      power_ok_q <= {NCH{1'b0}};
       active_q <= {NCH{1'b0}};
       aid_seen_q <= {NCH{1'b0}};
       ack_q <= {NCH{1'b0}};
@@ -597,10 +488,9 @@ module gb_loop #(
         sum_sn_q[c] <= {SUM_W{1'b0}};
         sum_sc_q[c] <= {SUM_W{1'b0}};
         sum_sx_q[c] <= {SUM_W{1'b0}};
+        power_q[c] <= {SUM_W{1'b0}};
         freq_q[c] <= {FREQ_W{1'b0}};
         dump_count_q[c] <= {COUNT_W{1'b0}};
-        code_count_q[c] <= {LOCK_W{1'b0}};
-        carr_count_q[c] <= {LOCK_W{1'b0}};
         aid_word_q[c] <= {DOP_W{1'b0}};
         dop_word_q[c] <= {DOP_W{1'b0}};
         code_offset_q[c] <= {DOP_W{1'b0}};
@@ -639,6 +529,11 @@ module gb_loop #(
             sum_sn_q[job_ch_q] <= job_sn - prod_wide;
           end
           5'd8: sum_sc_q[job_ch_q] <= job_sc + prod_wide;
+          STEP_POWER:
+          if (job_end_q) begin
+            power_q[job_ch_q] <= power_next;
+            power_ok_q[job_ch_q] <= 1'b1;
+          end
           5'd12: if (w_prev_ok_q) sum_sx_q[job_ch_q] <= job_sx + cross_wide;
           STEP_FREQ: if (!job_aid_q) freq_q[job_ch_q] <= freq_new;
           STEP_LAST: begin
@@ -653,34 +548,6 @@ module gb_loop #(
               sum_sn_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sc_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sx_q[job_ch_q] <= {SUM_W{1'b0}};
-              if (code_lock_q[ch_entry(job_ch_q)] != code_good_q) begin
-                if (code_count_q[ch_entry(
-                        job_ch_q
-                    )] == (code_lock_q[ch_entry(
-                        job_ch_q
-                    )] ? lock_out : lock_in)) begin
-                  code_lock_q[job_ch_q]  <= code_good_q;
-                  code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
-                end else begin
-                  code_count_q[job_ch_q] <= code_count_q[ch_entry(job_ch_q)] + 1'b1;
-                end
-              end else begin
-                code_count_q[job_ch_q] <= {LOCK_W{1'b0}};
-              end
-              if (carr_lock_q[ch_entry(job_ch_q)] != carr_good_q) begin
-                if (carr_count_q[ch_entry(
-                        job_ch_q
-                    )] == (carr_lock_q[ch_entry(
-                        job_ch_q
-                    )] ? lock_out : lock_in)) begin
-                  carr_lock_q[job_ch_q]  <= carr_good_q;
-                  carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
-                end else begin
-                  carr_count_q[job_ch_q] <= carr_count_q[ch_entry(job_ch_q)] + 1'b1;
-                end
-              end else begin
-                carr_count_q[job_ch_q] <= {LOCK_W{1'b0}};
-              end
             end
           end
           default: ;
@@ -716,11 +583,9 @@ module gb_loop #(
           sum_sn_q[c] <= {SUM_W{1'b0}};
           sum_sc_q[c] <= {SUM_W{1'b0}};
           sum_sx_q[c] <= {SUM_W{1'b0}};
+          power_q[c] <= {SUM_W{1'b0}};
+          power_ok_q[c] <= 1'b0;
           dump_count_q[c] <= {COUNT_W{1'b0}};
-          code_lock_q[c] <= 1'b0;
-          carr_lock_q[c] <= 1'b0;
-          code_count_q[c] <= {LOCK_W{1'b0}};
-          carr_count_q[c] <= {LOCK_W{1'b0}};
         end
         if (seq_abort[c] || track_state[c]) aid_seen_q[c] <= 1'b0;
         if (seq_abort[c] || (busy_q && (job_ch_q == c[CH_W-1:0]) && cancel)) begin
@@ -732,7 +597,7 @@ module gb_loop #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_fields = ^dumps_log2 | ^pick_onehot | ^loop1[REG_W-1:LOOP1_ERR_SHIFT_LSB+LOOP1_ERR_SHIFT_W] | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;
+  wire unused_fields = ^dumps_log2 | ^pick_onehot | ^freq_sum[WIDE_W-1:FREQ_W] | ^word_sum | ^aid_term | ^dll_term;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar go;
@@ -743,10 +608,33 @@ module gb_loop #(
     end
   endgenerate
 
+  // lock detectors, moved by each interval end and held clear while inactive
+  wire [NCH-1:0] lock_update;
+  wire [NCH-1:0] lock_clear = ~active_now | ~active_q;
+  genvar gl;
+  generate
+    for (gl = 0; gl < NCH; gl = gl + 1) begin : g_lock
+      assign lock_update[gl] = busy_q & ~cancel & ~loop_state_bad & ~job_aid_q & (step_q == STEP_LAST) & (job_ch_q == gl);
+    end
+  endgenerate
+
+  gb_loop_lock #(
+      .NCH(NCH)
+  ) u_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(lock_clear),
+      .update(lock_update),
+      .code_good(code_good),
+      .carr_good(carr_good),
+      .lock_in(lock_in),
+      .lock_out(lock_out),
+      .code_lock_q(loop_code_lock),
+      .carr_lock_q(loop_carr_lock)
+  );
+
   assign loop_dop_wr_valid = dop_valid_q;
   assign loop_code_valid = code_valid_q;
-  assign loop_code_lock = code_lock_q;
-  assign loop_carr_lock = carr_lock_q;
   assign loop_abort_ack = ack_q;
 
   // The faulted channel is the job's, or every channel where the job's own

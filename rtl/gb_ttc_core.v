@@ -608,10 +608,13 @@ module gb_ttc_core #(
   wire [NCH*3-1:0] core_search_tol;
   wire [NCH*3-1:0] core_check_tol;
   wire [NCH*4-1:0] core_flywheel;
+  wire [NCH*2-1:0] core_node_window;
   wire [NCH*2-1:0] core_aos_tfvn;
   wire [NCH*8-1:0] core_aos_scid;
   wire [NCH-1:0] core_aos_check_en;
   wire [NCH-1:0] core_deliver_failed;
+  wire [NCH*15-1:0] core_loop_sf;
+  wire [NCH*10-1:0] core_loop_dump_len;
 
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_fields
@@ -636,10 +639,13 @@ module gb_ttc_core #(
       assign core_search_tol[ch*3+:3] = frame_word[FRAME_SEARCH_TOL_LSB+:FRAME_TOL_W];
       assign core_check_tol[ch*3+:3] = frame_word[FRAME_CHECK_TOL_LSB+:FRAME_TOL_W];
       assign core_flywheel[ch*4+:4] = frame_word[FRAME_FLYWHEEL_LSB+:FRAME_FLYWHEEL_W];
+      assign core_node_window[ch*2+:2] = frame_word[FRAME_NODE_WINDOW_LSB+:FRAME_NODE_WINDOW_W];
       assign core_aos_tfvn[ch*2+:2] = aos_word[AOS_TFVN_LSB+:2];
       assign core_aos_scid[ch*8+:8] = aos_word[AOS_SCID_LSB+:AOS_SCID_W];
       assign core_aos_check_en[ch] = aos_word[AOS_CHECK_EN];
       assign core_deliver_failed[ch] = reg_ch_ctrl[ch*8+CH_CTRL_DELIVER_FAILED];
+      assign core_loop_sf[ch*15+:15] = reg_ch_sf[ch*32+SF_LSB+:GB_SF_W];
+      assign core_loop_dump_len[ch*10+:10] = reg_ch_trk[ch*32+TRK_DUMP_LEN_LSB+:TRK_DUMP_LEN_W];
     end
   endgenerate
 
@@ -654,6 +660,8 @@ module gb_ttc_core #(
       .reg_loop2(reg_ch_loop2),
       .seq_state(seq_state),
       .seq_abort(seq_abort),
+      .reg_sf(core_loop_sf),
+      .reg_dump_len(core_loop_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
       .trk_early_i(trk_early_i),
@@ -807,6 +815,7 @@ module gb_ttc_core #(
       .clk(clk),
       .rst_n(core_rst_n),
       .reg_commit_apply(reg_commit_apply),
+      .reg_node_window(core_node_window),
       .seq_abort(seq_abort),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),

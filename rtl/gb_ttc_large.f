@@ -13,6 +13,9 @@ gb_agc.v
 gb_trk_code.v
 gb_trk_chan.v
 gb_symsync.v
+gb_loop_err.v
+gb_loop_lock.v
+gb_loop_mul.v
 gb_loop.v
 gb_chan_seq.v
 gb_fft_twiddle.v

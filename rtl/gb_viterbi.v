@@ -3,13 +3,15 @@
 // one butterfly per cycle, with the path metrics of every channel kept in
 // flops. Decisions go to one single-port SRAM, 256 steps per channel, and a
 // traceback engine decodes 64-bit blocks after 64 steps of convergence.
-// Node sync slips one symbol when the best metric grows too fast.
+// Node sync slips one symbol when the best metric grows too fast over a
+// window whose length each channel sets.
 module gb_viterbi #(
     parameter NCH = 2
 ) (
     input wire clk,
     input wire rst_n,
     input wire [NCH-1:0] reg_commit_apply,
+    input wire [NCH*2-1:0] reg_node_window,
     input wire [NCH-1:0] seq_abort,
     input wire [NCH-1:0] sym_valid,
     input wire [NCH*3-1:0] sym_soft,
@@ -42,6 +44,7 @@ module gb_viterbi #(
   localparam OUT_COUNT_W = 7;
   localparam GROWTH_W = 12;
   localparam [GROWTH_W-1:0] SLIP_LIMIT = 12'd224;
+  localparam WINDOW_SEL_W = 2;
   localparam RAM_DEPTH = NCH * ROWS_PER_CHAN;
   localparam RAM_ADDR_W = (NCH > 1) ? ROW_W + 1 : ROW_W;
   localparam BANK_W = (NCH > 1) ? STATE_W + 1 : STATE_W;
@@ -345,6 +348,9 @@ module gb_viterbi #(
   wire [METRIC_W-1:0] step_growth;
   wire [GROWTH_W-1:0] step_growth_sum;
   wire [ROW_W-1:0] acs_row;
+  wire [WINDOW_SEL_W-1:0] acs_window;
+  wire [ROW_W-1:0] window_mask;
+  wire [GROWTH_W-1:0] slip_limit;
 
   assign acs_row = step_row[ch_entry(acs_chan)];
   assign step_growth = acs_best - best_prev[ch_entry(acs_chan)];
@@ -354,9 +360,15 @@ module gb_viterbi #(
 
   reg [NCH-1:0] tb_start;
 
+  // Windows of 256 >> n steps divide the 256-row count, so a window ends
+  // where the low 8 - n bits of the row are all ones.
+  assign acs_window = reg_node_window[ch_entry(acs_chan)*WINDOW_SEL_W+:WINDOW_SEL_W];
+  assign window_mask = ~({ROW_W{1'b1}} >> acs_window);
+  assign slip_limit = SLIP_LIMIT >> acs_window;
+
   // The slip must reach the input in the step's last cycle, before the next grant.
-  assign step_window_end = acs_row == ROWS_PER_CHAN[ROW_W-1:0] - 1'b1;
-  assign step_slip = acs_commit && step_window_end && (step_growth_sum >= SLIP_LIMIT);
+  assign step_window_end = &(acs_row | window_mask);
+  assign step_slip = acs_commit && step_window_end && (step_growth_sum >= slip_limit);
 
   always @(*) begin
     vit_slip = {NCH{1'b0}};

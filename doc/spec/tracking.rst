@@ -198,6 +198,14 @@ Channel ``c`` of every vector is at ``[c*W +: W]``.
      - in
      - 1
      - abort, clears the channel's context
+   * - ``reg_sf``
+     - in
+     - 15
+     - applied ``CH_SF``
+   * - ``reg_dump_len``
+     - in
+     - 10
+     - applied ``CH_TRK.DUMP_LEN``
    * - ``ddc_doppler_fcw``
      - in
      - 32
@@ -247,7 +255,7 @@ Registers
    * - LOOP0
      - 23:12
      - ``FLL_GAIN``
-     - 0x440
+     - 0x640
      - FLL gain
    * - LOOP0
      - 27:24
@@ -302,7 +310,7 @@ Registers
    * - LOOP2
      - 27:24
      - ``LOCK_IN``
-     - 3
+     - 15
      - good intervals to declare lock, minus one
    * - LOOP2
      - 31:28
@@ -367,16 +375,28 @@ of ``A`` (0 for ``A = 0``, and ``floor(log2(A)) + 1`` otherwise), and
 * ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
 * ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error
 
-The errors are then
+The FLL error is also referred to a dump of 1,023 chips, because the phase
+that the carrier turns between two dumps grows with their spacing. Let ``L``
+be the channel's dump length, which is ``DUMP_LEN`` (``reg_dump_len``) when
+that is not 0 and smaller than the SF (``reg_sf``), and the SF otherwise. Let
+``n`` be the bit length of ``L`` (10 for 1,023 chips), and
+
+* ``u = max(0, n - 10)``, a further right shift of the FLL error for dumps
+  longer than 1,023 chips
+* ``v = max(0, 10 - n)``, a left shift of the FLL term for shorter dumps
+
+Because only bit lengths matter, ``n`` is also the smaller of the bit lengths
+of ``DUMP_LEN`` and SF, or that of SF when ``DUMP_LEN`` is 0. The errors are
+then
 
 * ``e_code = sat_16((SE - SL) >>> s_c)``
 * ``e_pll = sat_16(SC >>> s)``
-* ``e_fll = sat_16(SX >>> s)`` in PULL_IN, and in TRACK when
+* ``e_fll = sat_16(SX >>> (s + u))`` in PULL_IN, and in TRACK when
   ``FLL_TRACK`` is set, otherwise 0.
 
-With ``ERR_SHIFT = 8`` the scaled prompt power ``SP >>> s`` lies in
-16,384 .. 32,767, so a phase error of φ radians gives ``e_pll`` of about
-16,384·φ to 32,768·φ. The code error is taken one bit coarser. Near lock
+With ``ERR_SHIFT = 8`` the scaled power ``A >>> s`` lies in 16,384 ..
+32,767, and so does ``SP >>> s`` while the signal level is steady, so a phase
+error of φ radians gives ``e_pll`` of about 16,384·φ to 32,768·φ. The code error is taken one bit coarser. Near lock
 ``(SE - SL)/SP`` is about ``4(1 - δ)τ`` for a code error of τ chip at early
 and late spacing δ, so at the reset spacing ``e_code`` is about 17,000·τ to
 34,000·τ and stays below saturation over the whole half-chip that the
@@ -394,10 +414,24 @@ proportion to the signal.
 The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
 fraction bits of a Doppler word LSB) and the code filter keeps none:
 
-* ``F <- sat_48(F + g_PLL_I(e_pll) + g_FLL(e_fll))``
+* ``F <- sat_48(F + g_PLL_I(e_pll) + (g_FLL(e_fll) << v))``
 * ``W = sat_32((F + g_PLL_P(e_pll)) >>> 16)``, the new Doppler word
 * ``O = sat_32((g_DLL(e_code) >>> 7) - ((W*AID_RATIO) >>> 24))``, the new
   code-rate offset
+
+The shift ``v`` is applied to the FLL term and not to ``e_fll``, because
+at short dumps the interval noise of ``SX >>> s`` is already several hundred
+and a left shift would saturate ``e_fll`` on noise alone. With the scaling,
+``L * 2^(v-u)`` lies between 512 and 1,023 chips, so one ``FLL_GAIN`` takes
+out the same fraction of the frequency error per interval within a factor of
+two at every SF and dump length. For a gain ``G = m << x`` that fraction is
+about ``2π * P * L * 2^(v-u) * G / (R_c * 2^16 / Δ)``, where ``P`` is the
+scaled prompt power (16,384 to 32,767), ``R_c`` the chip rate and ``Δ`` the
+Doppler word LSB (81.92 MHz / 2^32). With the reset ``FLL_GAIN`` (4,096) that
+is 3 to 6 % per interval for dumps of 12 chips and 4 to 8 % for dumps of
+1,023 chips. For example, at SF 12 with dumps of 12 chips (``n = 4``,
+``v = 6``), a 100 Hz error gives ``e_fll`` of about 60 and moves ``F`` by
+``(60*64 << 6) << 6``, which is 240 Doppler word LSB or 4.6 Hz.
 
 The DLL term keeps 7 fraction bits, so the reset ``DLL_GAIN`` (64 << 2)
 gives about 2 code-rate LSB per unit of ``e_code``. With intervals of about
@@ -438,14 +472,67 @@ reaches ``LOCK_OUT + 1``. The counter is cleared whenever the bit changes.
 Settling after lock
 ~~~~~~~~~~~~~~~~~~~
 
-Carrier lock tests the phase error only, so TRACK can be entered while the
-carrier loop is still pulling in the last of the frequency error left by
-frequency acquisition (up to about 150 Hz). At the reset gains the loop's time
-constant is about 22 loop intervals, which is 0.7 ms at SF 12 with 8 dumps of
-12 chips per interval. The Doppler word reaches its tracking accuracy about
-three time constants after TRACK is entered, so tests check the frequency
-from then on (170,000 cycles at SF 12). A longer wait can be bought with a
-larger ``LOCK_IN``.
+Carrier lock tests the phase error only, so the phase can pass the test while
+the carrier loop is still pulling in the frequency error that frequency
+acquisition leaves, up to ±156 Hz. At SF 12 the PLL alone handles such a step
+poorly. At the reset gains it removes about 5 % of the phase error per
+interval, a 156 Hz error needs about 0.7 rad of phase error to be held by the
+proportional path, and the Costas detector is far from linear there. Without
+the FLL, most runs from 156 Hz enter TRACK while the frequency is still
+swinging and then lose carrier lock. The FLL term takes most of the error out
+in PULL_IN, and the reset ``LOCK_IN`` of 15 keeps the channel there for at
+least 16 intervals so that it has the time to do so. ``FLL_TRACK`` stays 0,
+because at dumps of 12 chips the FLL term is noisy enough to double the
+Doppler jitter in TRACK.
+
+As a linear estimate, let θ be the phase error and ε the frequency error in
+radians per interval. Per interval θ becomes ``(1 - K_P)θ + ε`` and ε becomes
+``(1 - α)ε - K_I θ``, where at SF 12 and the middle of the scaled power range
+``K_P ≈ 0.046``, ``K_I ≈ 0.0014`` and the FLL fraction ``α ≈ 0.046``. The
+poles then have a magnitude of 0.955, a time constant of 22 intervals, where
+the PLL alone gives 0.978 and 44 intervals. From 156 Hz to 20 Hz is about
+two time constants, 45 intervals. The non-linear detector, the FLL noise and
+the factor of two in the scaled power make the real figure longer. The
+table gives the times for the Doppler word to stay within 20 Hz of the
+carrier, from ±156 Hz with a Doppler rate of 300 Hz/s, counted in intervals
+from the start of PULL_IN. At SF 12 they come from the loop's integer
+arithmetic run on simulated dumps with random carrier phase, signal level and
+sign of the residual. At SF 2,046 they come from simulations of the whole
+channel, because there the code error (up to 0.3 chip at -35 dB chip SNR)
+costs prompt power that a dump-level model leaves out, and the dump-level
+figures are about twice as fast.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - runs
+     - TRACK, median
+     - within 20 Hz, median
+     - within 20 Hz, slowest
+   * - SF 12, reset settings, 0 dB chip SNR
+     - 1,000
+     - 48
+     - 100
+     - 215 for 99 % of the runs (550,000 cycles, 6.7 ms)
+   * - SF 2,046, settings for weak signals, -35 dB chip SNR
+     - 32
+     - 24
+     - 19
+     - 50 (10.8 million cycles, 132 ms)
+
+An interval is 2,563 cycles at SF 12 and 218,453 cycles at SF 2,046 with
+eight dumps of 1,023 chips. At SF 12, 99 % of the runs are within 20 Hz 102
+intervals (260,000 cycles) after TRACK is entered and within 40 Hz 70
+intervals after it, and every run is within 40 Hz 83 intervals after it.
+Tests that check the Doppler word at SF 12 against 40 Hz therefore start
+250,000 cycles after TRACK. About one run in a hundred from the full 156 Hz
+still loses carrier lock after TRACK and reacquires, against two in three
+without the FLL. At SF 2,046 and -35 dB the frequency error mostly falls
+below 20 Hz before TRACK, but the carrier loop and its lock test are close to
+their limits there. Of the 32 runs, 5 lost carrier lock 9 to 24 intervals
+after TRACK, and in 5 more the error later passed 20 Hz again, by up to
+14 Hz.
 
 Settings for weak signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,16 +545,23 @@ the reset ``PLL_GAIN_P`` then turns about four times the phase error per
 interval, so the carrier loop oscillates and never holds carrier lock. The
 FLL also needs far more gain there, because the weak search hands over up to
 half a bin (750 Hz at P = 128) from the carrier, while the reset
-``FLL_GAIN`` removes only about 1.5 % of the frequency error per interval.
+``FLL_GAIN`` removes only 4 to 8 % of the frequency error per interval.
 At the weak search's lowest levels (C/N0 about 44 dB-Hz) a dump's prompt
 SNR is about 9 dB, so the noise alone takes the carrier test's ``cos 2φ``
 estimate down to about 0.89, and the threshold is lowered by one step to keep
-a margin.
+a margin. The same noise breaks runs of passing intervals, so ``LOCK_IN`` goes
+back to 3. With the reset 15 a pull-in can outlast ``LIMIT_PULL_IN``.
+
+At -35 dB chip SNR with each interval scaled by its own ``SP``, the code
+loop diverged about 256 intervals into TRACK. ``POWER_AVG`` 3 averages the
+scaling power over about eight intervals (21 ms), which is short against any
+change of the signal level on a pass.
 
 Software programs these values for a channel at SF 2,046 that is acquired by
 the weak search. With them the carrier loop removes about a third of the
-frequency error per interval in PULL_IN, and a 400 Hz handoff error reaches
-TRACK within about 60 ms, well inside the reset ``LIMIT_PULL_IN``.
+frequency error per interval in PULL_IN (dumps of 1,023 chips take no FLL
+shift, ``u = v = 0``), and a 400 Hz handoff error reaches TRACK after a median
+of 19 intervals (51 ms), inside the reset ``LIMIT_PULL_IN``.
 
 .. list-table::
    :header-rows: 1
@@ -482,11 +576,12 @@ TRACK within about 60 ms, well inside the reset ``LIMIT_PULL_IN``.
      - 0x307C_0240
      - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x7C0, ``DLL_GAIN`` 0x240
    * - ``CH_LOOP1``
-     - 0x0844_0580
-     - ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P`` 0x580
+     - 0x6844_0580
+     - ``POWER_AVG`` 3, ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P``
+       0x580
    * - ``CH_LOOP2``
      - 0x73B8_5B6C
-     - ``CARR_LOCK_TH`` 11, the other fields at reset
+     - ``LOCK_IN`` 3, ``CARR_LOCK_TH`` 11, the other fields at reset
    * - ``CH_LIMITS``
      - reset
      - ``LIMIT_PULL_IN`` 16 (205 ms)

@@ -15,6 +15,9 @@ module gb_loop_chk #(
     input logic [NCH-1:0] loop_dop_wr_valid,
     input logic [NCH-1:0] loop_code_valid,
     input logic [NCH-1:0] loop_abort_ack,
+    input logic [NCH-1:0] active_q,
+    input logic [NCH-1:0] loop_code_lock,
+    input logic [NCH-1:0] loop_carr_lock,
     input logic loop_illegal,
     input logic [NCH-1:0] loop_fault
 );
@@ -35,6 +38,10 @@ module gb_loop_chk #(
     a_ack_follows :
     assert property (@(posedge clk) disable iff (!rst_n) loop_abort_ack[c] == $past(seq_abort[c]))
     else $error("loop abort acknowledge out of step, channel %0d", c);
+
+    a_lock_clear_inactive :
+    assert property (@(posedge clk) disable iff (!rst_n) !active_q[c] |-> !loop_code_lock[c] && !loop_carr_lock[c])
+    else $error("loop lock bit set on an inactive channel, channel %0d", c);
   end
 
   a_one_job :
@@ -69,6 +76,9 @@ bind gb_loop gb_loop_chk #(
     .loop_dop_wr_valid(loop_dop_wr_valid),
     .loop_code_valid(loop_code_valid),
     .loop_abort_ack(loop_abort_ack),
+    .active_q(active_q),
+    .loop_code_lock(loop_code_lock),
+    .loop_carr_lock(loop_carr_lock),
     .loop_illegal(loop_illegal),
     .loop_fault(loop_fault)
 );

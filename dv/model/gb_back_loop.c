@@ -22,12 +22,15 @@ static long long asr(long long x, int n)
     return x >= 0 ? x >> n : -((-x + (1ll << n) - 1) >> n);
 }
 
-void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int32_t doppler_word)
+void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int sf, int dump_len,
+                    int32_t doppler_word)
 {
     memset(loop, 0, sizeof(*loop));
     loop->loop0 = loop0;
     loop->loop1 = loop1;
     loop->loop2 = loop2;
+    loop->sf = sf;
+    loop->dump_len = dump_len;
     loop->freq = (long long)doppler_word * 65536ll;
 }
 
@@ -63,11 +66,12 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     int shift = (int)((loop->loop0 >> 24) & 0xFu);
     int dumps = 1 << ((loop->loop0 >> 28) & 7u);
     int err_shift = (int)((loop->loop1 >> 24) & 0x1Fu);
+    int power_avg = (int)(loop->loop1 >> 29);
     long long ei = sat(asr(sums[0], shift), 16), eq = sat(asr(sums[1], shift), 16);
     long long pi = sat(asr(sums[2], shift), 16), pq = sat(asr(sums[3], shift), 16);
     long long li = sat(asr(sums[4], shift), 16), lq = sat(asr(sums[5], shift), 16);
     long long e_code, e_pll, e_fll, w, aid;
-    int power, carr_shift, code_shift;
+    int power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
 
@@ -88,15 +92,26 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
         return 0;
     loop->dumps = 0;
 
-    /* scale by the interval's prompt power */
-    power = bit_length(loop->sp);
+    /* scale by the averaged prompt power */
+    if (!loop->have_power)
+        loop->power = loop->sp;
+    else
+        loop->power += asr(loop->sp - loop->power, power_avg);
+    loop->have_power = 1;
+    power = bit_length(loop->power);
     carr_shift = power + err_shift - 23 > 0 ? power + err_shift - 23 : 0;
     code_shift = power + err_shift - 22 > 0 ? power + err_shift - 22 : 0;
 
+    /* FLL referred to a dump of 1,023 chips */
+    length_bits = bit_length(loop->dump_len != 0 && loop->dump_len < loop->sf ? loop->dump_len : loop->sf);
+    fll_down = length_bits > 10 ? length_bits - 10 : 0;
+    fll_up = length_bits < 10 ? 10 - length_bits : 0;
+
     e_code = sat(asr(loop->se - loop->sl, code_shift), 16);
     e_pll = sat(asr(loop->sc, carr_shift), 16);
-    e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, carr_shift), 16) : 0;
-    loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + gain(loop->loop0 >> 12, e_fll), 48);
+    e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, carr_shift + fll_down), 16) : 0;
+    loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + gain(loop->loop0 >> 12, e_fll) * (1ll << fll_up),
+                     48);
     w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
     aid = asr(w * (long long)ratio, 24);
     loop->word = (int32_t)w;

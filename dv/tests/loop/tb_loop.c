@@ -5,13 +5,14 @@
 extern "C" {
 #endif
 
-void tb_loop_start(int ch, int loop0, int loop1, int loop2, int doppler_word);
+void tb_loop_start(int ch, int loop0, int loop1, int loop2, int sf, int dump_len, int doppler_word);
 int tb_loop_dump(int ch, int tracking, int ei, int eq, int pi, int pq, int li, int lq);
 int tb_loop_word(int ch);
 int tb_loop_offset(int ch);
 int tb_loop_code_lock(int ch);
 int tb_loop_carr_lock(int ch);
 int tb_loop_aid(int loop2, int doppler_word);
+int tb_loop_power_bits(int ch);
 
 #ifdef __cplusplus
 }
@@ -19,9 +20,9 @@ int tb_loop_aid(int loop2, int doppler_word);
 
 static gbm_loop_t model[2];
 
-void tb_loop_start(int ch, int loop0, int loop1, int loop2, int doppler_word)
+void tb_loop_start(int ch, int loop0, int loop1, int loop2, int sf, int dump_len, int doppler_word)
 {
-    gbm_loop_start(&model[ch], (uint32_t)loop0, (uint32_t)loop1, (uint32_t)loop2, doppler_word);
+    gbm_loop_start(&model[ch], (uint32_t)loop0, (uint32_t)loop1, (uint32_t)loop2, sf, dump_len, doppler_word);
 }
 
 int tb_loop_dump(int ch, int tracking, int ei, int eq, int pi, int pq, int li, int lq)
@@ -59,4 +60,15 @@ int tb_loop_carr_lock(int ch)
 int tb_loop_aid(int loop2, int doppler_word)
 {
     return gbm_loop_aid((uint32_t)loop2, doppler_word);
+}
+
+int tb_loop_power_bits(int ch)
+{
+    long long a = model[ch].power;
+    int n = 0;
+    while (a > 0) {
+        n++;
+        a >>= 1;
+    }
+    return n;
 }

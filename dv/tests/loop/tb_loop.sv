@@ -6,6 +6,8 @@ module tb_loop;
     int loop0,
     int loop1,
     int loop2,
+    int sf,
+    int dump_len,
     int doppler_word
   );
   import "DPI-C" function int tb_loop_dump(
@@ -26,6 +28,7 @@ module tb_loop;
     int loop2,
     int doppler_word
   );
+  import "DPI-C" function int tb_loop_power_bits(int ch);
 
   localparam int NCH = 2;
   localparam int WATCHDOG = 3_000_000;
@@ -34,6 +37,9 @@ module tb_loop;
   localparam logic [2:0] CODE_SEARCH = 3'd2;
   localparam logic [2:0] PULL_IN = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [31:0] LOOP0_RST = 32'h3064_0240;
+  localparam logic [31:0] LOOP1_RST = 32'h0844_0880;
+  localparam logic [31:0] LOOP2_RST = 32'h7FC8_5B6C;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,6 +48,8 @@ module tb_loop;
   logic [NCH*32-1:0] reg_loop2;
   logic [NCH*3-1:0] seq_state;
   logic [NCH-1:0] seq_abort;
+  logic [NCH*15-1:0] reg_sf;
+  logic [NCH*10-1:0] reg_dump_len;
   logic [NCH*32-1:0] ddc_doppler_fcw;
   logic [NCH-1:0] trk_dump_valid;
   logic [NCH*24-1:0] trk_early_i;
@@ -70,6 +78,8 @@ module tb_loop;
       .reg_loop2(reg_loop2),
       .seq_state(seq_state),
       .seq_abort(seq_abort),
+      .reg_sf(reg_sf),
+      .reg_dump_len(reg_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
       .trk_early_i(trk_early_i),
@@ -100,6 +110,13 @@ module tb_loop;
   int dump_cycle[NCH];
   int latency_max = 0;
   logic checking = 1'b1;
+  int power_avg_cases[3] = '{0, 3, 7};
+
+  // SF and DUMP_LEN pairs: 12-chip dumps (v = 6), 1,023-chip dumps (u = v = 0),
+  // SF 2,046 (u = 1), SF 30,690 (u = 5), 11 and 15-chip dumps at high SF
+  // (v = 6), and a DUMP_LEN above the SF (L = SF = 100, v = 3)
+  int fll_sf[7] = '{12, 2046, 2046, 30690, 2046, 30690, 100};
+  int fll_dump_len[7] = '{0, 1023, 0, 0, 11, 15, 500};
 
   task automatic fail(string msg);
     errors++;
@@ -233,26 +250,33 @@ module tb_loop;
       12'($urandom),
       12'($urandom)
     };
-    l1 = {3'd0, 5'($urandom_range(6, 22)), 12'($urandom), 12'($urandom)};
+    l1 = {3'($urandom), 5'($urandom_range(6, 22)), 12'($urandom), 12'($urandom)};
     l2 = {
       4'($urandom_range(0, 3)), 4'($urandom_range(0, 3)), 4'($urandom), 4'($urandom), 16'($urandom)
     };
     reg_loop0[c*32+:32] = l0;
     reg_loop1[c*32+:32] = l1;
     reg_loop2[c*32+:32] = l2;
+    case ($urandom_range(0, 4))
+      0: reg_sf[c*15+:15] = 15'd12;
+      1: reg_sf[c*15+:15] = 15'd2046;
+      2: reg_sf[c*15+:15] = 15'd30690;
+      default: reg_sf[c*15+:15] = 15'($urandom_range(12, 30690));
+    endcase
+    reg_dump_len[c*10+:10] = $urandom_range(0, 1) ? 10'd0 : 10'($urandom);
   endtask
 
   task automatic activate(int c, logic [2:0] state);
     seq_state[c*3+:3] = state;
-    tb_loop_start(c, reg_loop0[c*32+:32], reg_loop1[c*32+:32], reg_loop2[c*32+:32],
-                  ddc_doppler_fcw[c*32+:32]);
+    tb_loop_start(c, reg_loop0[c*32+:32], reg_loop1[c*32+:32], reg_loop2[c*32+:32], int'(reg_sf[c*15+:15]),
+                  int'(reg_dump_len[c*10+:10]), ddc_doppler_fcw[c*32+:32]);
     pending[c] = 0;
   endtask
 
   // one dump of channel c, driven for one cycle and given to the model
-  task automatic dump(int c, int amp);
-    int v[6];
-    for (int k = 0; k < 6; k++) v[k] = rnd(-amp, amp);
+  int power_bits[NCH][$];
+
+  task automatic dump_values(int c, int v[6]);
     trk_early_i[c*24+:24] = v[0][23:0];
     trk_early_q[c*24+:24] = v[1][23:0];
     trk_prompt_i[c*24+:24] = v[2][23:0];
@@ -260,9 +284,59 @@ module tb_loop;
     trk_late_i[c*24+:24] = v[4][23:0];
     trk_late_q[c*24+:24] = v[5][23:0];
     trk_dump_valid[c] = 1'b1;
-    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0)
+    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0) begin
       pending[c]++;
+      power_bits[c].push_back(tb_loop_power_bits(c));
+    end
     dump_cycle[c] = cycle;
+  endtask
+
+  task automatic dump(int c, int amp);
+    int v[6];
+    for (int k = 0; k < 6; k++) v[k] = rnd(-amp, amp);
+    dump_values(c, v);
+  endtask
+
+  // Dumps of channel 0 only, from a carrier that turns by 0.05 rad per dump
+  // with the code a little early. The prompt amplitude drops to dip_amp in
+  // interval dip, and the prompt is exactly zero in interval zero.
+  task automatic carrier_dumps(int intervals, int amp, int dip, int dip_amp, int zero = -1);
+    int per = 1 << reg_loop0[30:28];
+    real phase = 0.2;
+    for (int k = 0; k < intervals; k++) begin
+      for (int j = 0; j < per; j++) begin
+        int v[6];
+        real a = (k == dip) ? real'(dip_amp) : real'(amp);
+        int noise = amp / 16;
+        v[0] = int'(0.6 * a * $cos(phase)) + rnd(-noise, noise);
+        v[1] = int'(0.6 * a * $sin(phase)) + rnd(-noise, noise);
+        v[2] = int'(a * $cos(phase)) + rnd(-noise, noise);
+        v[3] = int'(a * $sin(phase)) + rnd(-noise, noise);
+        v[4] = int'(0.4 * a * $cos(phase)) + rnd(-noise, noise);
+        v[5] = int'(0.4 * a * $sin(phase)) + rnd(-noise, noise);
+        if (k == zero) begin
+          v[2] = 0;
+          v[3] = 0;
+        end
+        @(negedge clk);
+        dump_values(0, v);
+        @(negedge clk);
+        trk_dump_valid = '0;
+        repeat (98) @(negedge clk);
+        phase += 0.05;
+      end
+    end
+    repeat (60) @(negedge clk);
+  endtask
+
+  // bit length of the scaling power at the dip against the interval before
+  task automatic power_at_dip(int power_avg, int dip, int drop_min, int drop_max);
+    int prior = power_bits[0][dip-1];
+    int at = power_bits[0][dip];
+    $display("POWER_AVG %0d: scaling power %0d bits before the dip, %0d at it", power_avg, prior, at);
+    if (prior - at < drop_min || prior - at > drop_max)
+      fail($sformatf("POWER_AVG %0d: scaling power fell by %0d bits at the dip, %0d to %0d expected",
+                     power_avg, prior - at, drop_min, drop_max));
   endtask
 
   // both channels dump with the given spacing; the phase offset between them
@@ -292,6 +366,8 @@ module tb_loop;
     reg_loop0 = '0;
     reg_loop1 = '0;
     reg_loop2 = '0;
+    reg_sf = {NCH{15'd12}};
+    reg_dump_len = '0;
     seq_state = '0;
     seq_abort = '0;
     ddc_doppler_fcw = '0;
@@ -362,6 +438,54 @@ module tb_loop;
     run_dumps(150, 40, 1 << 12);
     for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = TRACK;
     run_dumps(150, 40, 1 << 12);
+
+    // scaling power average with a prompt power dip of 1/8 amplitude, then a
+    // zero prompt in the middle of a run and in the first interval
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    foreach (power_avg_cases[i]) begin
+      reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | 32'h2000_0000;
+      reg_loop1[31:0] = LOOP1_RST | (32'(power_avg_cases[i]) << 29);
+      reg_loop2[31:0] = LOOP2_RST;
+      ddc_doppler_fcw[31:0] = 32'h0012_3456;
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      activate(0, PULL_IN);
+      power_bits[0].delete();
+      repeat (3) @(negedge clk);
+      carrier_dumps(16, 3000, 10, 375);
+      power_at_dip(power_avg_cases[i], 10, power_avg_cases[i] == 0 ? 5 : 0,
+                   power_avg_cases[i] == 0 ? 7 : 1);
+    end
+    for (int first = 0; first < 2; first++) begin
+      reg_loop1[31:0] = LOOP1_RST | (first ? 32'(3) << 29 : 32'd0);
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      activate(0, TRACK);
+      power_bits[0].delete();
+      repeat (3) @(negedge clk);
+      carrier_dumps(8, 3000, -1, 0, first ? 0 : 4);
+      if (power_bits[0][first ? 0 : 4] != 0)
+        fail($sformatf("scaling power %0d bits in the zero prompt interval", power_bits[0][first ? 0 : 4]));
+    end
+
+    // FLL term at several dump lengths, in PULL_IN and in TRACK with FLL_TRACK
+    foreach (fll_sf[i]) begin
+      for (int tracking = 0; tracking < 2; tracking++) begin
+        reg_loop0[31:0] = LOOP0_RST | (tracking ? 32'h8000_0000 : 32'd0);
+        reg_loop1[31:0] = LOOP1_RST;
+        reg_loop2[31:0] = LOOP2_RST;
+        reg_sf[14:0] = 15'(fll_sf[i]);
+        reg_dump_len[9:0] = 10'(fll_dump_len[i]);
+        seq_state[2:0] = IDLE;
+        @(negedge clk);
+        activate(0, tracking ? TRACK : PULL_IN);
+        repeat (3) @(negedge clk);
+        carrier_dumps(4, 3000, -1, 0);
+      end
+    end
+    reg_sf[14:0] = 15'd12;
+    reg_dump_len[9:0] = '0;
 
     // abort of channel 0 with its dump waiting; channel 1 keeps running
     @(negedge clk);
