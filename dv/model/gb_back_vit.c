@@ -27,10 +27,13 @@ int gbm_vit_branch(unsigned u, int soft_g1, int soft_g2)
     return cost(soft_g1, c1) + cost(soft_g2, c2);
 }
 
+/* a restart keeps the configured node window */
 void gbm_vit_restart(gbm_vit_t *vit)
 {
+    int node_window = vit->node_window & 3;
     free(vit->bits);
     memset(vit, 0, sizeof(*vit));
+    vit->node_window = node_window;
 }
 
 void gbm_vit_free(gbm_vit_t *vit)
@@ -74,6 +77,8 @@ static void step(gbm_vit_t *vit, int s1, int s2)
     long long best;
     unsigned x, b;
     long long t = vit->step;
+    long long window = GBM_VIT_WINDOW >> (vit->node_window & 3);
+    long long limit = GBM_VIT_GROWTH_LIMIT >> (vit->node_window & 3);
 
     for (x = 0; x < 32; x++) {
         for (b = 0; b < 2; b++) {
@@ -99,8 +104,8 @@ static void step(gbm_vit_t *vit, int s1, int s2)
             best = next[x];
     vit->growth += best - vit->best_prev;
     vit->best_prev = best;
-    if (t % GBM_VIT_WINDOW == GBM_VIT_WINDOW - 1) {
-        if (vit->growth < GBM_VIT_GROWTH_LIMIT) {
+    if (t % window == window - 1) {
+        if (vit->growth < limit) {
             vit->node_lock = 1;
         } else {
             vit->node_lock = 0;

@@ -86,6 +86,7 @@ typedef struct {
     int slip;
     int node_lock;
     int slips;
+    int node_window;
     uint8_t *bits;
     int bit_count;
     int bit_cap;
@@ -192,18 +193,23 @@ typedef struct {
     uint32_t loop0;
     uint32_t loop1;
     uint32_t loop2;
+    int sf;
+    int dump_len;
     long long freq;
     long long se, sl, sp, sn, sc, sx;
     long long pi0, pq0;
     int have_prev;
     int dumps;
+    long long power;
+    int have_power;
     int32_t word;
     int32_t offset;
     int code_lock, code_count;
     int carr_lock, carr_count;
 } gbm_loop_t;
 
-void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int32_t doppler_word);
+void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int sf, int dump_len,
+                    int32_t doppler_word);
 int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6]);
 int32_t gbm_loop_aid(uint32_t loop2, int32_t doppler_word);
 

@@ -15,6 +15,7 @@ int gbv_vit_bit_count(int chan);
 int gbv_vit_bit(int chan, int index);
 int gbv_vit_slips(int chan);
 int gbv_vit_source_errors(int chan);
+void gbv_vit_window(int chan, int node_window);
 
 void gbv_fsy_config(int chan, int len, int search_tol, int check_tol, int flywheel, int tfvn, int scid,
                     int check_en, int seed);
@@ -172,6 +173,12 @@ int gbv_vit_bit(int chan, int index)
 int gbv_vit_slips(int chan)
 {
     return vstreams[chan & 1].vit.slips;
+}
+
+/* node window of the next stream, kept over restarts */
+void gbv_vit_window(int chan, int node_window)
+{
+    vstreams[chan & 1].vit.node_window = node_window & 3;
 }
 
 /* decoded bits against the source, at the best of the offsets a slip can leave */

@@ -16,6 +16,7 @@ module tb_vit_model;
   import "DPI-C" function int gbv_vit_bit(input int chan, input int index);
   import "DPI-C" function int gbv_vit_slips(input int chan);
   import "DPI-C" function int gbv_vit_source_errors(input int chan);
+  import "DPI-C" function void gbv_vit_window(input int chan, input int node_window);
 
   localparam int NCH = 2;
   localparam int SYM_PERIOD = 312;
@@ -25,6 +26,7 @@ module tb_vit_model;
   logic rst_n = 1'b0;
   logic [NCH-1:0] reg_commit_apply = '0;
   logic [NCH-1:0] seq_abort = '0;
+  logic [NCH*2-1:0] reg_node_window = '0;
   logic [NCH-1:0] sym_valid = '0;
   logic [NCH*3-1:0] sym_soft = '0;
   logic fsy_bit_ready = 1'b1;
@@ -42,6 +44,7 @@ module tb_vit_model;
       .clk(clk),
       .rst_n(rst_n),
       .reg_commit_apply(reg_commit_apply),
+      .reg_node_window(reg_node_window),
       .seq_abort(seq_abort),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
@@ -203,6 +206,16 @@ module tb_vit_model;
     end
   endtask
 
+  // a new node window arrives with the commit pulse, as from the register block
+  task automatic commit_window(input int c, input int node_window);
+    gbv_vit_window(c, node_window);
+    @(posedge clk);
+    reg_node_window[c*2+:2] <= 2'(node_window);
+    reg_commit_apply[c] <= 1'b1;
+    @(posedge clk);
+    reg_commit_apply[c] <= 1'b0;
+  endtask
+
   // four-phase abort, with symbols offered while it is held
   task automatic abort(input int c);
     int waited;
@@ -331,6 +344,39 @@ module tb_vit_model;
     driving = '0;
     finish("abort beside traffic", 0, 600);
     finish("abort beside traffic", 1, 400);
+
+    // shorter node windows, both channels starting on the wrong symbol
+    commit_window(0, 1);
+    commit_window(1, 2);
+    ebn0 = '{400, 500};
+    inv = '{0, 1};
+    lead = '{1, 1};
+    offset = '{0, 93};
+    run_pair("node window 1 and 2", 6, len, ebn0, 71, inv, lead, offset);
+    for (int c = 0; c < NCH; c++)
+      if (gbv_vit_slips(c) == 0) begin
+        errors++;
+        $error("node window %0d: the model never slipped a wrong pairing", c + 1);
+      end
+
+    commit_window(0, 3);
+    commit_window(1, 3);
+    ebn0 = '{600, 600};
+    inv = '{1, 0};
+    lead = '{1, 0};
+    offset = '{17, 0};
+    stall_output = 1;
+    run_pair("node window 3", 6, len, ebn0, 79, inv, lead, offset);
+    stall_output = 0;
+
+    // a mispaired restart by abort keeps the window
+    abort(0);
+    commit_window(1, 0);
+    ebn0 = '{600, 300};
+    inv = '{0, 0};
+    lead = '{1, 1};
+    offset = '{0, 0};
+    run_pair("window kept over an abort", 6, len, ebn0, 83, inv, lead, offset);
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
