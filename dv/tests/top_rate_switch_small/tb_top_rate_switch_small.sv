@@ -47,7 +47,9 @@ module tb_top_rate_switch_small;
     read_status(0, status);
     if (int'(status[2:0]) != ST_TRACK || !status[CH_STATUS_SYM_LOCK])
       fail($sformatf("before the switch: status 0x%04h, TRACK with symbol lock expected", status[13:0]));
-    if (commit_cycle[0].size() != 1) fail($sformatf("%0d commit pulses before the switch, 1 expected",
+    // The start commit leaves CH_SF, CH_FRAME and CH_AOS at their reset
+    // values, so it restarts nothing and gives no apply pulse.
+    if (commit_cycle[0].size() != 0) fail($sformatf("%0d commit pulses before the switch, none expected",
                                                      commit_cycle[0].size()));
 
     // the switch: shadow writes, commit, apply at the next symbol boundary;
@@ -57,23 +59,23 @@ module tb_top_rate_switch_small;
     apb.write(ch_reg(0, REG_CH_LOOP0), LOOP0_DEFAULT | (32'd1 << DUMP_SHIFT_LSB));
     apb.read(ch_reg(0, REG_CH_SF), data);
     if (data !== 32'd24) fail($sformatf("CH_SF shadow reads %0d after writing 24", data));
-    if (commit_cycle[0].size() != 1) fail("a shadow write reached the channel without a commit");
+    if (commit_cycle[0].size() != 0) fail("a shadow write reached the channel without a commit");
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     written = cycle;
     read_status(0, status);
-    if (!status[CH_STATUS_COMMIT_PENDING] && commit_cycle[0].size() == 1)
+    if (!status[CH_STATUS_COMMIT_PENDING] && commit_cycle[0].size() == 0)
       fail("COMMIT_PENDING clear after the commit and before any apply");
     repeat (1000) @(posedge clk);
     read_status(0, status);
     if (status[CH_STATUS_COMMIT_PENDING]) fail("COMMIT_PENDING still set 1,000 cycles after the commit");
-    if (commit_cycle[0].size() != 2) begin
-      fail($sformatf("%0d commit pulses seen, 2 expected", commit_cycle[0].size()));
+    if (commit_cycle[0].size() != 1) begin
+      fail($sformatf("%0d commit pulses seen, 1 expected", commit_cycle[0].size()));
       apply_at = -1;
     end else begin
-      apply_at = commit_cycle[0][1];
+      apply_at = commit_cycle[0][0];
       $display("commit applied at cycle %0d, %0d cycles after the COMMIT write returned", apply_at,
                apply_at - longint'(written));
-      if (commit_sf[0][1] != 24) fail($sformatf("SF %0d at the apply pulse, 24 expected", commit_sf[0][1]));
+      if (commit_sf[0][0] != 24) fail($sformatf("SF %0d at the apply pulse, 24 expected", commit_sf[0][0]));
       if (!(apply_at - 1 inside {boundary_cycle[0]}))
         fail("the apply pulse does not follow a symbol boundary by one cycle");
       for (int i = 0; i < boundary_cycle[0].size(); i++)

@@ -8,11 +8,15 @@ module tb_trk_srst;
   );
   import "DPI-C" function void trk_model_set_offset(input int offset);
   import "DPI-C" function void trk_model_set_spacing(input int spacing);
-  import "DPI-C" function void trk_model_step(
+  import "DPI-C" function int trk_model_cycle(
+    input int cycle,
     input int slew_valid,
     input int slew_chips,
-    input int slew_frac
+    input int slew_frac,
+    input int load_req
   );
+  import "DPI-C" function void trk_model_load_end(input int cycle);
+  import "DPI-C" function int trk_model_ready();
   import "DPI-C" function int trk_model_strobe(input int grid);
   import "DPI-C" function int trk_model_chip();
   import "DPI-C" function int trk_model_frac();
@@ -27,8 +31,6 @@ module tb_trk_srst;
 
   localparam int WATCHDOG = 100000;
   localparam int AGC_DELAY = 5;
-  localparam int SETTLE = 320;
-  localparam int ALIGN_CYCLES = 300;
   localparam int RESETS = 24;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
   localparam int LEN = 1023;
@@ -121,7 +123,6 @@ module tb_trk_srst;
   typedef struct {
     int index;
     int code;
-    bit known;
   } chip_t;
   typedef struct {
     int due;
@@ -131,23 +132,21 @@ module tb_trk_srst;
   typedef struct {
     int i;
     int q;
-    bit known;
   } pair_t;
 
   chip_t current[3];
   arrival_t arrivals[$];
   int errors = 0;
   int cycle = 0;
-  int unknown_until = 0;
   int strobe_skip = 0;
   int strobe_checks = 0;
   int desp_checks = 0;
   int dump_checks = 0;
-  int dump_values = 0;
   int load_checks = 0;
   bit first_pending = 0;
   int first_checks = 0;
   int midump_resets = 0;
+  int held_alignments = 0;
   int wraps = 0;
   int last_epoch = 0;
   logic [31:0] offset_word = '0;
@@ -155,7 +154,6 @@ module tb_trk_srst;
   // Expected streams
   bit desp_due = 0;
   int desp_index, desp_i, desp_q, chip_i_exp, chip_q_exp;
-  bit desp_known;
   bit dump_due = 0;
   pair_t dump_exp[3];
 
@@ -189,7 +187,6 @@ module tb_trk_srst;
     pair_t r;
     r.i = a.i + b.i;
     r.q = a.q + b.q;
-    r.known = a.known && b.known;
     return r;
   endfunction
 
@@ -197,7 +194,6 @@ module tb_trk_srst;
     pair_t r;
     r.i = 0;
     r.q = 0;
-    r.known = 1;
     return r;
   endfunction
 
@@ -228,7 +224,6 @@ module tb_trk_srst;
     for (int g = 0; g < 3; g++) begin
       current[g].index = 0;
       current[g].code  = 0;
-      current[g].known = 1;
     end
     first_pending = 1;
     symbol_chips = 0;
@@ -236,7 +231,6 @@ module tb_trk_srst;
     load_start = -1;
     cycle = 0;
     last_epoch = 0;
-    unknown_until = SETTLE;
     trk_model_init(int'(reg_code_fcw), int'(reg_spacing));
     offset_word = '0;
   endtask
@@ -272,14 +266,12 @@ module tb_trk_srst;
                trk_chip_q, desp_index, 4'(chip_i_exp), 4'(chip_q_exp));
         errors++;
       end
-      if (desp_known) begin
-        if ($signed(trk_desp_i) !== desp_i || $signed(trk_desp_q) !== desp_q) begin
-          $error("cycle %0d: desp %0d,%0d, expected %0d,%0d", cycle, $signed(trk_desp_i),
-                 $signed(trk_desp_q), desp_i, desp_q);
-          errors++;
-        end
-        desp_checks++;
+      if ($signed(trk_desp_i) !== desp_i || $signed(trk_desp_q) !== desp_q) begin
+        $error("cycle %0d: desp %0d,%0d, expected %0d,%0d", cycle, $signed(trk_desp_i),
+               $signed(trk_desp_q), desp_i, desp_q);
+        errors++;
       end
+      desp_checks++;
     end
 
     if (trk_dump_valid !== dump_due) begin
@@ -287,33 +279,15 @@ module tb_trk_srst;
       errors++;
     end else if (dump_due) begin
       dump_checks++;
-      if (first_pending && !(dump_exp[0].known && dump_exp[1].known && dump_exp[2].known)) begin
-        $error("cycle %0d: first dump after the reset holds chips of unknown code", cycle);
+      if (first_pending) first_checks++;
+      if ($signed(trk_early_i) !== dump_exp[0].i || $signed(trk_early_q) !== dump_exp[0].q ||
+          $signed(trk_prompt_i) !== dump_exp[1].i || $signed(trk_prompt_q) !== dump_exp[1].q ||
+          $signed(trk_late_i) !== dump_exp[2].i || $signed(trk_late_q) !== dump_exp[2].q) begin
+        $error("cycle %0d: dump E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d", cycle,
+               $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i), $signed(trk_prompt_q),
+               $signed(trk_late_i), $signed(trk_late_q), dump_exp[0].i, dump_exp[0].q, dump_exp[1].i,
+               dump_exp[1].q, dump_exp[2].i, dump_exp[2].q);
         errors++;
-      end
-      if (dump_exp[0].known && dump_exp[1].known && dump_exp[2].known) begin
-        dump_values++;
-        if (first_pending) first_checks++;
-        if ($signed(
-                trk_early_i
-            ) !== dump_exp[0].i || $signed(
-                trk_early_q
-            ) !== dump_exp[0].q || $signed(
-                trk_prompt_i
-            ) !== dump_exp[1].i || $signed(
-                trk_prompt_q
-            ) !== dump_exp[1].q || $signed(
-                trk_late_i
-            ) !== dump_exp[2].i || $signed(
-                trk_late_q
-            ) !== dump_exp[2].q) begin
-          $error(
-              "cycle %0d: dump E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d",
-              cycle, $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i),
-              $signed(trk_prompt_q), $signed(trk_late_i), $signed(trk_late_q), dump_exp[0].i,
-              dump_exp[0].q, dump_exp[1].i, dump_exp[1].q, dump_exp[2].i, dump_exp[2].q);
-          errors++;
-        end
       end
       first_pending = 0;
     end
@@ -331,6 +305,7 @@ module tb_trk_srst;
         load_bits.push_back(int'(trk_code_bit));
         load_got++;
         load_checks++;
+        if (load_got == 256) trk_model_load_end(cycle);
       end
     end
   endtask
@@ -339,13 +314,11 @@ module tb_trk_srst;
   task automatic start_chips();
     longint unsigned delta, frac;
     int n, early_index, late_index;
-    bit known;
     delta = longint'(reg_spacing) * longint'(reg_code_fcw);
     frac = longint'(unsigned'(trk_model_frac()));
     n = trk_model_chip();
     early_index = wrap(n + int'((frac + delta) >> 32));
     late_index = (frac >= delta) ? n : wrap(n - 1);
-    known = (cycle >= unknown_until) || cycle < ALIGN_CYCLES;
     for (int g = 0; g < 3; g++) begin
       if (trk_model_strobe(g) != 0) begin
         arrival_t a;
@@ -354,8 +327,7 @@ module tb_trk_srst;
         a.chip = current[g];
         arrivals.push_back(a);
         current[g].index = (g == 0) ? early_index : (g == 1 ? n : late_index);
-        current[g].code  = cycle < ALIGN_CYCLES ? 0 : trk_model_code_bit(current[g].index);
-        current[g].known = known;
+        current[g].code  = trk_model_ready() ? trk_model_code_bit(current[g].index) : 0;
       end
     end
   endtask
@@ -460,7 +432,6 @@ module tb_trk_srst;
         int sign = chips[g].code ? -1 : 1;
         products[g].i = level(agc_i[g]) * sign;
         products[g].q = level(agc_q[g]) * sign;
-        products[g].known = chips[g].known;
       end
     end
 
@@ -484,7 +455,6 @@ module tb_trk_srst;
       slew_frac = $urandom_range(0, 255);
       seq_slew_chips = 11'(slew_chips);
       seq_slew_frac = 8'(slew_frac);
-      unknown_until = cycle + SETTLE;
     end
     if ($urandom_range(0, 999) == 0) begin
       loop_code_valid = 1'b1;
@@ -497,6 +467,7 @@ module tb_trk_srst;
       if (load_start >= 0 && load_got != 256 && load_got != 0) begin
         $display("cycle %0d: load restarted after %0d bits", cycle, load_got);
       end
+      if (trk_model_ready() == 0) held_alignments++;
       load_start = int'(srch_code_start);
       load_got   = 0;
       load_bits.delete();
@@ -506,7 +477,6 @@ module tb_trk_srst;
     desp_due = arrived[1];
     if (arrived[1]) begin
       desp_index = chips[1].index;
-      desp_known = chips[1].known;
       desp_i = products[1].i;
       desp_q = products[1].q;
       chip_i_exp = int'(agc_i[1]);
@@ -518,7 +488,7 @@ module tb_trk_srst;
       end
     end
 
-    trk_model_step(int'(seq_slew_valid), slew_chips, slew_frac);
+    void'(trk_model_cycle(cycle, int'(seq_slew_valid), slew_chips, slew_frac, int'(srch_code_req)));
     if (loop_code_valid) begin
       offset_word = loop_code_offset;
     end
@@ -570,7 +540,7 @@ module tb_trk_srst;
     strobe_skip = 3;
 
     // Six-chip symbols and 26.7 samples a chip put the first dump after a
-    // reset inside the 300 cycles in which every chip takes code bit 0.
+    // reset inside the 352 cycles in which every chip takes code bit 0.
     boundaries_on = 1;
     sf = 6;
     run(3000, 0);
@@ -599,8 +569,8 @@ module tb_trk_srst;
       run(600, 0);
     end
 
-    $display("soft resets %0d (%0d mid-dump), first dumps checked %0d, dumps %0d (values %0d)",
-             RESETS, midump_resets, first_checks, dump_checks, dump_values);
+    $display("soft resets %0d (%0d mid-dump), first dumps checked %0d, dumps %0d, loads during alignment %0d",
+             RESETS, midump_resets, first_checks, dump_checks, held_alignments);
     if (errors == 0 && first_checks == RESETS && midump_resets == RESETS / 3)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
