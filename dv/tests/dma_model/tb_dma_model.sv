@@ -89,13 +89,26 @@ module tb_dma_model;
   longint cycle = 0;
   int errors = 0;
 
-  logic [31:0] rng = 32'hC0FF_EE11;
+  // The frame and measurement threads wake at the same clock edges, in an
+  // order the simulator chooses, so each one draws from its own generator.
+  logic [31:0] frame_rng = 32'hC0FF_EE11;
+  logic [31:0] meas_rng = 32'h2545_F491;
 
-  function automatic int unsigned rnd();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
+  function automatic logic [31:0] xorshift(logic [31:0] x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
+
+  function automatic int unsigned frame_rnd();
+    frame_rng = xorshift(frame_rng);
+    return frame_rng;
+  endfunction
+
+  function automatic int unsigned meas_rnd();
+    meas_rng = xorshift(meas_rng);
+    return meas_rng;
   endfunction
 
   // ring settings and the expected ring state
@@ -278,15 +291,17 @@ module tb_dma_model;
     logic [31:0] status;
     logic [31:0] payload[$];
     // One edge between offers, so that the previous offer's valid has fallen.
+    // Two nonblocking writes of the valid in one time step are not applied in
+    // program order by every simulator, and the frame was then never offered.
     @(posedge clk);
     while (given[c][0] != returned[c][0] && given[c][1] != returned[c][1]) @(posedge clk);
     s = given[c][0] != returned[c][0] ? 1'b1 : 1'b0;
     given[c][s]++;
-    status = rnd();
+    status = frame_rnd();
     for (int w = 0; w < 256; w++) fb[{1'(c), s, 8'(w)}] = 32'h0;
     for (int w = 0; w < (len + 3) / 4; w++) begin
       logic [31:0] v;
-      v = rnd();
+      v = frame_rnd();
       for (int b = 0; b < 4; b++) if (4 * w + b >= len) v[8*b+:8] = 8'h00;
       fb[{1'(c), s, 8'(w)}] = v;
       payload.push_back(v);
@@ -309,7 +324,7 @@ module tb_dma_model;
     logic [31:0] payload[$];
     @(posedge clk);
     for (int i = 0; i < 16; i++) begin
-      data[32*i+:32] = rnd();
+      data[32*i+:32] = meas_rnd();
       payload.push_back(data[32*i+:32]);
     end
     meas_rec_valid <= 1'b1;
@@ -324,23 +339,25 @@ module tb_dma_model;
   task automatic traffic(int frames, int meas, int min_len, int max_len);
     fork
       for (int k = 0; k < frames; k++) begin
-        offer_frame(k % 2, min_len + int'(rnd() % (max_len - min_len + 1)));
-        repeat (rnd() % 30) @(posedge clk);
+        offer_frame(k % 2, min_len + int'(frame_rnd() % (max_len - min_len + 1)));
+        repeat (frame_rnd() % 30) @(posedge clk);
       end
       for (int k = 0; k < meas; k++) begin
         offer_meas();
-        repeat (rnd() % 200) @(posedge clk);
+        repeat (meas_rnd() % 200) @(posedge clk);
       end
     join
   endtask
 
+  // The monitor updates the counts and queues at the rising edge, so they are
+  // read at the falling edge.
   task automatic wait_idle(string name);
     int waited = 0;
-    while (!(dma_idle && exp_end[0].size() == 0 && exp_end[1].size() == 0 && exp_end[2].size() == 0) &&
-           waited < 200000) begin
-      @(posedge clk);
+    do begin
+      @(negedge clk);
       waited++;
-    end
+    end while (!(dma_idle && exp_end[0].size() == 0 && exp_end[1].size() == 0 && exp_end[2].size() == 0) &&
+               waited < 200000);
     repeat (20) @(posedge clk);
     if (dma_idle !== 1'b1) begin
       errors++;
@@ -374,6 +391,16 @@ module tb_dma_model;
     end
   endtask
 
+  // The memory reads its settings at every rising edge, so they change at the
+  // falling edge.
+  task automatic memory_stalls(int unsigned aw, int unsigned w, int unsigned b, int unsigned delay);
+    @(negedge clk);
+    mem.aw_stall = aw;
+    mem.w_stall = w;
+    mem.b_stall = b;
+    mem.b_delay_max = delay;
+  endtask
+
   task automatic set_ring(int r, logic [31:0] b, logic [31:0] s);
     base[r] = b;
     size[r] = s;
@@ -405,6 +432,7 @@ module tb_dma_model;
     drops_before = seen_drops[r];
     records_before = seen_records[r];
     wptr_before = dma_ring_wptr[r*32+:32];
+    @(negedge clk);
     if (kind == 0) begin
       mem.err_burst = int'(mem.burst_count) + 1;
       mem.err_burst_resp = 2'b10;
@@ -422,7 +450,7 @@ module tb_dma_model;
     begin
       int waited = 0;
       while (seen_drops[r] == drops_before && waited < 100000) begin
-        @(posedge clk);
+        @(negedge clk);
         waited++;
       end
     end
@@ -431,6 +459,7 @@ module tb_dma_model;
       void'(exp_fails[r].pop_back());
     end
     wait_idle(name);
+    @(negedge clk);
     mem.err_burst = -1;
     mem.err_lo = 32'hFFFF_FFFF;
     mem.err_hi = 32'h0;
@@ -476,14 +505,11 @@ module tb_dma_model;
     base = '{32'h1000_0E00, 32'h2000_0000, 32'h3000_0FC0};
     size = '{32'h1400, 32'h0C00, 32'h0300};
     repeat (10) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     for (int r = 0; r < 3; r++) set_ring(r, base[r], size[r]);
     reg_dma_enable <= 1'b1;
-    mem.aw_stall = 30;
-    mem.w_stall = 30;
-    mem.b_stall = 30;
-    mem.b_delay_max = 20;
+    memory_stalls(30, 30, 30, 20);
 
     // rings fill from empty until records drop for lack of room
     traffic(40, 30, 8, 1024);
@@ -494,14 +520,10 @@ module tb_dma_model;
     traffic(30, 40, 8, 300);
     wait_idle("wrap");
     for (int r = 0; r < 3; r++) consume(r);
-    mem.b_delay_max = 400;
-    mem.aw_stall = 70;
-    mem.w_stall = 70;
+    memory_stalls(70, 70, 30, 400);
     traffic(12, 10, 500, 1024);
     wait_idle("long stalls");
-    mem.b_delay_max = 20;
-    mem.aw_stall = 30;
-    mem.w_stall = 30;
+    memory_stalls(30, 30, 30, 20);
 
     // error responses halt a ring until it is initialised
     for (int r = 0; r < 3; r++) consume(r);
