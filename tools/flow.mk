@@ -16,6 +16,12 @@ SLANG ?= slang
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Irtl/include -F $$list --top-module $$top
 LINT_SLANG = $(SLANG) -Irtl/include -F $$list --top $$top
 
+# second simulator for the tests that must pass in both: build of one test
+# into the folder obj and its run with seed, shell variables list, top, obj
+# and seed set by the caller. --assert keeps the bound checkers on.
+VL_TEST_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 4 -F $$list --top-module $$top -Mdir $$obj -o sim
+VL_TEST_RUN = $$obj/sim +verilator+seed+$$seed
+
 # elaboration check by synthesis: latches, loops, undriven and multiply driven nets
 SYNTH ?= gatesyn
 SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches -F $$list --top $$top
