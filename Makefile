@@ -10,7 +10,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test mutants mutant-proofs srch-mults synth clean
+.PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth clean
 
 all: lint elab test
 
@@ -40,6 +40,23 @@ JOBS ?= $(shell nproc)
 test:
 	@python3 dv/run_tests.py --sim-cmd "$(SIM_TEST_CMD)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) $(addprefix --check ,$(PY_CHECKS)) $(TESTS_ONLY)
+
+# Tests that must also pass in the second simulator, each built in its own
+# folder. TESTS_ONLY replaces the list.
+VL_TESTS := dma_model
+
+test-verilator:
+	@status=0; \
+	for name in $(or $(TESTS_ONLY),$(VL_TESTS)); do \
+	  list=dv/tests/$$name/test.f; top=tb_$$name; obj=$(OUT)/verilator/$$name; \
+	  seed=$$(cat dv/tests/$$name/seed 2>/dev/null || echo 1); mkdir -p $$obj; \
+	  if ! $(VL_TEST_BUILD) > $$obj/build.log 2>&1; then \
+	    echo "$$name: build FAILED, see $$obj/build.log"; status=1; \
+	  elif $(VL_TEST_RUN) > $$obj/run.log 2>&1 && grep -q "^TEST PASSED" $$obj/run.log; then \
+	    echo "$$name: PASS"; \
+	  else echo "$$name: FAILED, see $$obj/run.log"; status=1; fi; \
+	done; \
+	exit $$status
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
 # MUTANT_UNITS limits the run to the listed units; empty runs every row.
@@ -239,3 +256,62 @@ seu-quiet:
 	$(SIM_TEST) +quiet_cycles=$(SEU_QUIET_CYCLES) > $$log 2>&1; \
 	if grep -q "^TEST PASSED" $$log; then grep "without an upset event" $$log; \
 	else echo "$$log: FAILED"; grep -E "Error|ERROR|FATAL|Fatal" $$log | head -5; exit 1; fi
+
+# Low-SNR figures. The chain runs go from reset to frames in memory at SF 12,
+# one run per stimulus seed, and the symbol sync trials are split into shards.
+LOW_SNR_OUT ?= build/low_snr
+LOW_SNR_SHARDS ?= 4
+CHAIN_SNR ?= -18
+CHAIN_SEEDS ?= 31 32 33 34
+CHAIN_FRAMES ?= 300
+SYMSYNC_TRIALS ?= 200
+SYMSYNC_TRIALS_2046 ?= 16
+SRCH_THETA_CELLS ?= 4000000
+
+.PHONY: target-chain-low-snr target-symsync srch-theta
+
+target-chain-low-snr:
+	@mkdir -p $(LOW_SNR_OUT); rm -f $(LOW_SNR_OUT)/chain_*.log; \
+	name=top_chain_low_snr_small; top=tb_$$name; list=dv/tests/$$name/test.f; seed=1; \
+	for stim in $(CHAIN_SEEDS); do \
+	  ( $(SIM_TEST) +snr=$(CHAIN_SNR) +stim_seed=$$stim +frames=$(CHAIN_FRAMES) \
+	    +frame_limit=$$(( $(CHAIN_FRAMES) * 110000 + 2000000 )) > $(LOW_SNR_OUT)/chain_$$stim.log 2>&1 ) & \
+	done; wait; status=0; \
+	for stim in $(CHAIN_SEEDS); do \
+	  log=$(LOW_SNR_OUT)/chain_$$stim.log; \
+	  if grep -q "^TEST PASSED" $$log; then echo "stimulus seed $$stim: passed"; \
+	  else echo "stimulus seed $$stim: FAILED, see $$log"; status=1; fi; \
+	  grep -E "^(chip SNR|records|CNT_)" $$log | sed 's/^/  /'; \
+	done; \
+	cat $(LOW_SNR_OUT)/chain_*.log | awk ' \
+	  /^records/ { n += $$2; crc += $$7 + 0; hdr += $$10 + 0 } \
+	  END { printf "all runs: %d records, %d with a failed CRC, %d with a failed header\n", n, crc, hdr }'; \
+	exit $$status
+
+target-symsync:
+	@mkdir -p $(LOW_SNR_OUT); rm -f $(LOW_SNR_OUT)/symsync_*.log; \
+	name=symsync_snr; top=tb_$$name; list=dv/tests/$$name/test.f; seed=1; \
+	per=$$(( ($(SYMSYNC_TRIALS) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
+	per2046=$$(( ($(SYMSYNC_TRIALS_2046) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
+	for shard in $$(seq 0 $$(( $(LOW_SNR_SHARDS) - 1 ))); do \
+	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 \
+	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
+	done; wait; status=0; \
+	for log in $(LOW_SNR_OUT)/symsync_*.log; do \
+	  grep -q "^TEST PASSED" $$log || { echo "$$log: FAILED"; status=1; }; \
+	done; \
+	cat $(LOW_SNR_OUT)/symsync_*.log | awk ' \
+	  /^TRIAL symsync/ { key = sprintf("SF %5d at %5.1f dB", $$4, $$6); n[key]++; \
+	    if ($$NF == "LOCK") { lock[key]++; sum[key] += $$10; if ($$10 > most[key]) most[key] = $$10; \
+	      e = $$12 < 0 ? -$$12 : $$12; if (e == 0) exact[key]++; if (e <= 1) near[key]++; if (e > worst[key]) worst[key] = e } } \
+	  /^MODEL symsync/ { model[sprintf("SF %5d at %5.1f dB", $$4, $$6)] = $$0 } \
+	  END { for (k in n) printf "%s: design %d trials, %d locked, lock after %.1f symbols (at most %d), edge exact %d, within 1 chip %d, worst %d chips\n", \
+	          k, n[k], lock[k], lock[k] ? sum[k] / lock[k] : 0, most[k], exact[k], near[k], worst[k]; \
+	        for (k in model) print model[k] }' | sort; \
+	exit $$status
+
+srch-theta:
+	@mkdir -p $(LOW_SNR_OUT); \
+	$(CC) -O2 -Idv/model -o $(LOW_SNR_OUT)/noise_floor dv/tests/top_srch_n64_small/noise_floor.c \
+	  dv/model/gb_rx_srch.c dv/model/gb_rx_code.c -lm && \
+	$(LOW_SNR_OUT)/noise_floor $(SRCH_THETA_CELLS)

@@ -1,0 +1,186 @@
+/* Despread prompt chips at a chip SNR, and the symbol sync model on them */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include "../../model/gb_model_back.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void sss_open(int seed, double chip_snr_db, int sf, int true_edge);
+int sss_chip(void);
+double sss_step(void);
+void sss_model_restart(int sf, int hist_log2);
+int sss_model_chip(int value);
+int sss_model_lock(void);
+int sss_model_edge(void);
+int sss_model_boundaries(void);
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials);
+
+#ifdef __cplusplus
+}
+#endif
+
+typedef struct {
+    uint64_t rng;
+    double amplitude;
+    double step;
+    int sf;
+    int edge;
+    long chip;
+    int data;
+} chip_source_t;
+
+static chip_source_t source;
+static gbm_sym_t model;
+
+static uint64_t next64(uint64_t *state)
+{
+    uint64_t x = *state ? *state : 0x9E3779B97F4A7C15ull;
+    x ^= x << 13;
+    x ^= x >> 7;
+    x ^= x << 17;
+    *state = x;
+    return x;
+}
+
+static double uniform(uint64_t *state)
+{
+    return ((double)(next64(state) >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gauss(uint64_t *state)
+{
+    double u = uniform(state);
+    double v = uniform(state);
+    return sqrt(-2.0 * log(u)) * cos(6.283185307179586 * v);
+}
+
+/* AGC quantizer, mid-rise with odd levels up to 15, step in units of sigma */
+static int quantize(double x, double step)
+{
+    int u = (int)floor(fabs(x) / step);
+    if (u > 7)
+        u = 7;
+    return x >= 0.0 ? 2 * u + 1 : -(2 * u + 1);
+}
+
+static double level_mean(double mean, double step)
+{
+    double sum = 0.0;
+    int u;
+    for (u = 0; u < 8; u++) {
+        double lo = u * step, hi = u < 7 ? (u + 1) * step : 1e9;
+        double p = 0.5 * (erfc((lo - mean) / sqrt(2.0)) - erfc((hi - mean) / sqrt(2.0))) +
+                   0.5 * (erfc((lo + mean) / sqrt(2.0)) - erfc((hi + mean) / sqrt(2.0)));
+        sum += (2 * u + 1) * p;
+    }
+    return sum;
+}
+
+/* The AGC settles where |L_I| + |L_Q| averages 10 over the prompt chips,
+   with the data on I after the Costas loop. */
+static double agc_step(double amplitude)
+{
+    double lo = 0.01, hi = 40.0;
+    int i;
+    for (i = 0; i < 80; i++) {
+        double mid = 0.5 * (lo + hi);
+        if (level_mean(amplitude, mid) + level_mean(0.0, mid) > 10.0)
+            lo = mid;
+        else
+            hi = mid;
+    }
+    return 0.5 * (lo + hi);
+}
+
+/* Ec/N0 is the chip SNR plus 14.26 dB, and the I arm sees twice that. */
+void sss_open(int seed, double chip_snr_db, int sf, int true_edge)
+{
+    double ecn0 = pow(10.0, (chip_snr_db + 14.26) / 10.0);
+    source.rng = 0x5851F42D4C957F2Dull * (uint64_t)(seed + 1) + (uint64_t)sf;
+    source.amplitude = sqrt(2.0 * ecn0);
+    source.step = agc_step(source.amplitude);
+    source.sf = sf;
+    source.edge = true_edge % sf;
+    source.chip = 0;
+    source.data = 1;
+}
+
+double sss_step(void)
+{
+    return source.step;
+}
+
+int sss_chip(void)
+{
+    int pos = (int)((source.chip + source.sf - source.edge) % source.sf);
+    if (pos == 0)
+        source.data = (next64(&source.rng) >> 40) & 1 ? 1 : -1;
+    source.chip++;
+    return quantize(source.data * source.amplitude + gauss(&source.rng), source.step);
+}
+
+void sss_model_restart(int sf, int hist_log2)
+{
+    gbm_sym_restart(&model, sf, hist_log2);
+}
+
+int sss_model_chip(int value)
+{
+    return gbm_sym_chip(&model, value);
+}
+
+int sss_model_lock(void)
+{
+    return model.lock;
+}
+
+int sss_model_edge(void)
+{
+    return model.edge;
+}
+
+int sss_model_boundaries(void)
+{
+    return (int)model.boundaries;
+}
+
+/* the model alone over many trials, for the expected figures */
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials)
+{
+    int histogram[5] = {0, 0, 0, 0, 0};
+    long long symbols_sum = 0;
+    long symbols_max = 0;
+    int locked = 0, t, worst = 0;
+    uint64_t rng = 0xD1B54A32D192ED03ull + (uint64_t)seed;
+
+    for (t = 0; t < trials; t++) {
+        gbm_sym_t sym;
+        int edge = (int)(next64(&rng) % (uint64_t)sf);
+        long chip, limit = 2000L * sf;
+        gbm_sym_restart(&sym, sf, hist_log2);
+        sss_open(seed * 1000 + t, chip_snr_db, sf, edge);
+        for (chip = 0; chip < limit && !sym.lock; chip++)
+            gbm_sym_chip(&sym, sss_chip());
+        if (sym.lock) {
+            int error = ((sym.edge - edge) % sf + sf) % sf;
+            if (error > sf / 2)
+                error -= sf;
+            if (error < 0)
+                error = -error;
+            locked++;
+            symbols_sum += chip / sf;
+            if (chip / sf > symbols_max)
+                symbols_max = chip / sf;
+            histogram[error > 3 ? 4 : error]++;
+            if (error > worst)
+                worst = error;
+        }
+    }
+    printf("MODEL symsync sf %d snr %.1f trials %d locked %d mean_symbols %.1f max_symbols %ld "
+           "edge_exact %d edge_1 %d edge_2 %d edge_3 %d edge_over3 %d worst %d\n",
+           sf, chip_snr_db, trials, locked, locked ? (double)symbols_sum / locked : 0.0, symbols_max, histogram[0],
+           histogram[1], histogram[2], histogram[3], histogram[4], worst);
+}
