@@ -12,17 +12,84 @@ top=gb_ttc_$build
 files=${3:-rtl/$top.f}
 keep_list=${SEU_KEEP_LIST:-syn/seu_keep.txt}
 mkdir -p "$out"
+script=$out/synth.tcl
 
-libs=(--lib "$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib")
-for lib in "$kit"/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib; do
-  libs+=(--lib "$lib")
-done
+# libraries
+{
+  echo "read_liberty {$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib}"
+  for lib in "$kit"/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib; do
+    echo "read_liberty {$lib}"
+  done
+  echo "read_lef -tech {$kit/sg13g2_stdcell/lef/sg13g2_tech.lef}"
+  echo "read_lef {$kit/sg13g2_stdcell/lef/sg13g2_stdcell.lef}"
+} > "$script"
+
+# sources, with paths of the file list taken from its own folder
+test -f "$files" || { echo "$files is missing"; exit 1; }
+awk -v top="$top" -v dir="$(dirname "$files")" '
+  { sub(/\/\/.*/, ""); sub(/#.*/, "") }
+  NF == 0 { next }
+  {
+    for (i = 1; i <= NF; i++) {
+      word = $i
+      if (word ~ /^\+incdir\+/) {
+        n = split(substr(word, 9), parts, "+")
+        for (j = 1; j <= n; j++) if (parts[j] != "") options = options " -include {" dir "/" parts[j] "}"
+      } else if (word ~ /^\+define\+/) {
+        n = split(substr(word, 9), parts, "+")
+        for (j = 1; j <= n; j++) if (parts[j] != "") options = options " -define {" parts[j] "}"
+      } else if (word ~ /^[-+]/) {
+        printf "%s:%d: %s is not understood here\n", FILENAME, FNR, word > "/dev/stderr"
+        bad = 1
+      } else {
+        sources = sources " {" (word ~ /^\// ? word : dir "/" word) "}"
+      }
+    }
+  }
+  END {
+    if (bad) exit 1
+    printf "read_rtl -top %s -define GB_SRAM_MACROS%s%s\n", top, options, sources
+  }
+' "$files" >> "$script"
+
+# Every module is kept, so that the area can be split by unit, and logic is
+# still optimized across the borders. This cost about 0.1 % of area in a trial
+# on the DMA. The netlist is written with its modules because a flat one
+# names a net that crosses a port by its outer name, which is often made up,
+# and the check nets of the keep list would lose their names.
+cat >> "$script" <<EOF
+set_design_rules -same_polarity
+set_keep_hierarchy -all -across
+link_design $top
+read_sdc syn/gb_ttc.sdc
+EOF
 
 # gatesyn joins registers that always hold the same value and may fold a
 # check that it proves constant from reset, so the register copies and the
 # check nets of the upset protection are kept by set_dont_touch, each copy
 # by a pattern of its own. Kept copies get their own next-state logic back to
 # the nearest kept net, so the net of the shared next value is kept too.
+#
+# Names in constraints need a slash behind each kept instance, while the keep
+# list names objects as the flat netlist does, with dots. So each pattern is
+# looked up by its last part and matched on the full name with dots.
+cat >> "$script" <<'EOF'
+proc keep {kind pattern} {
+  set last [lindex [split $pattern .] end]
+  set wanted [string map {[ \\[ ] \\] ? \\? \\ \\\\} $pattern]
+  set found {}
+  foreach object [get_$kind -hierarchical -quiet "*$last"] {
+    if {[string match $wanted [string map {/ .} [get_full_name $object]]]} {
+      lappend found $object
+    }
+  }
+  if {[llength $found] == 0} {
+    error "keep list: no $kind named $pattern"
+  }
+  set_dont_touch $found
+}
+EOF
+
 test -f "$keep_list" || { echo "$keep_list is missing"; exit 1; }
 awk -v build="$build" '
   { sub(/#.*/, "") }
@@ -42,26 +109,37 @@ awk -v build="$build" '
     head = substr($4, 1, RSTART - 1)
     tail = substr($4, RSTART + RLENGTH)
     n = split(substr($4, RSTART + 1, RLENGTH - 2), names, ",")
-    for (i = 1; i <= n; i++) printf "set_dont_touch [get_cells {%s%s%s*}]\n", head, names[i], tail
-    if (NF == 5) printf "set_dont_touch [get_nets {%s}]\n", $5
+    for (i = 1; i <= n; i++) printf "keep cells {%s%s%s*}\n", head, names[i], tail
+    if (NF == 5) printf "keep nets {%s}\n", $5
     next
   }
-  $1 == "check" || $1 == "net" { printf "set_dont_touch [get_nets {%s}]\n", $4 }
+  $1 == "check" || $1 == "net" { printf "keep nets {%s}\n", $4 }
   END { exit bad }
-' "$keep_list" > "$out/seu_keep.sdc"
+' "$keep_list" >> "$script"
 
-gatesyn --top "$top" "${libs[@]}" \
-  --lef "$kit/sg13g2_stdcell/lef/sg13g2_tech.lef" \
-  --lef "$kit/sg13g2_stdcell/lef/sg13g2_stdcell.lef" \
-  --sdc syn/gb_ttc.sdc --sdc "$out/seu_keep.sdc" --same-polarity \
-  -D GB_SRAM_MACROS \
-  -o "$out/$top.v" \
-  -F "$files" 2>&1 | tee "$out/$top.log"
+# At the default effort the large build missed the clock by 0.45 ns on the
+# symbol-sync path; high effort met it, in about four times the run time.
+cat >> "$script" <<EOF
+synthesize -effort high
+report_results
+write_netlist {$out/$top.v}
+EOF
 
-# A keep pattern that names nothing is only a warning of the constraints
-# reader; the netlist check would find the loss later, but say it here.
-if grep -q "SDC-002.*seu_keep.sdc" "$out/$top.log"; then
-  grep "SDC-002.*seu_keep.sdc" "$out/$top.log"
-  echo "synthesis of $top: a keep pattern of $keep_list names nothing"
+start=$(date +%s)
+status=0
+gatesyn "$script" > "$out/$top.log" 2>&1 || status=$?
+seconds=$(( $(date +%s) - start ))
+if [ $status -ne 0 ]; then
+  grep -E "ERROR|Error|keep list" "$out/$top.log" | tail -20
+  echo "synthesis of $top failed after $seconds s"
   exit 1
 fi
+
+# summary for the area report
+slack=$(sed -n 's/.*FLOW-040.* met with \([-0-9.]*\) ns to spare.*/\1/p; s/.*FLOW-040.* missed by \([-0-9.]*\) ns.*/-\1/p' "$out/$top.log" | head -1)
+{
+  echo "seconds $seconds"
+  echo "slack_ns ${slack:-unknown}"
+} > "$out/summary.txt"
+grep "FLOW-040" "$out/$top.log" || true
+echo "synthesis of $top: $seconds s, slack ${slack:-unknown} ns"
