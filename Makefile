@@ -86,30 +86,42 @@ srch-mults:
 	echo "search unit: $$mul multipliers and $$neg sign multipliers, $$total in all (limit $(SRCH_MULT_LIMIT))"; \
 	[ $$total -le $(SRCH_MULT_LIMIT) ]
 
-# Synthesis of both builds at the slow corner, the check that every register
-# copy and legal-value check of the upset protection is in the netlists, and
-# the areas by unit and protection class. PDK_ROOT must point at
-# the PDK installation.
+# Synthesis of both builds at the slow corner, at the same time, then the
+# check that every register copy and legal-value check of the upset protection
+# is in the netlists, and the areas by unit and protection class. PDK_ROOT
+# must point at the PDK installation. SYNTH_RTL and SYNTH_OUT move the sources
+# and the results, e.g. to synthesize a copy of the tree.
 AREA_RATIO_LIMIT := 1.6
 SEU_KEEP := syn/seu_keep.txt
+SYNTH_RTL ?= rtl
+SYNTH_OUT ?= build
 KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 AREA_LIBS = $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(wildcard $(KIT)/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib)
 
 synth:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
-	@for build in $(BUILDS); do \
+	@mkdir -p $(SYNTH_OUT); \
+	for build in $(BUILDS); do \
 	  echo "synthesis of gb_ttc_$$build"; \
-	  SEU_KEEP_LIST=$(SEU_KEEP) $(SYNTH_RUN) $$build build/synth_$$build > build/synth_$$build.log 2>&1 || { tail -20 build/synth_$$build.log; exit 1; }; \
-	done
+	  SEU_KEEP_LIST=$(SEU_KEEP) $(SYNTH_RUN) $$build $(SYNTH_OUT)/synth_$$build $(SYNTH_RTL)/gb_ttc_$$build.f \
+	    > $(SYNTH_OUT)/synth_$$build.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for build in $(BUILDS); do tail -1 $(SYNTH_OUT)/synth_$$build.log; done; \
+	if [ $$status -ne 0 ]; then \
+	  for build in $(BUILDS); do tail -20 $(SYNTH_OUT)/synth_$$build.log; done; exit 1; \
+	fi
 	@status=0; \
 	for build in $(BUILDS); do \
 	  python3 syn/seu_check.py --list $(SEU_KEEP) --build $$build $(addprefix --lib ,$(AREA_LIBS)) \
-	    build/synth_$$build/gb_ttc_$$build.v || status=1; \
+	    $(SYNTH_OUT)/synth_$$build/gb_ttc_$$build.v || status=1; \
 	done; \
 	exit $$status
 	@python3 syn/area_report.py --limit $(AREA_RATIO_LIMIT) --keep-list $(SEU_KEEP) \
-	  $(addprefix --lib ,$(AREA_LIBS)) build/synth_small/gb_ttc_small.v build/synth_large/gb_ttc_large.v
+	  $(addprefix --lib ,$(AREA_LIBS)) $(SYNTH_OUT)/synth_small/gb_ttc_small.v \
+	  $(SYNTH_OUT)/synth_large/gb_ttc_large.v
 
 clean:
 	rm -rf build

@@ -1,107 +1,45 @@
 #!/usr/bin/env python3
-"""Standard-cell and macro area of flat netlists, from the Liberty cell areas."""
+"""Standard-cell and macro area of both builds, by unit and protection class."""
 
 import argparse
 import os
-import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import seu_check  # noqa: E402
 
 CLASSES = ("parity", "triplication", "check", "drain", "crc")
+CORE = "u_core"
+
+# Instances that are split into their own instances in the unit table. The
+# receive channel holds the DDC, AGC, tracking, symbol sync and sequencer.
+SPLIT = ("u_rx",)
 
 
-def liberty_areas(paths):
-    areas = {}
-    for path in paths:
-        cell = None
-        with open(path) as handle:
-            for line in handle:
-                found = re.match(r"\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", line)
-                if found:
-                    cell = found.group(1)
-                    continue
-                found = re.match(r"\s*area\s*:\s*([0-9.eE+-]+)", line)
-                if found and cell and cell not in areas:
-                    areas[cell] = float(found.group(1))
-    return areas
-
-
-def netlist_area(path, areas, macro_prefix):
-    cells = 0
-    standard = 0.0
-    macro = 0.0
-    unknown = set()
-    instance = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
-    keywords = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
-    with open(path) as handle:
-        for line in handle:
-            found = instance.match(line)
-            if not found or found.group(1) in keywords:
-                continue
-            kind = found.group(1)
-            if kind not in areas:
-                unknown.add(kind)
-                continue
-            cells += 1
-            if kind.startswith(macro_prefix):
-                macro += areas[kind]
-            else:
-                standard += areas[kind]
-    return cells, standard, macro, unknown
-
-
-def unit_of(name):
-    """The unit a cell belongs to, from its instance name below the core."""
-    parts = name.split(".")
-    if len(parts) < 3 or parts[0] != "u_core":
-        return "top"
-    if parts[1].startswith("g_ch[") and len(parts) > 3:
-        return parts[1] + "." + parts[2]
-    return parts[1]
-
-
-def unit_labels(netlist, macro_prefix):
-    """Unit of every cell. Registers and macros take it from their names, and
-    logic from the registers, macros and ports that read it, or "shared"
-    where it feeds several units."""
-    labels = {}
-    for name, kind in netlist.kind.items():
-        if netlist.is_register(name) or kind.startswith(macro_prefix):
-            labels[name] = {unit_of(name)}
-    for start in netlist.kind:
-        if start in labels:
-            continue
-        stack = [start]
-        open_cells = {start}
-        while stack:
-            cell = stack[-1]
-            outputs = netlist.outputs_of(cell)
-            readers = [reader for net in outputs for reader in netlist.loads.get(net, [])]
-            todo = [reader for reader in readers
-                    if reader not in labels and reader not in open_cells]
-            if todo:
-                stack.extend(todo)
-                open_cells.update(todo)
-                continue
-            found = set()
-            for reader in readers:
-                found |= labels.get(reader, set())
-            if any(net in netlist.ports for net in outputs):
-                found.add("top")
-            labels[cell] = found or {"top"}
-            stack.pop()
-            open_cells.discard(cell)
-    return {name: (next(iter(found)) if len(found) == 1 else "shared")
-            for name, found in labels.items()}
+def unit_of(name, depth=1):
+    """Unit of a cell, from the instance path that synthesis puts in front of
+    every cell name. Module instances are named u_*, generate blocks g_*."""
+    path = name.split(".")[:-1]
+    if not path or path[0] != CORE:
+        return "other"
+    levels = 0
+    unit = []
+    for part in path[1:]:
+        unit.append(part)
+        if part.startswith("u_"):
+            if part not in SPLIT:
+                levels += 1
+            if levels == depth:
+                break
+    while unit and not unit[-1].startswith("u_"):
+        unit.pop()
+    return ".".join(unit) if unit else "core"
 
 
 def protection_cells(netlist, entries):
-    """Cells that each protection class adds, with the unit that the entry
-    names: listed registers and checks with the logic that feeds only them,
-    and for copies the second and third copy."""
-    owned = {group: {} for group in CLASSES}
+    """Cells that each protection class adds: listed registers and checks with
+    the logic that feeds only them, and for copies the second and third copy."""
+    owned = {group: set() for group in CLASSES}
     for entry in entries:
         if entry.group not in owned:
             raise ValueError("line %d: class %s has no column" % (entry.line, entry.group))
@@ -111,42 +49,65 @@ def protection_cells(netlist, entries):
                 start += netlist.registers(seu_check.pattern_regex(pattern + "*"))
         elif entry.kind in ("check", "net"):
             regex = seu_check.pattern_regex(entry.pattern)
-            start = [netlist.driver[net] for net in netlist.driver if regex.match(net)]
+            start = [netlist.driver[net] for net in netlist.nets(regex)]
         else:
             start = netlist.registers(seu_check.pattern_regex(entry.pattern + "*"))
-        for cell in netlist.exclusive_cone(start):
-            owned[entry.group][cell] = unit_of(cell if netlist.is_register(cell) else entry.pattern)
+        owned[entry.group] |= netlist.exclusive_cone(start)
     return owned
 
 
-def unit_table(name, netlist, entries, macro_prefix):
-    labels = unit_labels(netlist, macro_prefix)
+def summary(netlist_path):
+    """Run time and slack that the synthesis script left beside the netlist."""
+    values = {}
+    path = os.path.join(os.path.dirname(netlist_path), "summary.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 2:
+                    values[fields[0]] = fields[1]
+    return values
+
+
+def unit_table(name, netlist, entries, macro_prefix, depth):
     owned = protection_cells(netlist, entries)
-    # protection logic counts in the unit that its entry names
-    for group in CLASSES:
-        labels.update(owned[group])
+    columns = ("cells", "standard", "flops", "macros") + CLASSES
     rows = {}
-    for cell in netlist.kind:
-        row = rows.setdefault(labels[cell], {"total": 0.0, **{group: 0.0 for group in CLASSES}})
-        row["total"] += netlist.area(cell)
-    for group in CLASSES:
-        for cell, unit in owned[group].items():
-            rows[unit][group] += netlist.area(cell)
-    print("%s build, area of standard cells and macros by unit in um2; the protection"
-          " columns are part of the total" % name)
-    header = "%-24s %12s" % ("unit", "total") + "".join(" %12s" % group for group in CLASSES)
-    print(header)
-    sums = {"total": 0.0, **{group: 0.0 for group in CLASSES}}
-    for unit in sorted(rows):
+    for cell, kind in netlist.kind.items():
+        row = rows.setdefault(unit_of(cell, depth), dict.fromkeys(columns, 0.0))
+        area = netlist.area(cell)
+        row["cells"] += 1
+        if kind.startswith(macro_prefix):
+            row["macros"] += area
+            continue
+        row["standard"] += area
+        if netlist.is_register(cell):
+            row["flops"] += area
+        for group in CLASSES:
+            if cell in owned[group]:
+                row[group] += area
+
+    print()
+    print("%s build, area by unit in um2; flops and the protection classes are part of"
+          " the standard cells" % name)
+    print("%-32s %7s %12s %12s %12s" % ("unit", "cells", "std cells", "flops", "macros")
+          + "".join(" %12s" % group for group in CLASSES))
+    sums = dict.fromkeys(columns, 0.0)
+    order = sorted(rows, key=lambda unit: (unit in ("core", "other"), unit))
+    for unit in order:
         row = rows[unit]
-        print("%-24s %12.1f" % (unit, row["total"])
+        print("%-32s %7d %12.1f %12.1f %12.1f" % (unit, row["cells"], row["standard"],
+                                                  row["flops"], row["macros"])
               + "".join(" %12.1f" % row[group] for group in CLASSES))
-        for key in sums:
+        for key in columns:
             sums[key] += row[key]
-    print("%-24s %12.1f" % ("all", sums["total"])
+    print("%-32s %7d %12.1f %12.1f %12.1f" % ("all", sums["cells"], sums["standard"],
+                                              sums["flops"], sums["macros"])
           + "".join(" %12.1f" % sums[group] for group in CLASSES))
     protection = sum(sums[group] for group in CLASSES)
-    print("protection %.1f um2, %.2f %% of the total" % (protection, 100.0 * protection / sums["total"]))
+    print("protection %.1f um2, %.2f %% of the standard cells"
+          % (protection, 100.0 * protection / sums["standard"]))
+    return sums
 
 
 def main():
@@ -155,26 +116,47 @@ def main():
     parser.add_argument("--macro-prefix", default="RM_")
     parser.add_argument("--limit", type=float, required=True)
     parser.add_argument("--keep-list", required=True)
+    parser.add_argument("--depth", type=int, default=1,
+                        help="levels of instances below the core that make a row")
     parser.add_argument("small")
     parser.add_argument("large")
     args = parser.parse_args()
 
-    areas = liberty_areas(args.lib)
-    results = {}
-    for name, path in (("small", args.small), ("large", args.large)):
-        cells, standard, macro, unknown = netlist_area(path, areas, args.macro_prefix)
-        if unknown or cells == 0:
-            print("%s: %d cells, cell types without an area: %s" % (name, cells, sorted(unknown)))
-            return 1
-        results[name] = standard
-        print("%-6s %7d cells  standard cells %12.1f um2  macros %12.1f um2"
-              % (name, cells, standard, macro))
     cells = seu_check.liberty_cells(args.lib)
     all_entries = seu_check.read_list(args.keep_list)
+    standard = {}
     for name, path in (("small", args.small), ("large", args.large)):
+        try:
+            netlist = seu_check.Netlist(path, cells)
+        except seu_check.NetlistError as error:
+            print(error)
+            return 1
+        if netlist.unknown or not netlist.kind:
+            print("%s: %d cells, cell types without an area: %s"
+                  % (path, len(netlist.kind), sorted(netlist.unknown)))
+            return 1
+        total_standard = 0.0
+        total_macro = 0.0
+        for cell, kind in netlist.kind.items():
+            if kind.startswith(args.macro_prefix):
+                total_macro += netlist.area(cell)
+            else:
+                total_standard += netlist.area(cell)
         entries = [entry for entry in all_entries if entry.build in ("both", name)]
-        unit_table(name, seu_check.Netlist(path, cells), entries, args.macro_prefix)
-    ratio = results["large"] / results["small"]
+        sums = unit_table(name, netlist, entries, args.macro_prefix, args.depth)
+        if abs(sums["standard"] - total_standard) > 0.01 or abs(sums["macros"] - total_macro) > 0.01 \
+                or sums["cells"] != len(netlist.kind):
+            print("%s: the units add up to %.1f um2 of standard cells and %.1f um2 of macros,"
+                  " not %.1f and %.1f" % (name, sums["standard"], sums["macros"],
+                                          total_standard, total_macro))
+            return 1
+        run = summary(path)
+        print("%s: %d cells, standard cells %.1f um2, macros %.1f um2, slack %s ns,"
+              " synthesis %s s" % (name, len(netlist.kind), total_standard, total_macro,
+                                   run.get("slack_ns", "unknown"), run.get("seconds", "unknown")))
+        standard[name] = total_standard
+    ratio = standard["large"] / standard["small"]
+    print()
     print("standard-cell area ratio large/small %.3f (limit %.2f)" % (ratio, args.limit))
     return 0 if ratio < args.limit else 1
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that a flat netlist holds every register copy and legal-value check of seu_keep.txt."""
+"""Check that a netlist holds every register copy and legal-value check of seu_keep.txt."""
 
 import argparse
 import re
@@ -90,48 +90,243 @@ def liberty_cells(paths):
     return cells
 
 
+class NetlistError(ValueError):
+    pass
+
+
+NAME = r"(?:\\\S+\s|[A-Za-z_][\w$]*)"
+CONSTANT = r"[0-9]+'[bhd][0-9a-fA-FxXzZ_]+"
+RANGE = r"\[\s*(-?[0-9]+)\s*:\s*(-?[0-9]+)\s*\]"
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s+(?:%s\s*)?(%s)\s*;\s*$" % (RANGE, NAME))
+HEADER = re.compile(r"^\s*(%s)\s+(%s)\s*\(\s*$" % (NAME, NAME))
+CONNECTION = re.compile(r"^\s*\.(%s)\s*\(\s*(.*?)\s*\)\s*,?\s*$" % NAME)
+ASSIGN = re.compile(r"^\s*assign\s+(.*?)\s*=\s*(.*?)\s*;\s*$")
+TERM = re.compile(r"^(\\\S+|[A-Za-z_][\w$]*)\s*(?:\[\s*(-?[0-9]+)\s*\]|%s)?$" % RANGE)
+KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
+
+
+class Module:
+    def __init__(self, name):
+        self.name = name
+        self.ports = []
+        self.ranges = {}
+        self.instances = []
+        self.assigns = []
+
+    def port_bits(self, name):
+        if name in self.ranges:
+            return ["%s[%d]" % (name, index) for index in span(*self.ranges[name])]
+        return [name]
+
+    def bits(self, text, where):
+        """Bit names of an expression, most significant first."""
+        text = text.strip()
+        if not text:
+            return []
+        if text.startswith("{") and text.endswith("}"):
+            bits = []
+            for part in text[1:-1].split(","):
+                bits += self.bits(part, where)
+            return bits
+        if re.match("^%s$" % CONSTANT, text):
+            return constant_bits(text, where)
+        found = TERM.match(text)
+        if not found:
+            raise NetlistError("%s: cannot read '%s'" % (where, text))
+        name = clean(found.group(1))
+        if found.group(2) is not None:
+            return ["%s[%s]" % (name, found.group(2))]
+        if found.group(3) is not None:
+            return ["%s[%d]" % (name, index) for index in
+                    span(int(found.group(3)), int(found.group(4)))]
+        if name in self.ranges:
+            return ["%s[%d]" % (name, index) for index in span(*self.ranges[name])]
+        return [name]
+
+
+def span(left, right):
+    step = -1 if left >= right else 1
+    return list(range(left, right + step, step))
+
+
+def constant_bits(text, where):
+    width, value = text.split("'")
+    base = {"b": 2, "h": 16, "d": 10}[value[0].lower()]
+    digits = value[1:].replace("_", "")
+    if re.search("[xXzZ]", digits):
+        raise NetlistError("%s: unknown bits in '%s'" % (where, text))
+    number = int(digits, base)
+    return ["1'b%d" % ((number >> index) & 1) for index in reversed(range(int(width)))]
+
+
+def read_modules(path):
+    """Modules of a structural netlist. Every line must be one of the forms
+    that such a netlist holds, else the netlist is refused, so that no cell is
+    passed over unseen."""
+    modules = {}
+    module = None
+    instance = None
+    state = "outside"
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            where = "%s:%d" % (path, number)
+            if state == "header":
+                if text.endswith(");"):
+                    state = "module"
+                continue
+            if state == "instance":
+                found = CONNECTION.match(line)
+                if found:
+                    instance[2][clean(found.group(1))] = (found.group(2), where)
+                    continue
+                if text == ");":
+                    state = "module"
+                    continue
+                raise NetlistError("%s: cannot read '%s'" % (where, text))
+            if not text or (text.startswith("/*") and text.endswith("*/")) or text.startswith("//"):
+                continue
+            if state == "outside":
+                found = re.match(r"^module\s+(%s)\s*\(" % NAME, text + " ")
+                if found:
+                    module = Module(clean(found.group(1)))
+                    if module.name in modules:
+                        raise NetlistError("%s: module %s appears twice" % (where, module.name))
+                    modules[module.name] = module
+                    state = "module" if text.endswith(");") else "header"
+                    continue
+                raise NetlistError("%s: cannot read '%s'" % (where, text))
+            if text == "endmodule":
+                state = "outside"
+                continue
+            found = DECLARATION.match(line)
+            if found:
+                name = clean(found.group(4))
+                if found.group(2) is not None:
+                    module.ranges[name] = (int(found.group(2)), int(found.group(3)))
+                if found.group(1) != "wire":
+                    module.ports.append((found.group(1), name))
+                continue
+            found = ASSIGN.match(line)
+            if found:
+                module.assigns.append((found.group(1), found.group(2), where))
+                continue
+            found = HEADER.match(line)
+            if found and found.group(1) not in KEYWORDS:
+                instance = (clean(found.group(1)), clean(found.group(2)), {}, where)
+                module.instances.append(instance)
+                state = "instance"
+                continue
+            raise NetlistError("%s: cannot read '%s'" % (where, text))
+    if state != "outside":
+        raise NetlistError("%s: ends inside a module" % path)
+    return modules
+
+
 class Netlist:
-    """Cells of a flat gate netlist: kind, name and the nets on each pin."""
+    """Library cells of a structural netlist, flat or with kept modules, under
+    their full instance paths joined by dots, with the nets on each pin. A
+    net that crosses module ports keeps every name that it has on the way."""
 
     def __init__(self, path, cells):
+        self.cells = cells
         self.kind = {}
         self.pins = {}
         self.unknown = set()
+        modules = read_modules(path)
+        used = {kind for module in modules.values() for kind, _, _, _ in module.instances}
+        tops = [name for name in modules if name not in used]
+        if len(tops) != 1:
+            raise NetlistError("%s: expected one top module, found %s" % (path, sorted(tops)))
+        self.parent = {}
+        top = modules[tops[0]]
         self.ports = set()
-        self.cells = cells
-        header = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$")
-        connection = re.compile(r"\.(\w+)\s*\(\s*(\\\S+\s|[^()]*?)\s*\)")
-        keywords = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
-        current = None
-        with open(path) as handle:
-            for line in handle:
-                found = re.match(r"^\s*(input|output|inout)\s+(\[[^\]]*\]\s*)?(\\\S+|\w+)", line)
-                if found:
-                    self.ports.add(clean(found.group(3)))
-                    continue
-                if current is None:
-                    found = header.match(line)
-                    if found and found.group(1) not in keywords:
-                        current = clean(found.group(2))
-                        kind = found.group(1)
-                        if kind not in cells:
-                            self.unknown.add(kind)
-                        self.kind[current] = kind
-                        self.pins[current] = {}
-                    continue
-                for pin, net in connection.findall(line):
-                    self.pins[current][pin] = clean(net)
-                if line.strip().startswith(");"):
-                    current = None
+        for _, port in top.ports:
+            for bit in top.port_bits(port):
+                self.ports.add(self.find(bit))
+        self.flatten(modules, top, "")
+        self.names = {}
+        for name in list(self.parent):
+            self.names.setdefault(self.find(name), []).append(name)
+        self.ports = {self.find(net) for net in self.ports}
         self.driver = {}
         self.loads = {}
         for name, kind in self.kind.items():
             outputs = cells.get(kind, {}).get("outputs", set())
-            for pin, net in self.pins[name].items():
-                if pin in outputs:
+            for pin, net in list(self.pins[name].items()):
+                net = self.find(net)
+                self.pins[name][pin] = net
+                if pin_base(pin) in outputs:
                     self.driver[net] = name
                 else:
                     self.loads.setdefault(net, []).append(name)
+
+    def find(self, name):
+        root = self.parent.setdefault(name, name)
+        while self.parent[root] != root:
+            root = self.parent[root]
+        while self.parent[name] != root:
+            self.parent[name], name = root, self.parent[name]
+        return root
+
+    def join(self, first, second):
+        first = self.find(first)
+        second = self.find(second)
+        if first != second:
+            # named nets stand for the set before made-up ones
+            if made_up(first) and not made_up(second):
+                first, second = second, first
+            self.parent[second] = first
+
+    def flatten(self, modules, module, prefix):
+        def net(bit):
+            return bit if bit.startswith("1'b") else prefix + bit
+
+        for lhs, rhs, where in module.assigns:
+            left = module.bits(lhs, where)
+            right = module.bits(rhs, where)
+            if len(left) != len(right):
+                raise NetlistError("%s: assign of %d bits from %d" % (where, len(left), len(right)))
+            for one, other in zip(left, right):
+                self.join(net(one), net(other))
+        for kind, name, connections, where in module.instances:
+            full = prefix + name
+            if kind in modules:
+                child = modules[kind]
+                formal = {}
+                for _, port in child.ports:
+                    formal[port] = child.port_bits(port)
+                for pin, (text, place) in connections.items():
+                    if pin not in formal:
+                        raise NetlistError("%s: module %s has no port %s" % (place, kind, pin))
+                    actual = module.bits(text, place)
+                    if actual and len(actual) != len(formal[pin]):
+                        raise NetlistError("%s: port %s of %d bits gets %d"
+                                           % (place, pin, len(formal[pin]), len(actual)))
+                    for inner, outer in zip(formal[pin], actual):
+                        self.join(net(outer), full + "." + inner)
+                self.flatten(modules, child, full + ".")
+                continue
+            if full in self.kind:
+                raise NetlistError("%s: cell %s appears twice" % (where, full))
+            if kind not in self.cells:
+                self.unknown.add(kind)
+            self.kind[full] = kind
+            self.pins[full] = {}
+            for pin, (text, place) in connections.items():
+                bits = module.bits(text, place)
+                if len(bits) == 1:
+                    self.pins[full][pin] = net(bits[0])
+                else:
+                    for index, bit in enumerate(reversed(bits)):
+                        self.pins[full]["%s[%d]" % (pin, index)] = net(bit)
+                for bit in bits:
+                    self.find(net(bit))
+
+    def nets(self, regex):
+        """Nets with a name that the pattern matches."""
+        return [net for net, names in self.names.items()
+                if net in self.driver and any(regex.match(name) for name in names)]
 
     def is_register(self, name):
         return self.cells.get(self.kind[name], {}).get("register", False)
@@ -144,11 +339,11 @@ class Netlist:
 
     def outputs_of(self, name):
         outputs = self.cells.get(self.kind[name], {}).get("outputs", set())
-        return [net for pin, net in self.pins[name].items() if pin in outputs]
+        return [net for pin, net in self.pins[name].items() if pin_base(pin) in outputs]
 
     def inputs_of(self, name):
         outputs = self.cells.get(self.kind[name], {}).get("outputs", set())
-        return [net for pin, net in self.pins[name].items() if pin not in outputs]
+        return [net for pin, net in self.pins[name].items() if pin_base(pin) not in outputs]
 
     def exclusive_cone(self, owned):
         """Logic cells whose every output feeds only cells of the owned set."""
@@ -168,6 +363,14 @@ class Netlist:
                     owned.add(source)
                     work.append(source)
         return owned
+
+
+def pin_base(pin):
+    return pin.split("[", 1)[0]
+
+
+def made_up(name):
+    return re.match(r"^_\w*[0-9]+_$", name.split(".")[-1]) is not None or name.startswith("1'b")
 
 
 def clean(name):
@@ -200,7 +403,7 @@ def check_entry(netlist, entry):
         return problems
     if entry.kind in ("check", "net"):
         regex = pattern_regex(entry.pattern)
-        nets = [net for net in netlist.driver if regex.match(net)]
+        nets = netlist.nets(regex)
         if not nets:
             return ["line %d: no net %s" % (entry.line, entry.pattern)]
         problems = []
