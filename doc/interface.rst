@@ -177,8 +177,13 @@ trigger to the measurement latch, in the cycle after the access.
 
 Ring 0 takes channel 0's frames, ring 1 channel 1's frames and ring 2 the
 measurement records. A write to ``RING_BASE`` or ``RING_SIZE`` pulses the ring's
-initialization, whatever the strobes. The record format and the meaning of the
-pointers are given in the back-end specification.
+initialization in the cycle after the access if it changes the stored word, or
+if the word failed its parity check before the write. A write of the value
+already stored does nothing else, so software can rewrite the whole
+configuration to repair upsets without losing a record. To restart a ring at
+the same base and size, software writes ``RING_SIZE`` with 0 and then with the
+size. The record format and the meaning of the pointers are given in the
+back-end specification.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -203,9 +208,9 @@ Offset Name               Access Reset      Mask       Notes
 0x18   ``CH_CODE_TAPS``   RW     0x03A60204 0x03FF03FF Gold code taps
 0x1C   ``CH_CODE_INIT``   RW     0x03FF03FF 0x03FF03FF Gold code initial states
 0x20   ``CH_FLL``         RW sh  0x28083CC0 0xFFFFFFFF FLL settings
-0x24   ``CH_LOOP0``       RW sh  0x30640240 0xFFFFFFFF Loop gains
+0x24   ``CH_LOOP0``       RW sh  0x30000240 0xFFFFFFFF Loop gains
 0x28   ``CH_LOOP1``       RW sh  0x08440880 0xFFFFFFFF Loop gains
-0x2C   ``CH_LOOP2``       RW sh  0x7FC85B6C 0xFFFFFFFF Aiding and lock detectors
+0x2C   ``CH_LOOP2``       RW sh  0x3FB85B6C 0xFFFFFFFF Aiding and lock detectors
 0x30   ``CH_AGC``         RW     0x01000008 0x0FFF0F3F AGC settings
 0x34   ``CH_TRK``         RW sh  0x0000000D 0x03FF001F Correlator spacing, dump
 0x38   ``CH_LIMITS``      RW     0x10104010 0xFFFFFFFF Sequencer limits
@@ -522,9 +527,9 @@ A failing ``RING_BASE``, ``RING_SIZE`` or ``RING_RPTR`` also halts its ring in
 the DMA, in the cycle the upset shows, so that no record is written with a
 wrong address. The ring's ``HALT`` and ``PARITY`` bits of ``DMA_STATUS`` are
 set and its ``RING_ERROR`` (or ``MEAS_RING_ERROR``) interrupt is raised, as
-for an error response. Software rewrites the word and then initializes the
-ring by writing its base or size. An initialization while the word still
-fails halts the ring again.
+for an error response. Software rewrites the word, which initializes the ring
+because the word failed its check. An initialization while another ring word
+still fails halts the ring again.
 
 ``SEU_ILLEGAL`` has one W1C bit for each checked state machine: 0 and 1 the
 sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3

@@ -488,7 +488,7 @@ set and ``dma_evt_error[r]`` pulses once, for the first error of the halt.
 The write pointer stays where it was. A halted ring drops its new records but
 the other rings carry on.
 
-A ``reg_ring_init[r]`` pulse (software rewrote the ring's base or size) sets
+A ``reg_ring_init[r]`` pulse (software changed the ring's base or size) sets
 the write pointer and ``iptr`` to 0, clears the halt and restarts the
 sequence number. A record of that ring still in flight issues no further
 burst, so that no burst mixes the new base or size with the old offset. It
