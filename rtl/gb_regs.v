@@ -1,7 +1,9 @@
 // APB4 register block with no wait states once the internal reset is over.
 // Read data is registered at the edge that starts the access cycle, so a read
 // returns the state of its setup cycle. The channel and return-link words sit
-// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status.
+// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. One
+// write reaches one word, so the parity of the written value is computed here
+// once, from the read data of the addressed word merged with PWDATA.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -195,6 +197,7 @@ module gb_regs #(
   wire [NCH*GROUP_WORDS-1:0] ch_par_write;
   wire [TX_WORDS-1:0] tx_par_fail;
   wire [TX_WORDS-1:0] tx_par_write;
+  wire write_parity;
 
   // global registers
   reg [DATA_W-1:0] if_fcw_q;
@@ -230,6 +233,23 @@ module gb_regs #(
   ) & REG_MEAS_PERIOD_MASK;
   wire [DATA_W-1:0] meas_trig_merged = pwdata & byte_mask;
 
+  // masks of the global words that are narrower than the bus
+  reg [DATA_W-1:0] global_mask;
+
+  always @(*) begin
+    case (word_addr)
+      REG_IRQ_ENABLE: global_mask = {{(DATA_W - IRQ_W) {1'b0}}, {IRQ_W{1'b1}}};
+      REG_DMA_CTRL: begin
+        global_mask = {DATA_W{1'b0}};
+        global_mask[DMA_CTRL_ENABLE] = 1'b1;
+        global_mask[DMA_CTRL_STOP] = 1'b1;
+      end
+      REG_MEAS_CTRL: global_mask = REG_MEAS_CTRL_MASK;
+      REG_MEAS_PERIOD: global_mask = REG_MEAS_PERIOD_MASK;
+      default: global_mask = {DATA_W{1'b1}};
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       if_fcw_q <= REG_IF_FCW_RST;
@@ -250,29 +270,28 @@ module gb_regs #(
       meas_trig_q <= wr_meas_trig && meas_trig_merged[MEAS_TRIG_GO];
       if (wr_if_fcw) begin
         if_fcw_q <= if_fcw_new;
-        global_par_q[PG_IF_FCW] <= ^if_fcw_new;
+        global_par_q[PG_IF_FCW] <= write_parity;
       end
       if (wr_code_fcw) begin
         code_fcw_q <= code_fcw_new;
-        global_par_q[PG_CODE_FCW] <= ^code_fcw_new;
+        global_par_q[PG_CODE_FCW] <= write_parity;
       end
       if (wr_irq_enable) begin
         irq_enable_q <= irq_enable_new;
-        global_par_q[PG_IRQ_ENABLE] <= ^irq_enable_new;
+        global_par_q[PG_IRQ_ENABLE] <= write_parity;
       end
       if (wr_dma_ctrl) begin
         dma_enable_q <= dma_ctrl_merged[DMA_CTRL_ENABLE];
         dma_stop_q <= dma_ctrl_merged[DMA_CTRL_STOP];
-        global_par_q[PG_DMA_CTRL] <= dma_ctrl_merged[DMA_CTRL_ENABLE] ^
-            dma_ctrl_merged[DMA_CTRL_STOP];
+        global_par_q[PG_DMA_CTRL] <= write_parity;
       end
       if (wr_meas_ctrl) begin
         meas_ctrl_q <= meas_ctrl_new;
-        global_par_q[PG_MEAS_CTRL] <= ^meas_ctrl_new;
+        global_par_q[PG_MEAS_CTRL] <= write_parity;
       end
       if (wr_meas_period) begin
         meas_period_q <= meas_period_new;
-        global_par_q[PG_MEAS_PERIOD] <= ^meas_period_new;
+        global_par_q[PG_MEAS_PERIOD] <= write_parity;
       end
     end
   end
@@ -443,15 +462,15 @@ module gb_regs #(
             init_q <= wr_base || wr_size;
             if (wr_base) begin
               base_q <= base_new;
-              par_q[PR_BASE] <= ^base_new;
+              par_q[PR_BASE] <= write_parity;
             end
             if (wr_size) begin
               size_q <= size_new;
-              par_q[PR_SIZE] <= ^size_new;
+              par_q[PR_SIZE] <= write_parity;
             end
             if (wr_rptr) begin
               rptr_q <= rptr_new;
-              par_q[PR_RPTR] <= ^rptr_new;
+              par_q[PR_RPTR] <= write_parity;
             end
             if (dma_evt_drop[ring]) begin
               drop_q <= drop_q + 1'b1;
@@ -515,6 +534,7 @@ module gb_regs #(
   // channel blocks
   wire [NCH-1:0] ch_hit;
   wire [NCH*DATA_W-1:0] ch_rdata;
+  wire [NCH*DATA_W-1:0] ch_mask;
 
   genvar ch;
   generate
@@ -535,6 +555,7 @@ module gb_regs #(
           .offset(word_addr[OFFSET_W-1:0]),
           .pwdata(pwdata),
           .byte_mask(byte_mask),
+          .write_parity(write_parity),
           .seq_state(seq_state[ch*GB_SEQ_W+:GB_SEQ_W]),
           .sym_boundary(sym_boundary[ch]),
           .ro_words(core_ch_ro[ch*RO_N*DATA_W+:RO_N*DATA_W]),
@@ -547,6 +568,7 @@ module gb_regs #(
           .weak_cfg(reg_weak_cfg[ch*WEAK_WORDS*DATA_W+:WEAK_WORDS*DATA_W]),
           .hit(ch_hit[ch]),
           .rdata(ch_rdata[ch*DATA_W+:DATA_W]),
+          .write_mask(ch_mask[ch*DATA_W+:DATA_W]),
           .par_fail(ch_par_fail[ch*GROUP_WORDS+:CH_WORDS]),
           .par_write(ch_par_write[ch*GROUP_WORDS+:CH_WORDS])
       );
@@ -579,6 +601,7 @@ module gb_regs #(
   reg tx_fifo_sel_q;
   wire tx_hit;
   wire [DATA_W-1:0] tx_rdata;
+  wire [DATA_W-1:0] tx_mask;
 
   gb_regs_tx u_tx (
       .clk(clk),
@@ -587,6 +610,7 @@ module gb_regs #(
       .word_addr(word_addr),
       .pwdata(pwdata),
       .byte_mask(byte_mask),
+      .write_parity(write_parity),
       .fifo_access(apb_write && tx_fifo_sel_q),
       .tx_wr_ready(tx_wr_ready),
       .tx_frame_boundary(tx_frame_boundary),
@@ -607,6 +631,7 @@ module gb_regs #(
       .reg_tx_wr_data(reg_tx_wr_data),
       .hit(tx_hit),
       .rdata(tx_rdata),
+      .write_mask(tx_mask),
       .par_fail(tx_par_fail),
       .par_write(tx_par_write)
   );
@@ -614,20 +639,27 @@ module gb_regs #(
   // read mux and response
   reg                  any_hit;
   reg     [DATA_W-1:0] any_rdata;
+  reg     [DATA_W-1:0] write_mask;
   integer              unit;
 
   always @(*) begin
-    any_hit   = global_hit | tx_hit;
-    any_rdata = (global_rdata & {DATA_W{global_hit}}) | (tx_rdata & {DATA_W{tx_hit}});
+    any_hit    = global_hit | tx_hit;
+    any_rdata  = (global_rdata & {DATA_W{global_hit}}) | (tx_rdata & {DATA_W{tx_hit}});
+    write_mask = global_mask & tx_mask;
     for (unit = 0; unit < RING_N; unit = unit + 1) begin
       any_hit   = any_hit | ring_hit[unit];
       any_rdata = any_rdata | (ring_rdata[unit*DATA_W+:DATA_W] & {DATA_W{ring_hit[unit]}});
     end
     for (unit = 0; unit < NCH; unit = unit + 1) begin
-      any_hit   = any_hit | ch_hit[unit];
-      any_rdata = any_rdata | (ch_rdata[unit*DATA_W+:DATA_W] & {DATA_W{ch_hit[unit]}});
+      any_hit    = any_hit | ch_hit[unit];
+      any_rdata  = any_rdata | (ch_rdata[unit*DATA_W+:DATA_W] & {DATA_W{ch_hit[unit]}});
+      write_mask = write_mask & ch_mask[unit*DATA_W+:DATA_W];
     end
   end
+
+  // The read data of a writable word is its stored value, so it serves as the
+  // old value of the merge. Every unit masks its own stored bits again.
+  assign write_parity = ^(write_merge(any_rdata, pwdata, byte_mask) & write_mask);
 
   // Read data and the error flag are taken from the address one cycle ahead,
   // in the setup phase or a wait state, so that no path runs from PADDR to

@@ -2,8 +2,8 @@
 // shadow copy and moved to the active copy by a commit, at the next symbol
 // boundary while the channel tracks and at once in any other state. The copy
 // restarts the sync chain only if it changes the SF, frame or AOS word. Every
-// writable word carries a parity bit, and par_fail flags the words whose
-// stored parity no longer matches.
+// writable word carries a parity bit, taken on a write from write_parity,
+// which the parent computes once for the addressed word.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -14,6 +14,7 @@ module gb_regs_ch #(
     input  wire [      7:0] offset,
     input  wire [     31:0] pwdata,
     input  wire [     31:0] byte_mask,
+    input  wire             write_parity,
     input  wire [      2:0] seq_state,
     input  wire             sym_boundary,
     input  wire [ 6*32-1:0] ro_words,
@@ -26,6 +27,7 @@ module gb_regs_ch #(
     output wire [ 3*32-1:0] weak_cfg,
     output wire             hit,
     output wire [     31:0] rdata,
+    output wire [     31:0] write_mask,
     output wire [     33:0] par_fail,
     output wire [     33:0] par_write
 );
@@ -172,6 +174,7 @@ module gb_regs_ch #(
   reg [DIRECT_N-1:0] direct_write;
   reg [SHADOW_N*DATA_W-1:0] shadow_new;
   reg [DIRECT_N*DATA_W-1:0] direct_new;
+  reg [DATA_W-1:0] mask_sel;
   reg ch_hit;
   reg [DATA_W-1:0] ch_rdata;
 
@@ -195,17 +198,32 @@ module gb_regs_ch #(
       (shadow_q[SH_AOS*DATA_W+:DATA_W] != active_aos);
   wire [DATA_W-1:0] ro_status = ro_words[RO_STATUS*DATA_W+:DATA_W];
 
-  // decoded writes and the values they store
+  // decoded writes, the values they store and the mask of the addressed word
   always @(*) begin
+    mask_sel = {DATA_W{1'b1}};
+    if (offset == REG_CH_CTRL) begin
+      mask_sel = {{(DATA_W - CTRL_W) {1'b0}}, CTRL_MASK};
+    end
     for (index = 0; index < SHADOW_N; index = index + 1) begin
       shadow_write[index] = ch_write && (offset == SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W]);
       shadow_new[index*DATA_W+:DATA_W] = write_merge(shadow_q[index*DATA_W+:DATA_W], pwdata,
                                                      byte_mask) & SHADOW_MASK[index*DATA_W+:DATA_W];
+      if (offset == SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
+        mask_sel = SHADOW_MASK[index*DATA_W+:DATA_W];
+      end
     end
     for (index = 0; index < DIRECT_N; index = index + 1) begin
       direct_write[index] = ch_write && (offset == DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W]);
       direct_new[index*DATA_W+:DATA_W] = write_merge(direct_q[index*DATA_W+:DATA_W], pwdata,
                                                      byte_mask) & DIRECT_MASK[index*DATA_W+:DATA_W];
+      if (offset == DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
+        mask_sel = DIRECT_MASK[index*DATA_W+:DATA_W];
+      end
+    end
+    for (index = 0; index < WEAK_N; index = index + 1) begin
+      if (WEAK_EN != 0 && offset == WEAK_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
+        mask_sel = WEAK_MASK[index*DATA_W+:DATA_W];
+      end
     end
   end
 
@@ -249,18 +267,18 @@ module gb_regs_ch #(
     end else begin
       if (wr_ctrl) begin
         ctrl_q <= ctrl_new;
-        ctrl_par_q <= ^ctrl_new;
+        ctrl_par_q <= write_parity;
       end
       for (index = 0; index < SHADOW_N; index = index + 1) begin
         if (shadow_write[index]) begin
           shadow_q[index*DATA_W+:DATA_W] <= shadow_new[index*DATA_W+:DATA_W];
-          shadow_par_q[index] <= ^shadow_new[index*DATA_W+:DATA_W];
+          shadow_par_q[index] <= write_parity;
         end
       end
       for (index = 0; index < DIRECT_N; index = index + 1) begin
         if (direct_write[index]) begin
           direct_q[index*DATA_W+:DATA_W] <= direct_new[index*DATA_W+:DATA_W];
-          direct_par_q[index] <= ^direct_new[index*DATA_W+:DATA_W];
+          direct_par_q[index] <= write_parity;
         end
       end
     end
@@ -348,7 +366,7 @@ module gb_regs_ch #(
           for (entry = 0; entry < WEAK_N; entry = entry + 1) begin
             if (weak_write[entry]) begin
               weak_shadow_q[entry*DATA_W+:DATA_W] <= weak_new[entry*DATA_W+:DATA_W];
-              weak_shadow_par_q[entry] <= ^weak_new[entry*DATA_W+:DATA_W];
+              weak_shadow_par_q[entry] <= write_parity;
             end
           end
           if (apply_now) begin
@@ -463,6 +481,7 @@ module gb_regs_ch #(
 
   assign hit = ch_hit && ch_sel;
   assign rdata = ch_rdata;
+  assign write_mask = ch_sel ? mask_sel : {DATA_W{1'b1}};
   assign ctrl = ctrl_q;
   assign commit_apply = apply_q;
   assign active = active_q;

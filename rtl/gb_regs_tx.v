@@ -9,6 +9,7 @@ module gb_regs_tx (
     input  wire [11:0] word_addr,
     input  wire [31:0] pwdata,
     input  wire [31:0] byte_mask,
+    input  wire        write_parity,
     input  wire        fifo_access,
     input  wire        tx_wr_ready,
     input  wire        tx_frame_boundary,
@@ -29,6 +30,7 @@ module gb_regs_tx (
     output wire [31:0] reg_tx_wr_data,
     output wire        hit,
     output wire [31:0] rdata,
+    output wire [31:0] write_mask,
     output wire [ 7:0] par_fail,
     output wire [ 7:0] par_write
 );
@@ -91,29 +93,26 @@ module gb_regs_tx (
   wire [DATA_W-1:0] ctrl_merged = write_merge(
       {{(DATA_W - CTRL_W) {1'b0}}, ctrl_q}, pwdata, byte_mask
   );
-  wire [DATA_W-1:0] ctrl_new = ctrl_merged & REG_TX_CTRL_MASK;
-  wire [DATA_W-1:0] sf_new = write_merge(
-      {{(DATA_W - SF_W) {1'b0}}, sf_q}, pwdata, byte_mask
-  ) & REG_TX_SF_MASK;
-  wire [DATA_W-1:0] frame_new = write_merge(
-      {{(DATA_W - FRAME_W) {1'b0}}, frame_q}, pwdata, byte_mask
-  ) & REG_TX_FRAME_MASK;
+  wire [CTRL_W-1:0] ctrl_new = ctrl_merged[CTRL_W-1:0] & REG_TX_CTRL_MASK[CTRL_W-1:0];
+  wire [SF_W-1:0] sf_new = ((sf_q & ~byte_mask[SF_W-1:0]) |
+      (pwdata[SF_W-1:0] & byte_mask[SF_W-1:0])) & REG_TX_SF_MASK[SF_W-1:0];
+  wire [FRAME_W-1:0] frame_new = ((frame_q & ~byte_mask[FRAME_W-1:0]) |
+      (pwdata[FRAME_W-1:0] & byte_mask[FRAME_W-1:0])) & REG_TX_FRAME_MASK[FRAME_W-1:0];
   wire [DATA_W-1:0] code_taps_new = write_merge(
       code_taps_q, pwdata, byte_mask
   ) & REG_TX_CODE_TAPS_MASK;
   wire [DATA_W-1:0] code_init_new = write_merge(
       code_init_q, pwdata, byte_mask
   ) & REG_TX_CODE_INIT_MASK;
-  wire [DATA_W-1:0] amp_new = write_merge(
-      {{(DATA_W - AMP_W) {1'b0}}, amp_q}, pwdata, byte_mask
-  ) & REG_TX_AMP_MASK;
+  wire [AMP_W-1:0] amp_new = ((amp_q & ~byte_mask[AMP_W-1:0]) |
+      (pwdata[AMP_W-1:0] & byte_mask[AMP_W-1:0])) & REG_TX_AMP_MASK[AMP_W-1:0];
   wire commit_write = wr_ctrl && ctrl_merged[TX_CTRL_COMMIT];
   wire apply_now = pending_q && tx_frame_boundary;
   wire fifo_take = fifo_access && tx_wr_ready;
   wire fifo_refuse = fifo_access && !tx_wr_ready;
 
   // Every value below is zero outside its mask, so the parity of the stored
-  // field equals that of the 32-bit word.
+  // field equals that of the 32-bit word, which the parent computes.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q <= REG_TX_CTRL_RST[CTRL_W-1:0];
@@ -135,28 +134,28 @@ module gb_regs_tx (
       pending_q <= 1'b0;
     end else begin
       if (wr_ctrl) begin
-        ctrl_q <= ctrl_new[CTRL_W-1:0];
-        par_q[PAR_CTRL] <= ^ctrl_new;
+        ctrl_q <= ctrl_new;
+        par_q[PAR_CTRL] <= write_parity;
       end
       if (wr_sf) begin
-        sf_q <= sf_new[SF_W-1:0];
-        par_q[PAR_SF] <= ^sf_new;
+        sf_q <= sf_new;
+        par_q[PAR_SF] <= write_parity;
       end
       if (wr_frame) begin
-        frame_q <= frame_new[FRAME_W-1:0];
-        par_q[PAR_FRAME] <= ^frame_new;
+        frame_q <= frame_new;
+        par_q[PAR_FRAME] <= write_parity;
       end
       if (wr_code_taps) begin
         code_taps_q <= code_taps_new;
-        par_q[PAR_CODE_TAPS] <= ^code_taps_new;
+        par_q[PAR_CODE_TAPS] <= write_parity;
       end
       if (wr_code_init) begin
         code_init_q <= code_init_new;
-        par_q[PAR_CODE_INIT] <= ^code_init_new;
+        par_q[PAR_CODE_INIT] <= write_parity;
       end
       if (wr_amp) begin
-        amp_q <= amp_new[AMP_W-1:0];
-        par_q[PAR_AMP] <= ^amp_new;
+        amp_q <= amp_new;
+        par_q[PAR_AMP] <= write_parity;
       end
 
       // commit, with the stored parity copied along
@@ -172,6 +171,21 @@ module gb_regs_tx (
         par_q[PAR_FRAME_ACTIVE] <= par_q[PAR_FRAME];
       end
     end
+  end
+
+  // mask of the addressed word
+  reg [DATA_W-1:0] mask_sel;
+
+  always @(*) begin
+    case (word_addr)
+      REG_TX_CTRL: mask_sel = REG_TX_CTRL_MASK;
+      REG_TX_SF: mask_sel = REG_TX_SF_MASK;
+      REG_TX_FRAME: mask_sel = REG_TX_FRAME_MASK;
+      REG_TX_CODE_TAPS: mask_sel = REG_TX_CODE_TAPS_MASK;
+      REG_TX_CODE_INIT: mask_sel = REG_TX_CODE_INIT_MASK;
+      REG_TX_AMP: mask_sel = REG_TX_AMP_MASK;
+      default: mask_sel = {DATA_W{1'b1}};
+    endcase
   end
 
   // counters
@@ -240,6 +254,7 @@ module gb_regs_tx (
   assign reg_tx_wr_data = pwdata;
   assign hit = tx_hit;
   assign rdata = tx_rdata;
+  assign write_mask = mask_sel;
 
   assign par_fail[PAR_CTRL] = ^{ctrl_q, par_q[PAR_CTRL]};
   assign par_fail[PAR_SF] = ^{sf_q, par_q[PAR_SF]};

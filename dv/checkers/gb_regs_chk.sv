@@ -183,3 +183,78 @@ bind gb_regs_ch gb_regs_ch_chk u_gb_regs_ch_chk (
     .active(active),
     .weak_cfg(weak_cfg)
 );
+
+// The parity bit of every write comes from one shared tree. Whenever a word
+// is written, that bit must equal the parity of the word's own new value.
+module gb_regs_par_chk #(
+    parameter int N = 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [   N-1:0] write,
+    input logic [N*32-1:0] value,
+    input logic            write_parity
+);
+
+  logic [N-1:0] parity;
+
+  always_comb begin
+    for (int word = 0; word < N; word++) parity[word] = ^value[word*32+:32];
+  end
+
+  a_shared_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) (write & (parity ^ {N{write_parity}})) == '0);
+
+endmodule
+
+bind gb_regs gb_regs_par_chk #(
+    .N(6)
+) u_gb_regs_par_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write({wr_if_fcw, wr_code_fcw, wr_irq_enable, wr_dma_ctrl, wr_meas_ctrl, wr_meas_period}),
+    .value({
+      if_fcw_new,
+      code_fcw_new,
+      8'h0,
+      irq_enable_new,
+      30'h0,
+      dma_ctrl_merged[DMA_CTRL_STOP],
+      dma_ctrl_merged[DMA_CTRL_ENABLE],
+      30'h0,
+      meas_ctrl_new,
+      meas_period_new
+    }),
+    .write_parity(write_parity)
+);
+
+bind gb_regs_ch gb_regs_par_chk #(
+    .N(17)
+) u_gb_regs_ch_par_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write({wr_ctrl, shadow_write, direct_write}),
+    .value({24'h0, ctrl_new, shadow_new, direct_new}),
+    .write_parity(write_parity)
+);
+
+bind gb_regs_tx gb_regs_par_chk #(
+    .N(6)
+) u_gb_regs_tx_par_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write({wr_ctrl, wr_sf, wr_frame, wr_code_taps, wr_code_init, wr_amp}),
+    .value({
+      27'h0,
+      ctrl_new,
+      17'h0,
+      sf_new,
+      21'h0,
+      frame_new,
+      code_taps_new,
+      code_init_new,
+      21'h0,
+      amp_new
+    }),
+    .write_parity(write_parity)
+);
