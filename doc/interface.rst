@@ -177,8 +177,9 @@ trigger to the measurement latch, in the cycle after the access.
 
 Ring 0 takes channel 0's frames, ring 1 channel 1's frames and ring 2 the
 measurement records. A write to ``RING_BASE`` or ``RING_SIZE`` pulses the ring's
-initialization in the cycle after the access if it changes the stored word, or
-if the word failed its parity check before the write. A write of the value
+initialization in the cycle after the access if it changes the stored word,
+if the ring is halted (``DMA_STATUS.HALT``) or if one of the ring's words
+fails its parity check. A write of the value
 already stored does nothing else, so software can rewrite the whole
 configuration to repair upsets without losing a record. To restart a ring at
 the same base and size, software writes ``RING_SIZE`` with 0 and then with the
@@ -527,9 +528,9 @@ A failing ``RING_BASE``, ``RING_SIZE`` or ``RING_RPTR`` also halts its ring in
 the DMA, in the cycle the upset shows, so that no record is written with a
 wrong address. The ring's ``HALT`` and ``PARITY`` bits of ``DMA_STATUS`` are
 set and its ``RING_ERROR`` (or ``MEAS_RING_ERROR``) interrupt is raised, as
-for an error response. Software rewrites the word, which initializes the ring
-because the word failed its check. An initialization while another ring word
-still fails halts the ring again.
+for an error response. Software rewrites the word and then initializes the
+ring by writing its base or size, which the halt allows even with an unchanged
+value. An initialization while the word still fails halts the ring again.
 
 ``SEU_ILLEGAL`` has one W1C bit for each checked state machine: 0 and 1 the
 sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3

@@ -450,6 +450,10 @@ module gb_regs #(
           ^{rptr_q, par_q[PR_RPTR]}, ^{size_q, par_q[PR_SIZE]}, ^{base_q, par_q[PR_BASE]}
         };
 
+        // A rewrite of unchanged words must not restart a running ring, so only
+        // a change, a halted ring or a failing word starts an initialization.
+        wire ring_stop = dma_ring_halted[ring] || (|fail);
+
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             base_q <= {DATA_W{1'b0}};
@@ -459,7 +463,8 @@ module gb_regs #(
             drop_q <= {DATA_W{1'b0}};
             init_q <= 1'b0;
           end else begin
-            init_q <= wr_base || wr_size;
+            init_q <= (wr_base && ((base_new != base_q) || ring_stop)) ||
+                (wr_size && ((size_new != size_q) || ring_stop));
             if (wr_base) begin
               base_q <= base_new;
               par_q[PR_BASE] <= write_parity;
