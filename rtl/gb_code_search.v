@@ -207,11 +207,11 @@ module gb_code_search #(
       .srch_rn        (srch_rn)
   );
 
-  // hypothesis tag, taken at the strobe and moved on at the row read
-  reg srch_start_d1;
+  // Hypothesis tag, taken at the strobe and moved on at the row read. A only
+  // changes at a chip strobe, so it is still A(t) at the row read and needs no
+  // first copy.
   reg [P_W-1:0] srch_tag_p_s;
   reg [CHIP_W-1:0] srch_tag_index_s;
-  reg [A_W-1:0] srch_tag_a_s;
   reg [P_W-1:0] srch_tag_p_h;
   reg [CHIP_W-1:0] srch_tag_index_h;
   reg [A_W-1:0] srch_tag_a_h;
@@ -221,89 +221,80 @@ module gb_code_search #(
       srch_tag_p_s <= srch_chip_no;
       srch_tag_index_s <= srch_chip_index;
     end
-    if (srch_start_d1) srch_tag_a_s <= srch_amag;
     if (srch_row_read) begin
       srch_tag_p_h <= srch_tag_p_s;
       srch_tag_index_h <= srch_tag_index_s;
-      srch_tag_a_h <= srch_tag_a_s;
+      srch_tag_a_h <= srch_amag;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) srch_start_d1 <= 1'b0;
-    else srch_start_d1 <= srch_run_start;
-  end
+  // Normalizer, one 27 x 8 multiplier and an accumulator in ten steps. The
+  // seven after the row read form A^2 and theta*A^2 and leave -R_N(ref)*A^2,
+  // and the three from R_N valid add R_N*A(ref)^2, so the sign of the sum
+  // gives the comparison. The decision reads R_N, A^2 and the tag straight
+  // from their registers, because the next chip reaches them only later.
+  localparam ACC_W = PROD_W + 1;
+  localparam SLICE_W = 8;
+  localparam PART_W = A2_W + SLICE_W;
+  localparam KEY_W = CMP_W - 20 + 1;
+  localparam STEPS = 7;
 
-  // normalizer, two shared multipliers
   reg srch_valid_x1;
   reg srch_valid_x2;
   reg srch_valid_x3;
-  reg [RN_W-1:0] srch_rn_x1;
-  reg [RN_W-1:0] srch_rn_x2;
-  reg [RN_W-1:0] srch_rn_x3;
-  reg [A2_W-1:0] srch_a2_x1;
-  reg [A2_W-1:0] srch_a2_x2;
-  reg [A2_W-1:0] srch_a2_x3;
-  reg [A_W-1:0] srch_a_x1;
-  reg [A_W-1:0] srch_a_x2;
-  reg [A_W-1:0] srch_a_x3;
-  reg [P_W-1:0] srch_p_x1;
-  reg [P_W-1:0] srch_p_x2;
-  reg [P_W-1:0] srch_p_x3;
-  reg [CHIP_W-1:0] srch_index_x1;
-  reg [CHIP_W-1:0] srch_index_x2;
-  reg [CHIP_W-1:0] srch_index_x3;
-  // theta*A^2 stays below 2^43, so the top bits of the product are zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PROD_W-1:0] srch_thr_x2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [PROD_W-1:0] srch_pa_x2;
-  reg [PROD_W-1:0] srch_pa_x3;
-  reg [PROD_W-1:0] srch_pb_x3;
+  reg [STEPS-1:0] srch_pre_step;
+  reg [ACC_W-1:0] srch_acc;
+  reg [A2_W-1:0] srch_a2;
+  reg [KEY_W-1:0] srch_thr_key;
   reg srch_hit_x3;
 
   reg [RN_W-1:0] srch_ref_rn;
   reg [A2_W-1:0] srch_ref_a2;
   reg [P_W-1:0] srch_ref_p;
 
-  wire [A2_W-1:0] srch_mul_a_x = srch_valid_x1 ? srch_ref_a2 : {{(A2_W - A_W) {1'b0}}, srch_tag_a_h};
-  wire [RN_W-1:0] srch_mul_a_y = srch_valid_x1 ? srch_rn_x1 : {{(RN_W - A_W) {1'b0}}, srch_tag_a_h};
-  wire [A2_W-1:0] srch_mul_b_x = srch_valid_x1 ? srch_a2_x1 : srch_a2_x2;
-  wire [RN_W-1:0] srch_mul_b_y = srch_valid_x1 ? {{(RN_W - THETA_W) {1'b0}}, srch_cfg_theta} : srch_ref_rn;
-  wire [PROD_W-1:0] srch_mul_a = srch_mul_a_x * srch_mul_a_y;
-  wire [PROD_W-1:0] srch_mul_b = srch_mul_b_x * srch_mul_b_y;
+  // operands of each step, the early steps one-hot in srch_pre_step
+  wire srch_pre_run = |srch_pre_step;
+  wire srch_mac_post = srch_rn_valid || srch_valid_x1 || srch_valid_x2;
+  wire srch_mac_on = srch_pre_run || srch_mac_post;
+  wire srch_step_a = srch_pre_step[0] || srch_pre_step[1];
+  wire srch_mac_first = srch_pre_step[0] || srch_pre_step[2] || srch_pre_step[4];
+  wire srch_mac_sub = srch_pre_step[4] || srch_pre_step[5] || srch_pre_step[6];
+  wire srch_mac_k1 = srch_pre_step[1] || srch_pre_step[3] || srch_pre_step[5] || srch_valid_x1;
+  wire srch_mac_k2 = srch_pre_step[6] || srch_valid_x2;
 
-  wire [CMP_W-1:0] srch_lhs_x2 = {srch_rn_x2, 20'd0} << srch_cfg_nlog2;
-  wire srch_hit_x2 = (srch_lhs_x2 >= srch_thr_x2[CMP_W-1:0]);
-  wire srch_better_x3 = (srch_pa_x3 > srch_pb_x3);
+  wire [A2_W-1:0] srch_mac_x = srch_mac_post ? srch_ref_a2 :
+                               srch_step_a ? {{(A2_W - A_W) {1'b0}}, srch_tag_a_h} : srch_a2;
+  wire [SLICE_W-1:0] srch_mac_s =
+      ({SLICE_W{srch_pre_step[0]}} & srch_tag_a_h[7:0]) |
+      ({SLICE_W{srch_pre_step[1]}} & {2'b00, srch_tag_a_h[13:8]}) |
+      ({SLICE_W{srch_pre_step[2]}} & srch_cfg_theta[7:0]) |
+      ({SLICE_W{srch_pre_step[3]}} & srch_cfg_theta[15:8]) |
+      ({SLICE_W{srch_pre_step[4]}} & srch_ref_rn[7:0]) |
+      ({SLICE_W{srch_pre_step[5]}} & srch_ref_rn[15:8]) |
+      ({SLICE_W{srch_pre_step[6]}} & {1'b0, srch_ref_rn[22:16]}) |
+      ({SLICE_W{srch_rn_valid}} & srch_rn[7:0]) |
+      ({SLICE_W{srch_valid_x1}} & srch_rn[15:8]) |
+      ({SLICE_W{srch_valid_x2}} & {1'b0, srch_rn[22:16]});
+
+  wire [PART_W-1:0] srch_part = srch_mac_x * srch_mac_s;
+  wire [ACC_W-1:0] srch_part_at = srch_mac_k2 ? {srch_part, {(2 * SLICE_W) {1'b0}}} :
+                                  srch_mac_k1 ? {{SLICE_W{1'b0}}, srch_part, {SLICE_W{1'b0}}} :
+                                  {{(2 * SLICE_W) {1'b0}}, srch_part};
+  wire [ACC_W-1:0] srch_acc_base = srch_mac_first ? {ACC_W{1'b0}} : srch_acc;
+  wire [ACC_W-1:0] srch_acc_next = srch_mac_sub ? srch_acc_base - srch_part_at :
+                                   srch_acc_base + srch_part_at;
+
+  // theta*A^2 is kept as its bits from 2^20 up plus a flag for a nonzero rest
+  wire srch_thr_rest = |srch_acc_next[19:0];
+  wire [RN_W-1:0] srch_lhs = srch_rn << srch_cfg_nlog2;
+  wire srch_hit_x2 = ({srch_lhs, 1'b0} >= srch_thr_key);
+  wire srch_better_x3 = !srch_acc[ACC_W-1] && (srch_acc[ACC_W-2:0] != {(ACC_W - 1) {1'b0}});
 
   always @(posedge clk) begin
-    if (srch_rn_valid) begin
-      srch_rn_x1 <= srch_rn;
-      srch_a2_x1 <= srch_mul_a[A2_W-1:0];
-      srch_a_x1 <= srch_tag_a_h;
-      srch_p_x1 <= srch_tag_p_h;
-      srch_index_x1 <= srch_tag_index_h;
-    end
-    if (srch_valid_x1) begin
-      srch_rn_x2 <= srch_rn_x1;
-      srch_a2_x2 <= srch_a2_x1;
-      srch_a_x2 <= srch_a_x1;
-      srch_p_x2 <= srch_p_x1;
-      srch_index_x2 <= srch_index_x1;
-      srch_thr_x2 <= srch_mul_b;
-      srch_pa_x2 <= srch_mul_a;
-    end
-    if (srch_valid_x2) begin
-      srch_rn_x3 <= srch_rn_x2;
-      srch_a2_x3 <= srch_a2_x2;
-      srch_a_x3 <= srch_a_x2;
-      srch_p_x3 <= srch_p_x2;
-      srch_index_x3 <= srch_index_x2;
-      srch_pa_x3 <= srch_pa_x2;
-      srch_pb_x3 <= srch_mul_b;
-      srch_hit_x3 <= srch_hit_x2;
-    end
+    if (srch_mac_on) srch_acc <= srch_acc_next;
+    if (srch_pre_step[1]) srch_a2 <= srch_acc_next[A2_W-1:0];
+    if (srch_pre_step[3]) srch_thr_key <= {srch_acc_next[CMP_W-1:20], srch_thr_rest};
+    if (srch_valid_x2) srch_hit_x3 <= srch_hit_x2;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -311,10 +302,13 @@ module gb_code_search #(
       srch_valid_x1 <= 1'b0;
       srch_valid_x2 <= 1'b0;
       srch_valid_x3 <= 1'b0;
+      srch_pre_step <= {STEPS{1'b0}};
     end else begin
       srch_valid_x1 <= srch_rn_valid && !srch_clear;
       srch_valid_x2 <= srch_valid_x1 && !srch_clear;
       srch_valid_x3 <= srch_valid_x2 && !srch_clear;
+      if (srch_clear) srch_pre_step <= {STEPS{1'b0}};
+      else srch_pre_step <= {srch_pre_step[STEPS-2:0], srch_row_read};
     end
   end
 
@@ -329,15 +323,15 @@ module gb_code_search #(
   reg [RN_W-1:0] srch_peak;
 
   wire srch_hyp = srch_valid_x3 && (srch_state == ST_PASS) && (srch_phase != PH_END) &&
-                  (srch_p_x3 >= FIRST_HYP);
+                  (srch_tag_p_h >= FIRST_HYP);
 
   // A strong signal also crosses theta at sidelobes of the code piece, and
   // they repeat on every code period, so the whole scan runs and the largest
   // crossing is verified. PH_CAND marks a scan that holds a candidate.
   wire srch_take = srch_hit_x3 && ((srch_phase == PH_SCAN) || srch_better_x3);
   wire srch_any = srch_hit_x3 || (srch_phase == PH_CAND);
-  wire [P_W-1:0] srch_best_p = srch_take ? srch_p_x3 : srch_ref_p;
-  wire [RN_W-1:0] srch_best_rn = srch_take ? srch_rn_x3 : srch_ref_rn;
+  wire [P_W-1:0] srch_best_p = srch_take ? srch_tag_p_h : srch_ref_p;
+  wire [RN_W-1:0] srch_best_rn = srch_take ? srch_rn : srch_ref_rn;
   // the candidate lies within the scan, so the gap is below 1,023
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_W-1:0] srch_best_gap = LAST_SCAN - srch_best_p;
@@ -346,7 +340,7 @@ module gb_code_search #(
   wire [3:0] srch_left_next = srch_dwells_left - 4'd1;
   wire srch_accept_now = (srch_cfg_accept == 4'd0);
   wire srch_reject_now = (srch_cfg_accept > srch_cfg_dwells);
-  wire srch_dwell = (srch_phase == PH_VERIFY) && (srch_p_x3 == srch_verify_p);
+  wire srch_dwell = (srch_phase == PH_VERIFY) && (srch_tag_p_h == srch_verify_p);
   wire srch_dwell_pass = srch_dwell && (srch_cross_next >= {1'b0, srch_cfg_accept});
   wire srch_dwell_fail = srch_dwell && !srch_dwell_pass &&
                          (srch_cross_next + {1'b0, srch_left_next} < {1'b0, srch_cfg_accept});
@@ -481,26 +475,26 @@ module gb_code_search #(
         // hypothesis results
         if (srch_hyp) begin
           srch_obs_valid_r <= 1'b1;
-          srch_obs_index_r <= srch_index_x3;
-          srch_obs_rn_r <= srch_rn_x3;
-          srch_obs_amag_r <= srch_a_x3;
+          srch_obs_index_r <= srch_tag_index_h;
+          srch_obs_rn_r <= srch_rn;
+          srch_obs_amag_r <= srch_tag_a_h;
           srch_obs_hit_r <= srch_hit_x3;
           case (srch_phase)
             PH_SCAN, PH_CAND: begin
               if (srch_take) begin
                 srch_phase <= PH_CAND;
-                srch_ref_rn <= srch_rn_x3;
-                srch_ref_a2 <= srch_a2_x3;
-                srch_ref_p <= srch_p_x3;
+                srch_ref_rn <= srch_rn;
+                srch_ref_a2 <= srch_a2;
+                srch_ref_p <= srch_tag_p_h;
               end
-              if (srch_p_x3 == LAST_SCAN) begin
+              if (srch_tag_p_h == LAST_SCAN) begin
                 if (srch_any) srch_peak <= srch_best_rn;
                 srch_verify_p <= srch_best_p + CODE_PERIOD;
                 srch_crossings <= 4'd0;
                 srch_dwells_left <= srch_cfg_dwells;
                 if (!srch_any || srch_accept_now || srch_reject_now) begin
                   srch_phase <= PH_END;
-                  srch_end_p <= srch_p_x3 + 15'd2;
+                  srch_end_p <= srch_tag_p_h + 15'd2;
                   srch_end_found <= srch_any && srch_accept_now;
                   srch_end_e <= srch_best_gap[CHIP_W-1:0];
                 end else begin
@@ -515,7 +509,7 @@ module gb_code_search #(
                 srch_verify_p <= srch_verify_p + CODE_PERIOD;
                 if (srch_dwell_pass || srch_dwell_fail) begin
                   srch_phase <= PH_END;
-                  srch_end_p <= srch_p_x3 + 15'd2;
+                  srch_end_p <= srch_tag_p_h + 15'd2;
                   srch_end_found <= srch_dwell_pass;
                   srch_end_e <= {CHIP_W{1'b0}};
                 end

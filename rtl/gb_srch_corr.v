@@ -21,7 +21,7 @@ module gb_srch_corr (
   // Every chip of the served channel is shifted into a 256-entry window and the
   // magnitude sum A follows it. A run walks the 256 code products in order, 16
   // taps per cycle (12 at N = 64), and hands finished segments to the chain as
-  // up to three |T|^2/4 values per cycle, five cycles after the taps.
+  // up to three |T|^2/4 values per cycle, three cycles after the taps.
 
   localparam TAPS = 16;
   localparam LVL_W = 5;
@@ -159,10 +159,12 @@ module gb_srch_corr (
   assign srch_amag = srch_amag_r;
 
   // run control
+  reg [1:0] srch_start_wait;
   reg srch_run;
   reg [K_W-1:0] srch_k;
   reg [3:0] srch_seg_cycle;
-  reg [3:0] srch_block;
+  // window block of the taps, one-hot so that the tap multiplexers need no decoder
+  reg [15:0] srch_block;
   reg [SEG_W-1:0] srch_seg_next;
 
   wire srch_k_last = srch_mode_m4 ? (srch_k == K_LAST_M4) : (srch_k == K_LAST_WIDE);
@@ -171,40 +173,50 @@ module gb_srch_corr (
                              srch_mode_m8 ? 2'd2 :
                              srch_k_last ? 2'd1 : 2'd3;
 
+  // The run starts two cycles after its chip, which the products and the
+  // squares make up by going to the next stage without a register. The last
+  // tap cycle, 24 at N = 64, still comes before the next chip, because chips
+  // are at least 26 cycles apart.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) srch_start_wait <= 2'b00;
+    else if (srch_clear) srch_start_wait <= 2'b00;
+    else srch_start_wait <= {srch_start_wait[0], srch_run_start};
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srch_run <= 1'b0;
       srch_k <= {K_W{1'b0}};
       srch_seg_cycle <= 4'd0;
-      srch_block <= 4'd0;
+      srch_block <= 16'd1;
       srch_seg_next <= {{(SEG_W - 1) {1'b0}}, 1'b1};
     end else if (srch_clear) begin
       srch_run <= 1'b0;
       srch_k <= {K_W{1'b0}};
       srch_seg_cycle <= 4'd0;
-      srch_block <= 4'd0;
+      srch_block <= 16'd1;
       srch_seg_next <= {{(SEG_W - 1) {1'b0}}, 1'b1};
-    end else if (srch_run_start) begin
+    end else if (srch_start_wait[1]) begin
       srch_run <= 1'b1;
       srch_k <= {K_W{1'b0}};
       srch_seg_cycle <= 4'd0;
-      srch_block <= srch_seg_len_m1;
+      srch_block <= 16'd1 << srch_seg_len_m1;
       srch_seg_next <= {{(SEG_W - 1) {1'b0}}, 1'b1};
     end else if (srch_run) begin
       srch_k <= srch_k + 1'b1;
       if (srch_k_last) srch_run <= 1'b0;
       if (srch_seg_end) begin
         srch_seg_cycle <= 4'd0;
-        srch_block <= srch_seg_len_m1;
+        srch_block <= 16'd1 << srch_seg_len_m1;
         srch_seg_next <= srch_seg_next + {5'd0, srch_count_s0};
       end else begin
         srch_seg_cycle <= srch_seg_cycle + 1'b1;
-        srch_block <= srch_block - 1'b1;
+        srch_block <= srch_block >> 1;
       end
     end
   end
 
-  assign srch_run_busy = srch_run;
+  assign srch_run_busy = srch_run || (srch_start_wait != 2'b00);
 
   // code register, loaded bit by bit and rotated by the taps used
   reg [WIN-1:0] srch_code;
@@ -232,7 +244,8 @@ module gb_srch_corr (
       always @* begin
         srch_tap_wide = {ENTRY_W{1'b0}};
         for (blk = 0; blk < 16; blk = blk + 1)
-        if (srch_block == blk[3:0]) srch_tap_wide = srch_window[(16*blk+15-lane)*ENTRY_W+:ENTRY_W];
+        srch_tap_wide = srch_tap_wide |
+                        ({ENTRY_W{srch_block[blk]}} & srch_window[(16*blk+15-lane)*ENTRY_W+:ENTRY_W]);
       end
 
       always @* begin
@@ -253,35 +266,15 @@ module gb_srch_corr (
     end
   endgenerate
 
-  // stage 1, products
-  reg [TAPS*LVL_W-1:0] srch_prod_i_s1;
-  reg [TAPS*LVL_W-1:0] srch_prod_q_s1;
-  reg srch_valid_s1;
-  reg srch_first_s1;
-  reg srch_emit_s1;
-  reg srch_seg_start_s1;
-  reg [SEG_W-1:0] srch_seg_s1;
-  reg [1:0] srch_count_s1;
-
-  always @(posedge clk) begin
-    srch_prod_i_s1 <= srch_prod_i_s0;
-    srch_prod_q_s1 <= srch_prod_q_s0;
-    srch_seg_s1 <= srch_seg_next;
-    srch_count_s1 <= srch_count_s0;
-    srch_seg_start_s1 <= (srch_seg_cycle == 4'd0);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      srch_valid_s1 <= 1'b0;
-      srch_first_s1 <= 1'b0;
-      srch_emit_s1  <= 1'b0;
-    end else begin
-      srch_valid_s1 <= srch_run & ~srch_clear;
-      srch_first_s1 <= srch_run & ~srch_clear & (srch_k == {K_W{1'b0}});
-      srch_emit_s1  <= srch_run & ~srch_clear & srch_seg_end;
-    end
-  end
+  // stage 1, products, in the tap cycle
+  wire [TAPS*LVL_W-1:0] srch_prod_i_s1 = srch_prod_i_s0;
+  wire [TAPS*LVL_W-1:0] srch_prod_q_s1 = srch_prod_q_s0;
+  wire srch_valid_s1 = srch_run;
+  wire srch_first_s1 = srch_run & (srch_k == {K_W{1'b0}});
+  wire srch_emit_s1 = srch_run & srch_seg_end;
+  wire srch_seg_start_s1 = (srch_seg_cycle == 4'd0);
+  wire [SEG_W-1:0] srch_seg_s1 = srch_seg_next;
+  wire [1:0] srch_count_s1 = srch_count_s0;
 
   // stage 2, adder tree in groups of 4, 8 and 16
   reg signed [G4_W-1:0] srch_g4_i;
@@ -428,13 +421,14 @@ module gb_srch_corr (
     end
   end
 
-  // stage 4, squares of T/2 (exact, both parts of T are even)
-  reg [3*SQ_W-1:0] srch_sq_i_s4;
-  reg [3*SQ_W-1:0] srch_sq_q_s4;
-  reg srch_valid_s4;
-  reg srch_first_s4;
-  reg [SEG_W-1:0] srch_seg_s4;
-  reg [1:0] srch_count_s4;
+  // stage 4, squares of T/2 (exact, both parts of T are even), in the cycle
+  // after the segment sums
+  wire [3*SQ_W-1:0] srch_sq_i_s4;
+  wire [3*SQ_W-1:0] srch_sq_q_s4;
+  wire srch_valid_s4 = srch_valid_s3;
+  wire srch_first_s4 = srch_first_s3;
+  wire [SEG_W-1:0] srch_seg_s4 = srch_seg_s3;
+  wire [1:0] srch_count_s4 = srch_count_s3;
 
   genvar slot;
   generate
@@ -447,27 +441,11 @@ module gb_srch_corr (
       wire signed [2*HALF_W-1:0] srch_square_q = srch_half_q * srch_half_q;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      always @(posedge clk) begin
-        srch_sq_i_s4[slot*SQ_W+:SQ_W] <= srch_square_i[SQ_W-1:0];
-        srch_sq_q_s4[slot*SQ_W+:SQ_W] <= srch_square_q[SQ_W-1:0];
-      end
+      assign srch_sq_i_s4[slot*SQ_W+:SQ_W] = srch_square_i[SQ_W-1:0];
+      assign srch_sq_q_s4[slot*SQ_W+:SQ_W] = srch_square_q[SQ_W-1:0];
     end
   endgenerate
 
-  always @(posedge clk) begin
-    srch_seg_s4   <= srch_seg_s3;
-    srch_count_s4 <= srch_count_s3;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      srch_valid_s4 <= 1'b0;
-      srch_first_s4 <= 1'b0;
-    end else begin
-      srch_valid_s4 <= srch_valid_s3 & ~srch_clear;
-      srch_first_s4 <= srch_first_s3 & ~srch_clear;
-    end
-  end
 
   assign srch_row_read = srch_first_s4;
 

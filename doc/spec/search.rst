@@ -257,9 +257,11 @@ The candidate b is tested again at hypotheses b + 1,023·d for d = 1 to V,
 which see the same code phase on fresh samples. Each of them that hits counts
 as a crossing. The pass succeeds as soon as the crossings reach the accept
 count, and fails as soon as the crossings plus the dwells still to come are
-below it. The outcome is checked first at chip 1,278, before any dwell, so an
-accept count of 0 succeeds there and an accept count above V fails there. The reset
-values give V = 3 and an accept count of 2.
+below it. The outcome is checked first at chip 1,278, before any dwell. A scan
+without a crossing has no candidate, and its pass fails there whatever the
+accept count, 0 included. With a candidate, an accept count of 0 succeeds there
+and an accept count above V fails there. The reset values give V = 3 and an
+accept count of 2.
 
 End of a pass and of the job
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,7 +285,8 @@ Handoff target
 ~~~~~~~~~~~~~~
 
 Let b be the accepted candidate and e = (h_d - b) mod 1,023, which is 0 after
-a verification dwell and 1,278 - b when the accept count is 0. Chip h_d carries
+a verification dwell and 1,278 - b when the accept count is 0. A pass is only
+accepted with a candidate, so e is always defined. Chip h_d carries
 received code chip (s + 255 + e) mod 1,023, and ``srch_done`` is asserted in
 the strobe cycle of chip h_d + 2, so the received code chip that starts at the
 end of that chip is
@@ -331,6 +334,12 @@ sign is the previous segment's sign at the same offset flipped by
 c_((j-1)M+i) xor c_((j-2)M+i), as in the paper's equation (17). Holding the code
 bits themselves gives the same signs without storing the flips.
 
+A run starts in cycle 3 after the strobe of its chip, and its last tap cycle is
+cycle 18, or 24 at N = 64, so the window holds still for the whole run. The
+products of a tap cycle go into the adder tree in the same cycle, and the
+squares of a segment into the sum of |T|²/4, so the first row read comes in
+cycle 5 and the last segment of a run in cycle 21, or 27 at N = 64.
+
 Two squarers per finished segment form (Re T/2)² and (Im T/2)², so a cycle
 needs six at most.
 
@@ -372,10 +381,33 @@ later.
 Normalizer
 ~~~~~~~~~~
 
-Two multipliers of 27 by 23 bits serve the threshold and the comparisons. In
-the cycle R_N(t) is ready they form A(t)², then theta·A(t)² and
-R_N(t)·A(ref)², then R_N(ref)·A(t)², where ref is the hypothesis being compared
-against. They are idle for the rest of the chip.
+One multiplier of 27 by 8 bits with a 51-bit accumulator serves the threshold
+and the comparison. It works in ten steps per chip, each of which multiplies a
+27-bit operand by 8 bits of the other one and adds or subtracts the product at
+its place in the accumulator.
+
+========== ================= ============================================
+cycle      steps             result
+========== ================= ============================================
+6 to 7     A(t)·A(t)         A(t)², held for the decision
+8 to 9     A(t)²·theta       theta·A(t)², held for the hit
+10 to 12   A(t)²·R_N(ref)    accumulator = -R_N(ref)·A(t)²
+R to R+2   A(ref)²·R_N(t)    accumulator = R_N(t)·A(ref)² - R_N(ref)·A(t)²
+========== ================= ============================================
+
+Cycles count from the strobe of chip t. R is the cycle in which R_N(t) is ready,
+22 for N up to 32 and 28 for N = 64, and ref is the hypothesis being compared
+against. In cycle R+3 the unit takes the hit and the comparison, where t is the
+larger when the accumulator is above zero, and the observation follows in cycle
+R+4. theta·A² is kept as its bits from 2^20 upwards plus one bit that is set
+when any lower bit is, which gives the exact threshold test because R_N·2^(20+n)
+has no bits below 2^20.
+
+The decision reads R_N(t), A(t), A(t)² and the hypothesis' chip numbers from
+the registers that the next chip overwrites, and the steps of cycles 10 to 12
+read the reference, which only a decision changes. At 26 cycles between chips
+the next chip's first step comes in cycle 32, after the decision of chip t at
+N = 64, so these registers need no pipeline copies.
 
 Multipliers
 ~~~~~~~~~~~
@@ -385,8 +417,8 @@ kind               count   use
 ================== ======= ===============================================
 sign               32      16 taps, I and Q
 squaring           6       up to three segments per cycle, I and Q
-normalization      2       A², theta·A² and the two comparison products
-total              40      the same at every N, so 40 at N = 32
+normalization      1       27 by 8 bits, A², theta·A² and the comparison
+total              39      the same at every N, so 39 at N = 32
 ================== ======= ===============================================
 
 Arbitration and abort

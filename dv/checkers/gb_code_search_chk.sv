@@ -13,10 +13,16 @@ module gb_code_search_chk #(
     input logic [NCH-1:0] srch_abort_ack,
     input logic srch_obs_valid,
     input logic srch_run_start,
+    input logic srch_chip_strobe,
+    input logic srch_clear,
     input logic srch_run_busy,
     input logic srch_rn_valid,
     input logic srch_valid_x1,
     input logic srch_valid_x2,
+    input logic srch_valid_x3,
+    input logic srch_row_read,
+    input logic srch_pre_run,
+    input logic [6:0] srch_pre_step,
     input logic srch_illegal,
     input logic [NCH-1:0] srch_fault,
     input logic [2:0] srch_state
@@ -65,6 +71,23 @@ module gb_code_search_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(srch_valid_x1 && srch_valid_x2));
   a_rn_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) srch_rn_valid |-> !srch_valid_x1 && !srch_valid_x2);
+
+  // The normalizer reads A, R_N, A(t)^2 and the hypothesis tag straight from
+  // their registers, and its first steps read the reference, so nothing of the
+  // next chip may reach them before the decision
+  a_rn_held :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_rn_valid |-> !srch_valid_x3);
+  a_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srch_row_read |-> !srch_rn_valid && !srch_valid_x1 && !srch_valid_x2);
+  a_amag_held :
+  assert property (@(posedge clk) disable iff (!rst_n || srch_clear)
+      srch_run_start |=> !srch_chip_strobe [* 4]);
+  a_steps_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(srch_pre_step));
+  a_steps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (srch_rn_valid || srch_valid_x1 || srch_valid_x2 || srch_valid_x3) |-> !srch_pre_run);
 
   // observations only while a channel is granted
   a_obs_granted :
@@ -116,10 +139,16 @@ bind gb_code_search gb_code_search_chk #(
     .srch_abort_ack (srch_abort_ack),
     .srch_obs_valid (srch_obs_valid),
     .srch_run_start (srch_run_start),
+    .srch_chip_strobe(srch_chip_strobe),
+    .srch_clear     (srch_clear),
     .srch_run_busy  (srch_run_busy),
     .srch_rn_valid  (srch_rn_valid),
     .srch_valid_x1  (srch_valid_x1),
     .srch_valid_x2  (srch_valid_x2),
+    .srch_valid_x3  (srch_valid_x3),
+    .srch_row_read  (srch_row_read),
+    .srch_pre_run   (srch_pre_run),
+    .srch_pre_step  (srch_pre_step),
     .srch_illegal   (srch_illegal),
     .srch_fault     (srch_fault),
     .srch_state     (srch_state)
