@@ -236,6 +236,7 @@ module gb_rx_chan #(
       .seq_slew_valid(seq_slew_valid),
       .seq_slew_chips(seq_slew_chips),
       .seq_slew_frac(seq_slew_frac),
+      .seq_abort(seq_abort),
       .sym_boundary(sym_boundary),
       .agc_early_valid(agc_early_valid),
       .agc_early_i(agc_early_i),

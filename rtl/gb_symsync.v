@@ -41,8 +41,15 @@ module gb_symsync #(
   localparam [HIST_W-1:0] PASSES = 1 << HIST_LOG2;
   localparam [HIST_W-1:0] MIN_WIN = 1 << (HIST_LOG2 - 3);
   localparam SCALED_W = SUM_W + 3;
+  localparam [SF_W-1:0] SF_MIN = 15'd12;
+  localparam [SF_W-1:0] SF_MAX = 15'd30690;
 
-  // Hold a restart until the first one has loaded the window from reg_sf.
+  // Clamp the SF, because at 0 there would be no boundary, and a commit in
+  // TRACK waits for one, even the commit that repairs the SF.
+  wire [SF_W-1:0] sf = (reg_sf < SF_MIN) ? SF_MIN : (reg_sf > SF_MAX) ? SF_MAX : reg_sf;
+  wire [SF_W-1:0] sf_last = sf - 1'b1;
+
+  // Hold a restart until the first one has loaded the window from the SF.
   reg fresh_q;
   wire restart = fresh_q | reg_srst | reg_commit_apply | ~((seq_state == GB_SEQ_PULL_IN) | (seq_state == GB_SEQ_TRACK));
 
@@ -57,8 +64,11 @@ module gb_symsync #(
   reg [SF_W-1:0] pos_q;
   reg [SF_W-1:0] edge_last_q;
   reg lock_q;
-  wire pos_wrap = (pos_q == reg_sf - 1'b1);
-  wire at_boundary = (pos_q == edge_last_q);
+  // An upset of the SF without a restart can leave the position or the edge
+  // past the new end of the symbol. Both are then held to it, so boundaries
+  // keep coming.
+  wire pos_wrap = (pos_q >= sf_last);
+  wire at_boundary = (pos_q == ((edge_last_q < sf) ? edge_last_q : sf_last));
 
   // symbol integrate and dump
   reg signed [SUM_W-1:0] sym_sum_q;
@@ -187,12 +197,12 @@ module gb_symsync #(
   // edge and next window from the winner
   wire [SF_W-1:0] win_offset = slot_offset(win_slot, span_quot, span_rem);
   wire [  SF_W:0] edge_raw = {1'b0, base_q} + {1'b0, win_offset};
-  wire [  SF_W:0] edge_wrap = edge_raw - {1'b0, reg_sf};
+  wire [  SF_W:0] edge_wrap = edge_raw - {1'b0, sf};
   wire [SF_W-1:0] edge_new = edge_wrap[SF_W] ? edge_raw[SF_W-1:0] : edge_wrap[SF_W-1:0];
   wire [SF_W-1:0] win_width = {{(SF_W - SLOT_LEN_W) {1'b0}}, first_len};
   wire [  SF_W:0] base_raw = {1'b0, edge_new} - {1'b0, win_width};
-  wire [SF_W-1:0] base_new = base_raw[SF_W] ? base_raw[SF_W-1:0] + reg_sf : base_raw[SF_W-1:0];
-  wire [SF_W-1:0] edge_new_last = (edge_new == 0) ? reg_sf - 1'b1 : edge_new - 1'b1;
+  wire [SF_W-1:0] base_new = base_raw[SF_W] ? base_raw[SF_W-1:0] + sf : base_raw[SF_W-1:0];
+  wire [SF_W-1:0] edge_new_last = (edge_new == 0) ? sf_last : edge_new - 1'b1;
 
   function [SF_W-1:0] slot_offset;
     input [SLOT_IDX_W-1:0] slot;
@@ -231,10 +241,10 @@ module gb_symsync #(
       pass_count_q <= {HIST_W{1'b0}};
       hist_q <= {HIST_W * SLOTS{1'b0}};
     end else if (restart) begin
-      edge_last_q <= reg_sf - 1'b1;
+      edge_last_q <= sf_last;
       lock_q <= 1'b0;
       base_q <= {SF_W{1'b0}};
-      span_q <= reg_sf;
+      span_q <= sf;
       level0_q <= 1'b1;
       searching_q <= 1'b1;
       in_pass_q <= 1'b0;

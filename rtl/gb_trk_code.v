@@ -22,6 +22,7 @@ module gb_trk_code (
     input wire seq_slew_valid,
     input wire [10:0] seq_slew_chips,
     input wire [7:0] seq_slew_frac,
+    input wire seq_abort,
     input wire srch_code_req,
     input wire [9:0] srch_code_start,
     output wire trk_early_stb,
@@ -116,9 +117,22 @@ module gb_trk_code (
   reg [GB_SLEW_FRAC_W-1:0] trk_slew_frac_q;
   reg trk_align;
   reg [LOAD_W-1:0] trk_load_left;
+  reg trk_abort_q;
   wire trk_slew_now = seq_slew_valid && (seq_slew_chips == {SLEW_W{1'b0}}) && !trk_slew_pend;
-  wire trk_slew_hold = seq_slew_valid && !trk_slew_now;
   wire trk_swap = trk_align && (trk_load_left == {{(LOAD_W - 1) {1'b0}}, 1'b1});
+
+  // The first cycle of an abort turns a pending slew into one of 0 chips,
+  // which still realigns but moves nothing. A handoff slew that is still
+  // pending would otherwise land in the next search. The handoff's own
+  // request comes in the first cycle of its abort and wins.
+  wire trk_slew_cancel = seq_abort && !trk_abort_q && trk_slew_pend && !trk_swap && !seq_slew_valid;
+  wire trk_slew_hold = (seq_slew_valid && !trk_slew_now) || trk_slew_cancel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_abort_q <= 1'b0;
+    else trk_abort_q <= seq_abort;
+  end
+
   wire [GB_SLEW_FRAC_W-1:0] trk_slew_frac = trk_swap ? trk_slew_frac_q :
       trk_slew_now ? seq_slew_frac : {GB_SLEW_FRAC_W{1'b0}};
 
@@ -523,6 +537,9 @@ module gb_trk_code (
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (reg_srst) begin
       trk_slew_pend <= 1'b1;
+      trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
+    end else if (trk_slew_cancel) begin
       trk_slew_chips_q <= {SLEW_W{1'b0}};
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (trk_slew_hold) begin

@@ -147,9 +147,16 @@ pairing returns to the first symbol that arrives afterwards. A step or
 traceback of that channel that is in progress is finished without writing
 anything back. A bit already presented on ``vit_bit`` stays there until it is
 taken, because a valid output is never withdrawn. During an abort the
-channel's symbols are ignored. The
-decoder acknowledges with ``vit_abort_ack[c]`` once nothing of the channel
-is in flight, and holds it until ``seq_abort[c]`` falls.
+channel's symbols are ignored. The decoder acknowledges with
+``vit_abort_ack[c]`` once nothing of the channel is in flight, and holds it
+until ``seq_abort[c]`` falls.
+
+A symbol whose ``sym_valid`` comes in the cycle of ``reg_commit_apply[c]`` is
+discarded with the rest, and the new pairing starts with the symbol after it.
+A commit in TRACK waits for the symbol boundary in cycle B and applies in B+1,
+and the last symbol at the old rate, which ended at that boundary, arrives on
+``sym_valid`` in B+1 as well. That symbol is therefore always dropped and
+never becomes the first symbol of a new pair.
 
 Output
 ~~~~~~

@@ -392,9 +392,10 @@ The loop becomes active when PULL_IN is entered, so its first dumps hold about
 handoff. They carry noise and no correlation peak, so they only add a little
 noise to the first loop interval.
 
-A hard or soft reset leaves a slew of 0 chips and fraction 0 pending, with
-*a* the last cycle of the reset, so it takes effect in cycle 351 when the
-first cycle out of reset is cycle 0. Its only purpose is to align the tracking
+A hard or soft reset drops any pending slew and leaves a slew of 0 chips and
+fraction 0 pending instead, with *a* the last cycle of the reset, so it takes
+effect in cycle 351 when the first cycle out of reset is cycle 0. Its only
+purpose is to align the tracking
 generator, and until then the generator holds no valid state. Chips that
 start in cycles 0 to 351 (or later, if a code load or a slew request comes in
 that time) are despread with code bit 0. We keep this because those chips
@@ -402,6 +403,19 @@ never matter: the loops use dumps only once the channel is in PULL_IN, which
 comes after a frequency acquisition and a search, thousands of chips after
 the reset. A slew request in this time replaces the reset's slew, which is
 the intended use of a replacement.
+
+The sequencer's abort of the channel cancels a pending slew in the same way.
+In the first cycle of a ``seq_abort`` pulse (high after a low cycle), a
+pending slew is replaced by a slew of 0 chips and fraction 0, as if that cycle
+held a request of 0 chips. Its alignment starts again with *a* that cycle, so
+it takes effect in cycle *a + 352* (later if a code load intervenes, as
+above) and moves nothing. Without this, a fault or an abort in PULL_IN within
+352 cycles of a handoff would send the channel back to a search with the
+handoff slew still pending, and the slew would land in the search's first
+dwell. Two cases are left alone. A slew request in that cycle is taken as
+usual, because the handoff sends its slew in the first cycle of the abort
+that leaves the search. A pending slew that takes effect in that cycle is
+still applied. Without a pending slew the abort changes nothing.
 
 A soft reset loads ``reg_g1_init`` and ``reg_g2_init`` into both generators,
 and a hard reset loads all ones. Taps and initial states should be changed

@@ -20,6 +20,8 @@ module gb_trk_chan_chk (
     input logic [10:0] seq_slew_chips,
     input logic trk_slew_pend,
     input logic [10:0] trk_slew_chips_q,
+    input logic [7:0] trk_slew_frac_q,
+    input logic seq_abort,
     input logic trk_swap,
     input logic trk_align,
     input logic trk_load_seek,
@@ -116,6 +118,42 @@ module gb_trk_chan_chk (
     return ((int'(chip) + int'($signed(chips)) - 1) % CODE_LEN + 2 * CODE_LEN) % CODE_LEN;
   endfunction
 
+  // The first cycle of an abort leaves a pending slew that moves nothing
+  logic abort_last;
+  logic slew_cancelled;
+  wire  abort_first = seq_abort && !abort_last;
+  wire  slew_cancel = abort_first && trk_slew_pend && !trk_swap && !seq_slew_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_last <= 1'b0;
+      slew_cancelled <= 1'b0;
+    end else begin
+      abort_last <= seq_abort;
+      if (reg_srst || seq_slew_valid || trk_swap) slew_cancelled <= 1'b0;
+      else if (slew_cancel) slew_cancelled <= 1'b1;
+    end
+  end
+
+  abort_cancels_slew :
+  assert property (@(posedge clk) disable iff (!active)
+      slew_cancel |=> trk_slew_pend && trk_slew_chips_q == 11'd0 && trk_slew_frac_q == 8'd0)
+  else $error("pending slew kept its move through an abort");
+
+  cancelled_slew_moves_nothing :
+  assert property (@(posedge clk) disable iff (!active)
+      trk_swap && slew_cancelled |-> trk_slew_chips_q == 11'd0 && trk_slew_frac_q == 8'd0)
+  else $error("cancelled slew moved the NCO");
+
+  abort_keeps_request :
+  assert property (@(posedge clk) disable iff (!active)
+      abort_first && seq_slew_valid && (seq_slew_chips != 11'd0 || trk_slew_pend) |=>
+      trk_slew_pend && trk_slew_chips_q == $past(seq_slew_chips))
+  else $error("slew request lost in the first cycle of an abort");
+
+  slew_cancel_seen :
+  cover property (@(posedge clk) disable iff (!active) slew_cancel);
+
   aligned_at_slew :
   assert property (@(posedge clk) disable iff (!active)
       trk_swap |-> int'(trk_load_index) == slew_goal(trk_code_chip, trk_slew_chips_q))
@@ -144,6 +182,8 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .seq_slew_chips(seq_slew_chips),
     .trk_slew_pend(u_code.trk_slew_pend),
     .trk_slew_chips_q(u_code.trk_slew_chips_q),
+    .trk_slew_frac_q(u_code.trk_slew_frac_q),
+    .seq_abort(seq_abort),
     .trk_swap(u_code.trk_swap),
     .trk_align(u_code.trk_align),
     .trk_load_seek(u_code.trk_load_seek),

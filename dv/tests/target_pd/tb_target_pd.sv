@@ -188,6 +188,7 @@ module tb_target_pd;
       .seq_slew_valid(seq_slew_valid),
       .seq_slew_chips(11'd0),
       .seq_slew_frac(seq_slew_frac),
+      .seq_abort(1'b0),
       .sym_boundary(1'b0),
       .agc_early_valid(agc_early_valid),
       .agc_early_i(agc_early_i),

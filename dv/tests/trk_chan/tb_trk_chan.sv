@@ -13,11 +13,14 @@ module tb_trk_chan;
     input int slew_valid,
     input int slew_chips,
     input int slew_frac,
-    input int load_req
+    input int load_req,
+    input int abort
   );
   import "DPI-C" function void trk_model_load_end(input int cycle);
   import "DPI-C" function int trk_model_pending();
   import "DPI-C" function int trk_model_ready();
+  import "DPI-C" function int trk_model_last_chips();
+  import "DPI-C" function int trk_model_last_frac();
   import "DPI-C" function int trk_model_wraps_in(input int cycles);
   import "DPI-C" function int trk_model_strobe(input int grid);
   import "DPI-C" function int trk_model_chip();
@@ -54,6 +57,7 @@ module tb_trk_chan;
   logic seq_slew_valid = 1'b0;
   logic [10:0] seq_slew_chips = '0;
   logic [7:0] seq_slew_frac = '0;
+  logic seq_abort = 1'b0;
   logic sym_boundary = 1'b0;
   logic [2:0] agc_valid = '0;
   logic [3:0] agc_i[3];
@@ -87,6 +91,7 @@ module tb_trk_chan;
       .seq_slew_valid(seq_slew_valid),
       .seq_slew_chips(seq_slew_chips),
       .seq_slew_frac(seq_slew_frac),
+      .seq_abort(seq_abort),
       .sym_boundary(sym_boundary),
       .agc_early_valid(agc_valid[0]),
       .agc_early_i(agc_i[0]),
@@ -190,6 +195,10 @@ module tb_trk_chan;
   int dumps_after_slew = 0;
   int directed = 0;
   int directed_short = 0;
+  int abort_left = 0;
+  bit last_abort = 0;
+  int aborts = 0;
+  int cancels = 0;
 
   // Search code loads
   int load_start = -1;
@@ -482,7 +491,13 @@ module tb_trk_chan;
       if (!arrived[1]) sym_boundary = 1'b1;
     end
 
-    // slews, rate offsets and code loads
+    // aborts, slews, rate offsets and code loads
+    if (allow_slew && !quiet && abort_left == 0 && $urandom_range(0, 1499) == 0) abort_left = $urandom_range(1, 40);
+    seq_abort = abort_left > 0;
+    if (abort_left > 0) abort_left--;
+    if (seq_abort && !last_abort) aborts++;
+    if (seq_abort && !last_abort && trk_model_pending() != 0) cancels++;
+    last_abort = seq_abort;
     seq_slew_valid = 1'b0;
     loop_code_valid = 1'b0;
     srch_code_req = 1'b0;
@@ -548,7 +563,7 @@ module tb_trk_chan;
       end
     end
 
-    if (trk_model_cycle(cycle, int'(seq_slew_valid), slew_chips, slew_frac, int'(srch_code_req)) != 0)
+    if (trk_model_cycle(cycle, int'(seq_slew_valid), slew_chips, slew_frac, int'(srch_code_req), int'(seq_abort)) != 0)
       last_effect = cycle;
     if (loop_code_valid) begin
       offset_word = loop_code_offset;
@@ -618,6 +633,104 @@ module tb_trk_chan;
     directed_slew(0, 255);
   endtask
 
+  // A slew request and an abort whose first cycle comes abort_after cycles
+  // later, held for hold cycles, with a code load load_after cycles after the
+  // request if load_after is positive. An abort before the slew is due leaves
+  // a slew of 0 chips, and one in the due cycle or later leaves the slew alone.
+  task automatic directed_abort(int chips, int frac, int abort_after, int hold, int load_after = -1);
+    int requested;
+    int aborted;
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    next_slew = 1;
+    next_chips = chips;
+    next_frac = frac;
+    requested = cycle;
+    step(0);
+    for (int k = 1; k < abort_after; k++) begin
+      if (k == load_after) next_load = 1;
+      step(0);
+    end
+    if (load_after == abort_after) next_load = 1;
+    abort_left = hold;
+    aborted = cycle;
+    while (trk_model_pending() || abort_left > 0) step(0);
+    quiet = 0;
+
+    if (abort_after < SLEW_ALIGN || load_after > 0 && load_after < SLEW_ALIGN) begin
+      if (trk_model_last_chips() != 0 || trk_model_last_frac() != 0) begin
+        $error("slew of %0d chips aborted %0d cycles after its request moved the NCO by %0d and %0d/256", chips,
+               abort_after, trk_model_last_chips(), trk_model_last_frac());
+        errors++;
+      end
+      if (load_after < 0 && last_effect != aborted + SLEW_ALIGN) begin
+        $error("slew aborted in cycle %0d: the slew of 0 chips took effect in cycle %0d", aborted, last_effect);
+        errors++;
+      end
+    end else if (last_effect != requested + SLEW_ALIGN || trk_model_last_chips() != chips ||
+                 trk_model_last_frac() != frac) begin
+      $error("slew of %0d chips requested in cycle %0d, abort in cycle %0d: %0d chips in cycle %0d", chips, requested,
+             aborted, trk_model_last_chips(), last_effect);
+      errors++;
+    end
+    run(AFTER_SLEW, 0);
+    directed++;
+  endtask
+
+  // a request in the first cycle of an abort with no slew pending, as at a handoff
+  task automatic directed_handoff(int chips, int frac);
+    int requested;
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    abort_left = 30;
+    next_slew = 1;
+    next_chips = chips;
+    next_frac = frac;
+    requested = cycle;
+    step(0);
+    while (trk_model_pending() || abort_left > 0) step(0);
+    quiet = 0;
+    if (last_effect != requested + (chips == 0 ? 0 : SLEW_ALIGN) || trk_model_last_chips() != chips ||
+        trk_model_last_frac() != frac) begin
+      $error("slew of %0d chips in the first cycle of an abort: %0d chips in cycle %0d, requested in cycle %0d", chips,
+             trk_model_last_chips(), last_effect, requested);
+      errors++;
+    end
+    run(AFTER_SLEW, 0);
+    directed++;
+  endtask
+
+  // a soft reset reset_after cycles after a slew request drops the slew
+  task automatic directed_srst(int chips, int frac, int reset_after);
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    next_slew = 1;
+    next_chips = chips;
+    next_frac = frac;
+    step(0);
+    run(reset_after - 1, 0);
+    reg_srst = 1'b1;
+    agc_valid = '0;
+    sym_boundary = 1'b0;
+    seq_slew_valid = 1'b0;
+    seq_abort = 1'b0;
+    loop_code_valid = 1'b0;
+    srch_code_req = 1'b0;
+    repeat (2) @(negedge clk);
+    reg_srst = 1'b0;
+    clear_model();
+    strobe_skip = 3;
+    while (trk_model_pending()) step(0);
+    quiet = 0;
+    if (last_effect != SLEW_ALIGN - 1 || trk_model_last_chips() != 0 || trk_model_last_frac() != 0) begin
+      $error("soft reset %0d cycles after a slew of %0d chips: %0d chips in cycle %0d after the reset", reset_after,
+             chips, trk_model_last_chips(), last_effect);
+      errors++;
+    end
+    run(AFTER_SLEW, 0);
+    directed++;
+  endtask
+
   // Gold code properties from the model's generator, taken from full loads
   task automatic check_gold();
     int code[LEN];
@@ -677,6 +790,18 @@ module tb_trk_chan;
     directed_slew(-300, 7, SLEW_ALIGN - 1);
     directed_slew(37, 99, SLEW_ALIGN);
 
+    // pending slews cancelled by aborts, and aborts that leave a slew alone
+    directed_abort(401, 0, 1, 5);
+    directed_abort(-300, 77, 200, 30);
+    directed_abort(37, 5, SLEW_ALIGN - 1, 1);
+    directed_abort(511, 9, SLEW_ALIGN, 10);
+    directed_abort(-37, 0, 400, 10);
+    directed_abort(300, 40, 150, 500);
+    directed_abort(-511, 20, 120, 5, 60);
+    directed_abort(200, 3, 100, 5, 100);
+    directed_handoff(401, 0);
+    directed_handoff(0, 100);
+
     // dump length and boundaries together, then random slews and loads
     boundaries_on = 1;
     sf = 17;
@@ -724,6 +849,8 @@ module tb_trk_chan;
     agc_valid = '0;
     sym_boundary = 1'b0;
     seq_slew_valid = 1'b0;
+    seq_abort = 1'b0;
+    abort_left = 0;
     loop_code_valid = 1'b0;
     srch_code_req = 1'b0;
     reg_g2_taps = 10'h3A6;
@@ -743,10 +870,15 @@ module tb_trk_chan;
     next_frac  = 60;
     run(30000, 0);
 
+    // soft resets with a slew pending, early and late in its alignment
+    directed_srst(-300, 60, 10);
+    directed_srst(700, 200, SLEW_ALIGN - 2);
+
     $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d", strobe_checks,
              desp_checks, dump_checks, dump_values, load_checks, wraps);
     $display("%0d directed slews, %0d dumps checked within %0d cycles after a slew", directed, dumps_after_slew,
              AFTER_SLEW);
+    $display("%0d aborts, %0d of them with a slew pending", aborts, cancels);
     if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -83,6 +83,7 @@ module tb_trk_srst;
       .seq_slew_valid(seq_slew_valid),
       .seq_slew_chips(seq_slew_chips),
       .seq_slew_frac(seq_slew_frac),
+      .seq_abort(1'b0),
       .sym_boundary(sym_boundary),
       .agc_early_valid(agc_valid[0]),
       .agc_early_i(agc_i[0]),
