@@ -10,10 +10,12 @@ void trk_model_init(int fcw, int spacing);
 void trk_model_set_offset(int offset);
 void trk_model_set_spacing(int spacing);
 void trk_model_step(int slew_valid, int slew_chips, int slew_frac);
-int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, int load_req);
+int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, int load_req, int abort);
 void trk_model_load_end(int cycle);
 int trk_model_pending(void);
 int trk_model_ready(void);
+int trk_model_last_chips(void);
+int trk_model_last_frac(void);
 int trk_model_wraps_in(int cycles);
 int trk_model_strobe(int grid);
 int trk_model_chip(void);
@@ -41,6 +43,9 @@ static struct {
     int due;
     int holding;
     int ready;
+    int abort_last;
+    int last_chips;
+    int last_frac;
 } slew;
 
 /* a reset leaves a slew of 0 pending from the last cycle of the reset */
@@ -54,6 +59,9 @@ void trk_model_init(int fcw, int spacing)
     slew.due = SLEW_ALIGN - 1;
     slew.holding = 0;
     slew.ready = 0;
+    slew.abort_last = 0;
+    slew.last_chips = 0;
+    slew.last_frac = 0;
 }
 
 void trk_model_set_offset(int offset) { nco.offset = (uint32_t)offset; }
@@ -66,8 +74,9 @@ void trk_model_step(int slew_valid, int slew_chips, int slew_frac)
 }
 
 /* One cycle of requests; returns 1 when a slew moves the NCO in this cycle */
-int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, int load_req)
+int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, int load_req, int abort)
 {
+    int abort_first = abort && !slew.abort_last;
     int apply = 0, chips_now = 0, frac_now = 0;
 
     if (load_req) {
@@ -82,6 +91,15 @@ int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, in
         slew.pending = 0;
         slew.ready = 1;
     }
+
+    /* the first cycle of an abort restarts a pending slew as one of 0 chips */
+    slew.abort_last = abort;
+    if (abort_first && slew.pending && !slew_valid) {
+        slew.chips = 0;
+        slew.frac = 0;
+        slew.due = slew.holding ? -1 : cycle + SLEW_ALIGN;
+    }
+
     if (slew_valid) {
         if (!apply && !slew.pending && slew_chips == 0) {
             apply = 1;
@@ -92,6 +110,10 @@ int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, in
             slew.frac = slew_frac;
             slew.due = slew.holding ? -1 : cycle + SLEW_ALIGN;
         }
+    }
+    if (apply) {
+        slew.last_chips = chips_now;
+        slew.last_frac = frac_now;
     }
     gb_code_nco_step(&nco, apply, chips_now, frac_now, strobes);
     return apply;
@@ -107,6 +129,8 @@ void trk_model_load_end(int cycle)
 
 int trk_model_pending(void) { return slew.pending; }
 int trk_model_ready(void) { return slew.ready; }
+int trk_model_last_chips(void) { return slew.last_chips; }
+int trk_model_last_frac(void) { return slew.last_frac; }
 
 /* whether the step out of the cycle that many cycles ahead carries out of
    chip 1,022, with no slew on the way */
