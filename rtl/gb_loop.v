@@ -142,6 +142,7 @@ module gb_loop #(
   reg signed [FREQ_W-1:0] freq_q[0:NCH-1];
   reg [COUNT_W-1:0] dump_count_q[0:NCH-1];
   reg [NCH-1:0] active_q;
+  reg [NCH-1:0] dump_seen_q;
   reg [NCH-1:0] aid_seen_q;
   reg [DOP_W-1:0] aid_word_q[0:NCH-1];
   reg [NCH-1:0] ack_q;
@@ -188,6 +189,7 @@ module gb_loop #(
   wire [NCH-1:0] track_state;
   wire [NCH-1:0] idle_state;
   wire [NCH-1:0] active_now;
+  wire [NCH-1:0] dump_live;
   wire [NCH-1:0] capture;
   wire [NCH-1:0] aid_req;
   wire [NCH-1:0] job_req;
@@ -198,7 +200,8 @@ module gb_loop #(
       assign track_state[gc] = (state == GB_SEQ_PULL_IN) | (state == GB_SEQ_TRACK);
       assign idle_state[gc] = (state == GB_SEQ_IDLE);
       assign active_now[gc] = track_state[gc] & ~seq_abort[gc];
-      assign capture[gc] = trk_dump_valid[gc] & active_now[gc] & active_q[gc];
+      assign dump_live[gc] = trk_dump_valid[gc] & active_now[gc] & active_q[gc];
+      assign capture[gc] = dump_live[gc] & dump_seen_q[gc];
       assign aid_req[gc] = ~seq_abort[gc] & ~idle_state[gc] & ~track_state[gc] & (~aid_seen_q[gc] | (ddc_doppler_fcw[gc*DOP_W+:DOP_W] != aid_word_q[gc])) & ~(busy_q & (job_ch_q == gc));
       assign job_req[gc] = (hold_valid_q[gc] & active_now[gc]) | aid_req[gc];
     end
@@ -468,6 +471,7 @@ module gb_loop #(
       prev_ok_q <= {NCH{1'b0}};
       power_ok_q <= {NCH{1'b0}};
       active_q <= {NCH{1'b0}};
+      dump_seen_q <= {NCH{1'b0}};
       aid_seen_q <= {NCH{1'b0}};
       ack_q <= {NCH{1'b0}};
       dop_valid_q <= {NCH{1'b0}};
@@ -500,6 +504,10 @@ module gb_loop #(
       code_valid_q <= {NCH{1'b0}};
       ack_q <= seq_abort;
       active_q <= active_now;
+
+      // The first dump after activation was begun before it, mostly at the
+      // code phase before the handoff, so it is dropped.
+      dump_seen_q <= (dump_seen_q | dump_live) & active_now & active_q;
 
       // job start
       if (start_dump) begin

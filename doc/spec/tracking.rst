@@ -39,7 +39,7 @@ Ports
    * - ``reg_sf``
      - in
      - 15
-     - spreading factor SF in chips per symbol, 12 to 30,690
+     - spreading factor in chips per symbol, taken as SF clamped to 12 to 30,690
    * - ``seq_state``
      - in
      - 3
@@ -83,6 +83,26 @@ a restart has position 0, and positions then count up and wrap from SF-1 to
 chip of a symbol. A symbol boundary follows the chip with position
 ``(e - 1) mod SF``, so with ``e = 0`` the first boundary follows the chip at
 position SF-1.
+
+Symbol sync takes SF as ``reg_sf`` clamped to 12 to 30,690, so a value below
+12 counts as 12 and one above 30,690 as 30,690. Software can write any 15-bit
+value, and an upset can change the active copy. Without the clamp an SF of 0
+would give no boundary at all, and a commit in TRACK, which waits for
+``sym_boundary``, would never apply, not even the commit that repairs the
+value. The tracking channel's dumps at ``DUMP_LEN`` 0 follow these boundaries,
+so they keep coming as well. SF below always means the clamped value.
+
+An upset of the active SF changes SF without a restart, so the chip position
+or the stored boundary position ``(e - 1) mod SF`` can then lie at or beyond
+the new SF-1. A chip at position SF-1 or above is followed by position 0, and
+a stored boundary position of SF or more counts as SF-1, so the next boundary
+comes within SF + 1 chips. The edge search may stall until the repair commit
+restarts it.
+
+A commit in TRACK still waits as long as no despread chips arrive, which
+happens only while the code rate (``reg_code_fcw`` plus the loop's offset) is
+0. The loops then see no dumps either and keep their lock, so only a soft
+reset or clearing ``CH_CTRL.ENABLE`` ends that state.
 
 Every accepted chip is processed in three steps, in this order:
 
@@ -255,7 +275,7 @@ Registers
    * - LOOP0
      - 23:12
      - ``FLL_GAIN``
-     - 0x640
+     - 0
      - FLL gain
    * - LOOP0
      - 27:24
@@ -305,18 +325,18 @@ Registers
    * - LOOP2
      - 23:20
      - ``CARR_LOCK_TH``
-     - 12
+     - 11
      - carrier lock threshold
    * - LOOP2
      - 27:24
      - ``LOCK_IN``
      - 15
-     - good intervals to declare lock, minus one
+     - net good intervals to declare lock, in fours, minus one
    * - LOOP2
      - 31:28
      - ``LOCK_OUT``
-     - 7
-     - bad intervals to drop lock, minus one
+     - 3
+     - net bad intervals to drop lock, in fours, minus one
 
 A gain field holds an 8-bit mantissa ``m`` in
 bits 7:0 and an exponent ``x`` in bits 11:8, and the gain applied to an error
@@ -331,11 +351,19 @@ carrier gives ``round(3.069/2200 * 2^24) = 23,404``, and on 8.4 GHz it gives
 Per dump
 ~~~~~~~~
 
-A dump is used only while the channel is active (see below). Each of its six
-sums is scaled first, ``x' = sat_16(x >>> DUMP_SHIFT)``, giving ``EI``,
-``EQ``, ``PI``, ``PQ``, ``LI`` and ``LQ``. ``PI0`` and ``PQ0`` are the scaled
-prompt of the previous dump. The dump adds to six interval sums, each 42
-bits signed:
+A dump is used only while the channel is active (see below), and the first
+dump that arrives after the channel becomes active is discarded. The
+correlators began that dump before activation, so it can cover hundreds of
+chips, most of them at the code phase before the handoff, against 12 chips
+for a normal dump at SF 12. Its power would then outweigh the rest of the
+first interval and set that interval's PLL and FLL errors on its own. The
+discarded dump adds nothing to the sums, does not count towards the interval
+and is not kept as the previous prompt.
+
+Each of the six sums of a used dump is scaled first,
+``x' = sat_16(x >>> DUMP_SHIFT)``, giving ``EI``, ``EQ``, ``PI``, ``PQ``,
+``LI`` and ``LQ``. ``PI0`` and ``PQ0`` are the scaled prompt of the previous
+used dump. The dump adds to six interval sums, each 42 bits signed:
 
 .. list-table::
    :header-rows: 1
@@ -355,15 +383,19 @@ bits signed:
    * - ``SX``
      - ``sgn(PI0*PI + PQ0*PQ) * (PI0*PQ - PQ0*PI)``
 
-The first dump after the channel becomes active has no previous prompt and
-adds nothing to ``SX``. The previous prompt is then the one of the dump just
-processed, across interval ends.
+The first used dump has no previous prompt and adds nothing to ``SX``. The
+previous prompt is then the one of the last used dump, across interval ends.
+
+A handoff slew takes effect 352 cycles, about 13 chips, after the sequencer
+enters PULL_IN. At SF 12 the discarded dump ends about 12 chips after
+activation, so the first used dump can still hold a chip at the old phase.
+That costs a little prompt power in the first interval and nothing else.
 
 Per interval
 ~~~~~~~~~~~~
 
-The dump that is the ``2^DUMPS_LOG2``-th since the channel became active or
-since the last interval end ends an interval. After its sums have been
+The used dump that is the ``2^DUMPS_LOG2``-th since the channel became active
+or since the last interval end ends an interval. After its sums have been
 added, the errors are scaled by the prompt power, so that a set of gains
 gives the same loop bandwidths at every spreading factor and signal level.
 The scaling power ``A`` (42 bits, not negative) is ``SP`` at the first
@@ -427,7 +459,7 @@ out the same fraction of the frequency error per interval within a factor of
 two at every SF and dump length. For a gain ``G = m << x`` that fraction is
 about ``2π * P * L * 2^(v-u) * G / (R_c * 2^16 / Δ)``, where ``P`` is the
 scaled prompt power (16,384 to 32,767), ``R_c`` the chip rate and ``Δ`` the
-Doppler word LSB (81.92 MHz / 2^32). With the reset ``FLL_GAIN`` (4,096) that
+Doppler word LSB (81.92 MHz / 2^32). With an ``FLL_GAIN`` of 0x640 (4,096) that
 is 3 to 6 % per interval for dumps of 12 chips and 4 to 8 % for dumps of
 1,023 chips. For example, at SF 12 with dumps of 12 chips (``n = 4``,
 ``v = 6``), a 100 Hz error gives ``e_fll`` of about 60 and moves ``F`` by
@@ -458,46 +490,70 @@ Lock detectors
 At each interval end, before the sums are cleared, the code test is
 ``8*SP >= CODE_LOCK_TH*(SE + SL)`` and the carrier test is ``16*SN >=
 CARR_LOCK_TH*SP`` (the narrowband ``cos 2φ`` against ``CARR_LOCK_TH/16``).
-Neither needs a divider. With the default thresholds code lock wants the
+Neither needs a divider. With the reset thresholds code lock wants the
 prompt power at least as large as the early and late powers together, and
-carrier lock wants the phase error below about 20 degrees.
+carrier lock wants the phase error below about 23 degrees.
 
-Each detector has a lock bit and a 4-bit counter, both cleared when the
-channel becomes active. While the bit is clear, a passing interval counts up
-and a failing one clears the counter, and the bit is set when the count
-reaches ``LOCK_IN + 1``. While it is set, a failing interval counts up and a
-passing one clears the counter, and the bit is cleared when the count
-reaches ``LOCK_OUT + 1``. The counter is cleared whenever the bit changes.
+Noise lowers the ``cos 2φ`` estimate by the factor ``ρ/(ρ + 1)``, where ρ is
+the prompt SNR of one dump. At SF 12 and -18 dB chip SNR ρ is about 7 dB, so
+a perfectly locked carrier reads about 0.84, and single intervals fall below
+the threshold often: 6 % of them at the reset ``CARR_LOCK_TH`` of 11 (0.69)
+and 15 % at 12 (0.75). A detector that wants a run of passing intervals
+then rarely declares lock. The detectors count the balance instead.
+
+Each detector has a lock bit and a 6-bit counter, both cleared when the
+channel becomes active. At each interval end the counter moves by one:
+
+* While the bit is clear, a passing interval counts up and a failing one
+  counts down, but not below 0. The bit is set when the count reaches
+  ``4*(LOCK_IN + 1)``.
+* While the bit is set, a failing interval counts up and a passing one counts
+  down, but not below 0. The bit is cleared when the count reaches
+  ``4*(LOCK_OUT + 1)``.
+
+The counter is cleared whenever the bit changes. A commit that lowers
+``LOCK_IN`` or ``LOCK_OUT`` below the count already reached flips the bit at
+the next interval that would count up. Lock therefore needs a
+majority of passing intervals and loss a majority of failing ones. For
+example, with ``LOCK_IN`` 0 the bit is set after four passing intervals in a
+row, and also after pass, pass, fail, pass, pass, pass (counts 1, 2, 1, 2, 3,
+4). With the reset values lock takes at least 64 intervals and loss at
+least 16, which is 41,000 cycles at SF 12 once the signal has gone.
 
 Settling after lock
 ~~~~~~~~~~~~~~~~~~~
 
 Carrier lock tests the phase error only, so the phase can pass the test while
 the carrier loop is still pulling in the frequency error that frequency
-acquisition leaves, up to ±156 Hz. At SF 12 the PLL alone handles such a step
-poorly. At the reset gains it removes about 5 % of the phase error per
-interval, a 156 Hz error needs about 0.7 rad of phase error to be held by the
-proportional path, and the Costas detector is far from linear there. Without
-the FLL, most runs from 156 Hz enter TRACK while the frequency is still
-swinging and then lose carrier lock. The FLL term takes most of the error out
-in PULL_IN, and the reset ``LOCK_IN`` of 15 keeps the channel there for at
-least 16 intervals so that it has the time to do so. ``FLL_TRACK`` stays 0,
-because at dumps of 12 chips the FLL term is noisy enough to double the
-Doppler jitter in TRACK.
+acquisition leaves, up to ±156 Hz. The loop must not enter TRACK in such a
+swing, because the FLL is off there and the swing then drops carrier lock.
+
+At SF 12 the reset ``FLL_GAIN`` is 0, so the carrier loop is a plain PLL. The
+FLL compares dumps only 12 chips apart, whose phase moves by 0.004 rad at
+156 Hz, and its error is noise-dominated at weak signals. At -18 dB chip SNR
+the interval noise of ``e_fll`` is about 1,500 against about 80 for a 156 Hz
+error (about 170 at 0 dB). With an ``FLL_GAIN`` of 0x640 that noise moves the
+Doppler word by about 120 Hz rms per interval, and most pull-ins at -18 dB
+then never settle. The PLL alone handles the ±156 Hz at every SNR, but its
+transient overshoots, and the phase can pass the carrier test for a balance
+of 16 intervals while the frequency is still more than 100 Hz off. The reset
+``LOCK_IN`` of 15 asks for a balance of 64 passing intervals, which outlasts
+the transient, so TRACK is entered only once the frequency has mostly
+settled.
 
 As a linear estimate, let θ be the phase error and ε the frequency error in
 radians per interval. Per interval θ becomes ``(1 - K_P)θ + ε`` and ε becomes
-``(1 - α)ε - K_I θ``, where at SF 12 and the middle of the scaled power range
-``K_P ≈ 0.046``, ``K_I ≈ 0.0014`` and the FLL fraction ``α ≈ 0.046``. The
-poles then have a magnitude of 0.955, a time constant of 22 intervals, where
-the PLL alone gives 0.978 and 44 intervals. From 156 Hz to 20 Hz is about
-two time constants, 45 intervals. The non-linear detector, the FLL noise and
-the factor of two in the scaled power make the real figure longer. The
-table gives the times for the Doppler word to stay within 20 Hz of the
-carrier, from ±156 Hz with a Doppler rate of 300 Hz/s, counted in intervals
-from the start of PULL_IN. At SF 12 they come from the loop's integer
-arithmetic run on simulated dumps with random carrier phase, signal level and
-sign of the residual. At SF 2,046 they come from simulations of the whole
+``ε - K_I θ``, where at SF 12 and the middle of the scaled power range
+``K_P ≈ 0.046`` and ``K_I ≈ 0.0014``. The poles then have a magnitude of
+0.978, a time constant of 44 intervals, and a damping of about 0.6. From
+156 Hz to 20 Hz is about two time constants. The non-linear Costas detector
+and the factor of two in the scaled power make the real figure longer.
+
+The table gives the times from ±156 Hz with a Doppler rate of 300 Hz/s,
+counted in intervals from the start of PULL_IN. At SF 12 they come from the
+loop's integer arithmetic run on dumps with noise, random carrier phase,
+signal level, sign of the residual and a data bit on every dump, with the
+code error taken as zero. At SF 2,046 they come from simulations of the whole
 channel, because there the code error (up to 0.3 chip at -35 dB chip SNR)
 costs prompt power that a dump-level model leaves out, and the dump-level
 figures are about twice as fast.
@@ -508,31 +564,64 @@ figures are about twice as fast.
    * - case
      - runs
      - TRACK, median
+     - TRACK, slowest
      - within 20 Hz, median
      - within 20 Hz, slowest
+   * - SF 12, reset settings, 10 dB chip SNR
+     - 300
+     - 138
+     - 235
+     - 123
+     - 256 for 99 % of the runs
    * - SF 12, reset settings, 0 dB chip SNR
      - 1,000
-     - 48
-     - 100
-     - 215 for 99 % of the runs (550,000 cycles, 6.7 ms)
+     - 140
+     - 270 (692,000 cycles)
+     - 131
+     - 261 for 99 % of the runs (670,000 cycles, 8.2 ms)
+   * - SF 12, reset settings, -18 dB chip SNR
+     - 1,000
+     - 181
+     - 294 (754,000 cycles)
+     - see below
+     - see below
    * - SF 2,046, settings for weak signals, -35 dB chip SNR
-     - 32
-     - 24
-     - 19
-     - 50 (10.8 million cycles, 132 ms)
+     - 16
+     - 28
+     - 69 (15.1 million cycles, 184 ms)
+     - 26
+     - 79 (17.3 million cycles, 211 ms)
 
 An interval is 2,563 cycles at SF 12 and 218,453 cycles at SF 2,046 with
-eight dumps of 1,023 chips. At SF 12, 99 % of the runs are within 20 Hz 102
-intervals (260,000 cycles) after TRACK is entered and within 40 Hz 70
-intervals after it, and every run is within 40 Hz 83 intervals after it.
-Tests that check the Doppler word at SF 12 against 40 Hz therefore start
-250,000 cycles after TRACK. About one run in a hundred from the full 156 Hz
-still loses carrier lock after TRACK and reacquires, against two in three
-without the FLL. At SF 2,046 and -35 dB the frequency error mostly falls
-below 20 Hz before TRACK, but the carrier loop and its lock test are close to
-their limits there. Of the 32 runs, 5 lost carrier lock 9 to 24 intervals
-after TRACK, and in 5 more the error later passed 20 Hz again, by up to
-14 Hz.
+eight dumps of 1,023 chips. At SF 12 and 0 dB the Doppler word is within
+20 Hz of the carrier 58 intervals after TRACK in 99 % of the runs, and
+within 40 Hz at most 43 intervals (110,000 cycles) after it. Tests that
+check the Doppler word at SF 12 against 40 Hz therefore start 250,000 cycles
+after TRACK. No run lost lock in the 1,200 intervals (3 million cycles)
+after PULL_IN at any SNR from -20 dB up. The
+frequency error at the entry to TRACK was 6 Hz median and at most 54 Hz at
+0 dB, and 15 Hz median and at most 89 Hz at -18 dB.
+
+At -18 dB the Doppler word keeps a jitter of 23 Hz rms in TRACK (13 Hz at
+-12 dB, 3.4 Hz at 0 dB), which comes from the proportional path and does not
+disturb the phase lock, so a fixed bound of 20 or 40 Hz on single words does
+not hold there. At -20 dB TRACK still came in every run, after 282 intervals
+median and 564 at most. For comparison, an ``FLL_GAIN`` of 0x640 with the
+same lock settings reached TRACK in 54 of 300 runs at -18 dB, and the PLL
+alone with a balance of only 16 intervals entered TRACK in a swing (125 Hz
+off, median) and lost lock in 191 of 300 runs at 0 dB.
+
+At SF 2,046 and -35 dB the frequency error mostly falls below 20 Hz before
+TRACK, but the carrier loop and its lock test are close to their limits
+there. The 16 runs (eight stimulus seeds, ±156 Hz each) lost no lock after
+TRACK. In 15 of them the Doppler word stayed within 13 Hz from 50 intervals
+after PULL_IN on. One run was slow: its code error grew to nearly half a
+chip, it entered TRACK 69 intervals after PULL_IN, just inside
+``LIMIT_PULL_IN`` (77 intervals), and it was still 70 Hz off 50 intervals
+after PULL_IN. With ``LOCK_OUT`` 1
+instead of 3 the same runs gave one loss of lock 10 intervals after TRACK,
+and in the dump-level model 12 of 300 pull-ins from 400 Hz lost lock against
+2 of 300 with ``LOCK_OUT`` 3.
 
 Settings for weak signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -545,12 +634,12 @@ the reset ``PLL_GAIN_P`` then turns about four times the phase error per
 interval, so the carrier loop oscillates and never holds carrier lock. The
 FLL also needs far more gain there, because the weak search hands over up to
 half a bin (750 Hz at P = 128) from the carrier, while the reset
-``FLL_GAIN`` removes only 4 to 8 % of the frequency error per interval.
-At the weak search's lowest levels (C/N0 about 44 dB-Hz) a dump's prompt
-SNR is about 9 dB, so the noise alone takes the carrier test's ``cos 2φ``
-estimate down to about 0.89, and the threshold is lowered by one step to keep
-a margin. The same noise breaks runs of passing intervals, so ``LOCK_IN`` goes
-back to 3. With the reset 15 a pull-in can outlast ``LIMIT_PULL_IN``.
+``FLL_GAIN`` leaves the FLL off. At the weak search's lowest levels (C/N0
+about 44 dB-Hz) a dump's prompt SNR is about 9 dB, so the noise alone takes
+the carrier test's ``cos 2φ`` estimate down to about 0.89, which the reset
+threshold of 11 (0.69) passes with a margin. The reset ``LOCK_IN`` asks for
+a balance of 64 intervals, 171 ms at this length, so a pull-in could outlast
+``LIMIT_PULL_IN``, and ``LOCK_IN`` 0 (4 intervals) is used instead.
 
 At -35 dB chip SNR with each interval scaled by its own ``SP``, the code
 loop diverged about 256 intervals into TRACK. ``POWER_AVG`` 3 averages the
@@ -560,8 +649,8 @@ change of the signal level on a pass.
 Software programs these values for a channel at SF 2,046 that is acquired by
 the weak search. With them the carrier loop removes about a third of the
 frequency error per interval in PULL_IN (dumps of 1,023 chips take no FLL
-shift, ``u = v = 0``), and a 400 Hz handoff error reaches TRACK after a median
-of 19 intervals (51 ms), inside the reset ``LIMIT_PULL_IN``.
+shift, ``u = v = 0``), and a 156 Hz handoff error reaches TRACK after a
+median of 28 intervals (75 ms), inside the reset ``LIMIT_PULL_IN``.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +669,8 @@ of 19 intervals (51 ms), inside the reset ``LIMIT_PULL_IN``.
      - ``POWER_AVG`` 3, ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P``
        0x580
    * - ``CH_LOOP2``
-     - 0x73B8_5B6C
-     - ``LOCK_IN`` 3, ``CARR_LOCK_TH`` 11, the other fields at reset
+     - 0x30B8_5B6C
+     - ``LOCK_IN`` 0, the other fields at reset
    * - ``CH_LIMITS``
      - reset
      - ``LIMIT_PULL_IN`` 16 (205 ms)
@@ -597,7 +686,9 @@ A channel is active while ``seq_state`` is PULL_IN or TRACK and its abort is
 low. When it becomes active the loop loads ``F = ddc_doppler_fcw << 16`` from
 that cycle, clears the interval sums, the dump count and the lock detectors,
 and forgets the previous prompt. Dumps are taken from the cycle after the
-channel becomes active, and a dump at any other time is ignored.
+channel becomes active, and a dump at any other time is ignored. The first
+dump taken is discarded (see "Per dump"), and the discard is armed again
+every time the channel becomes active, after an abort too.
 
 Carrier aiding runs in every state except IDLE, so the code rate follows
 every Doppler word change, including the frequency acquisition updates in
@@ -833,8 +924,13 @@ always reports as 0, so the fractional phase is left alone. If ``srch_done``
 and ``srch_slew_valid`` meet, only the handoff slew is sent.
 
 For example, with the NCO at chip 880 and 67/256 in the ``srch_done`` cycle
-and a target of chip 258, ``d = -622`` becomes +401 chips, and the NCO moves
-to chip 258 and keeps its 67/256.
+and a target of chip 258, ``d = -622`` becomes +401 chips. The slew is sent
+one cycle later and takes effect 352 cycles after that (see Slews in the
+front end), so the NCO has run on for 353 cycles, about 13.2 chips at the
+nominal rate, to about chip 893.5. The slew moves it to about chip 271.5,
+which is the target plus the 13.2 chips by which the received code has moved
+on as well. The slew adds no fraction, so the NCO keeps the fractional phase
+that its own rate gives it.
 
 A failed search raises ``seq_evt_search_fail``, sets ``seq_search_fail`` and
 counts. When the count of failed searches reaches LIMIT_SEARCHES (0 counts as

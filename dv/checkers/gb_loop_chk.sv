@@ -16,6 +16,7 @@ module gb_loop_chk #(
     input logic [NCH-1:0] loop_code_valid,
     input logic [NCH-1:0] loop_abort_ack,
     input logic [NCH-1:0] active_q,
+    input logic [NCH-1:0] dump_seen_q,
     input logic [NCH-1:0] loop_code_lock,
     input logic [NCH-1:0] loop_carr_lock,
     input logic loop_illegal,
@@ -42,6 +43,15 @@ module gb_loop_chk #(
     a_lock_clear_inactive :
     assert property (@(posedge clk) disable iff (!rst_n) !active_q[c] |-> !loop_code_lock[c] && !loop_carr_lock[c])
     else $error("loop lock bit set on an inactive channel, channel %0d", c);
+
+    // first dump after activation
+    a_seen_active :
+    assert property (@(posedge clk) disable iff (!rst_n) dump_seen_q[c] |-> active_q[c])
+    else $error("loop first-dump flag set on an inactive channel, channel %0d", c);
+
+    a_first_dump_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(hold_valid_q[c]) |-> $past(dump_seen_q[c]))
+    else $error("loop took the first dump after activation, channel %0d", c);
   end
 
   a_one_job :
@@ -77,6 +87,7 @@ bind gb_loop gb_loop_chk #(
     .loop_code_valid(loop_code_valid),
     .loop_abort_ack(loop_abort_ack),
     .active_q(active_q),
+    .dump_seen_q(dump_seen_q),
     .loop_code_lock(loop_code_lock),
     .loop_carr_lock(loop_carr_lock),
     .loop_illegal(loop_illegal),

@@ -44,20 +44,20 @@ static int bit_length(long long x)
     return n;
 }
 
+/* balance of intervals against the lock bit, flipped at 4*(field + 1) */
 static void detector(int pass, int *lock, int *count, int in, int out)
 {
-    if (!*lock) {
-        *count = pass ? *count + 1 : 0;
-        if (*count == in + 1) {
-            *lock = 1;
-            *count = 0;
-        }
+    int field = *lock ? out : in;
+
+    if (pass == *lock) {
+        *count = *count > 0 ? *count - 1 : 0;
+        return;
+    }
+    if (*count + 1 >= 4 * (field + 1)) {
+        *lock = !*lock;
+        *count = 0;
     } else {
-        *count = pass ? 0 : *count + 1;
-        if (*count == out + 1) {
-            *lock = 0;
-            *count = 0;
-        }
+        (*count)++;
     }
 }
 
@@ -74,6 +74,12 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     int power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
+
+    /* first dump after activation began before it */
+    if (!loop->stale_dropped) {
+        loop->stale_dropped = 1;
+        return 0;
+    }
 
     loop->se += ei * ei + eq * eq;
     loop->sl += li * li + lq * lq;

@@ -198,6 +198,7 @@ typedef struct {
     long long freq;
     long long se, sl, sp, sn, sc, sx;
     long long pi0, pq0;
+    int stale_dropped;
     int have_prev;
     int dumps;
     long long power;

@@ -161,7 +161,7 @@ package gb_regs_pkg;
 
   // loop gains and lock detectors, fields given in the loop section
   localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
-  localparam REG_CH_LOOP0_RST = 32'h3064_0240;
+  localparam REG_CH_LOOP0_RST = 32'h3000_0240;
   localparam LOOP0_DLL_GAIN_LSB = 0;
   localparam LOOP0_FLL_GAIN_LSB = 12;
   localparam LOOP0_DUMP_SHIFT_LSB = 24;
@@ -177,7 +177,7 @@ package gb_regs_pkg;
   localparam LOOP1_ERR_SHIFT_LSB = 24;
   localparam LOOP1_POWER_AVG_LSB = 29;
   localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
-  localparam REG_CH_LOOP2_RST = 32'h7FC8_5B6C;
+  localparam REG_CH_LOOP2_RST = 32'h3FB8_5B6C;
   localparam LOOP2_AID_RATIO_LSB = 0;
   localparam LOOP2_CODE_LOCK_TH_LSB = 16;
   localparam LOOP2_CARR_LOCK_TH_LSB = 20;

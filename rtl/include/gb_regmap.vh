@@ -153,11 +153,11 @@ localparam FLL_UPDATE_LIMIT_W = 8;
 
 // loop gains and lock detectors
 localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
-localparam REG_CH_LOOP0_RST = 32'h3064_0240;
+localparam REG_CH_LOOP0_RST = 32'h3000_0240;
 localparam REG_CH_LOOP1_MASK = 32'hFFFF_FFFF;
 localparam REG_CH_LOOP1_RST = 32'h0844_0880;
 localparam REG_CH_LOOP2_MASK = 32'hFFFF_FFFF;
-localparam REG_CH_LOOP2_RST = 32'h7FC8_5B6C;
+localparam REG_CH_LOOP2_RST = 32'h3FB8_5B6C;
 localparam LOOP_GAIN_W = 12;
 localparam LOOP_GAIN_MANT_W = 8;
 localparam LOOP_GAIN_EXP_W = 4;

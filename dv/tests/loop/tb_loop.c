@@ -13,6 +13,7 @@ int tb_loop_code_lock(int ch);
 int tb_loop_carr_lock(int ch);
 int tb_loop_aid(int loop2, int doppler_word);
 int tb_loop_power_bits(int ch);
+void tb_loop_set_loop2(int ch, int loop2);
 
 #ifdef __cplusplus
 }
@@ -71,4 +72,9 @@ int tb_loop_power_bits(int ch)
         a >>= 1;
     }
     return n;
+}
+
+void tb_loop_set_loop2(int ch, int loop2)
+{
+    model[ch].loop2 = (uint32_t)loop2;
 }

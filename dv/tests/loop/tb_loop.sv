@@ -29,6 +29,10 @@ module tb_loop;
     int doppler_word
   );
   import "DPI-C" function int tb_loop_power_bits(int ch);
+  import "DPI-C" function void tb_loop_set_loop2(
+    int ch,
+    int loop2
+  );
 
   localparam int NCH = 2;
   localparam int WATCHDOG = 3_000_000;
@@ -37,9 +41,10 @@ module tb_loop;
   localparam logic [2:0] CODE_SEARCH = 3'd2;
   localparam logic [2:0] PULL_IN = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
-  localparam logic [31:0] LOOP0_RST = 32'h3064_0240;
+  localparam logic [31:0] LOOP0_RST = 32'h3000_0240;
   localparam logic [31:0] LOOP1_RST = 32'h0844_0880;
-  localparam logic [31:0] LOOP2_RST = 32'h7FC8_5B6C;
+  localparam logic [31:0] LOOP2_RST = 32'h3FB8_5B6C;
+  localparam logic [31:0] FLL_GAIN_ON = 32'h0064_0000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -273,10 +278,10 @@ module tb_loop;
     pending[c] = 0;
   endtask
 
-  // one dump of channel c, driven for one cycle and given to the model
+  // bit length of the model's scaling power at each interval end
   int power_bits[NCH][$];
 
-  task automatic dump_values(int c, int v[6]);
+  task automatic drive_dump(int c, int v[6]);
     trk_early_i[c*24+:24] = v[0][23:0];
     trk_early_q[c*24+:24] = v[1][23:0];
     trk_prompt_i[c*24+:24] = v[2][23:0];
@@ -284,11 +289,17 @@ module tb_loop;
     trk_late_i[c*24+:24] = v[4][23:0];
     trk_late_q[c*24+:24] = v[5][23:0];
     trk_dump_valid[c] = 1'b1;
+  endtask
+
+  // one dump of channel c, driven for one cycle and given to the model
+  task automatic dump_values(int c, int v[6]);
+    drive_dump(c, v);
+    dump_cycle[c] = cycle;
+    if (!(seq_state[c*3+:3] inside {PULL_IN, TRACK}) || seq_abort[c]) return;
     if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0) begin
       pending[c]++;
       power_bits[c].push_back(tb_loop_power_bits(c));
     end
-    dump_cycle[c] = cycle;
   endtask
 
   task automatic dump(int c, int amp);
@@ -327,6 +338,73 @@ module tb_loop;
       end
     end
     repeat (60) @(negedge clk);
+  endtask
+
+  // Full-scale dump of channel 0 as the first one after activation. It is
+  // built to flip the code and carrier tests of the first interval given.
+  task automatic stale_dump(logic code_pass, logic carr_pass);
+    int v[6];
+    int full = (1 << 23) - 1;
+    int side = code_pass ? full : 0;
+    v[0] = side;
+    v[1] = 0;
+    v[2] = carr_pass ? 0 : full;
+    v[3] = carr_pass ? full : 0;
+    v[4] = side;
+    v[5] = 0;
+    dump_values(0, v);
+    @(negedge clk);
+    trk_dump_valid = '0;
+    repeat (60) @(negedge clk);
+  endtask
+
+  function automatic string text(int count, string unit);
+    string s = "";
+    repeat (count) s = {s, unit};
+    return s;
+  endfunction
+
+  // One dump per interval on channel 0, each passing (P) or failing (F) the
+  // code and carrier tests, with the lock bits expected after each interval.
+  // The state changes to TRACK before interval track_at, and LOCK_IN and
+  // LOCK_OUT change to the second pair before interval change_at.
+  task automatic lock_sequence(string name, int lock_in, int lock_out, string code_tests, string carr_tests,
+                               string code_locks, string carr_locks, int track_at = -1,
+                               int change_at = -1, int new_in = 0, int new_out = 0);
+    reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000;
+    reg_loop1[31:0] = LOOP1_RST;
+    reg_loop2[31:0] = {4'(lock_out), 4'(lock_in), LOOP2_RST[23:0]};
+    seq_state[2:0] = IDLE;
+    repeat (2) @(negedge clk);
+    activate(0, PULL_IN);
+    @(negedge clk);
+    stale_dump(code_tests[0] == "P", carr_tests[0] == "P");
+    if (pending[0] != 0) fail($sformatf("%s: the model used the stale first dump", name));
+    for (int k = 0; k < code_tests.len(); k++) begin
+      int v[6];
+      real a = 3000.0;
+      real phase = (carr_tests[k] == "P") ? 0.1 : 1.0;
+      real side = (code_tests[k] == "P") ? 0.3 : 1.5;
+      if (k == track_at) seq_state[2:0] = TRACK;
+      if (k == change_at) begin
+        reg_loop2[31:24] = {4'(new_out), 4'(new_in)};
+        tb_loop_set_loop2(0, reg_loop2[31:0]);
+      end
+      v[0] = int'(side * a * $cos(phase));
+      v[1] = int'(side * a * $sin(phase));
+      v[2] = int'(a * $cos(phase));
+      v[3] = int'(a * $sin(phase));
+      v[4] = v[0];
+      v[5] = v[1];
+      dump_values(0, v);
+      @(negedge clk);
+      trk_dump_valid = '0;
+      repeat (60) @(negedge clk);
+      if (pending[0] != 0) fail($sformatf("%s: no update for interval %0d", name, k));
+      if (loop_code_lock[0] !== (code_locks[k] == "1") || loop_carr_lock[0] !== (carr_locks[k] == "1"))
+        fail($sformatf("%s: locks %b%b after interval %0d, expected %s%s", name, loop_code_lock[0],
+                       loop_carr_lock[0], k, code_locks.substr(k, k), carr_locks.substr(k, k)));
+    end
   endtask
 
   // bit length of the scaling power at the dip against the interval before
@@ -453,6 +531,7 @@ module tb_loop;
       activate(0, PULL_IN);
       power_bits[0].delete();
       repeat (3) @(negedge clk);
+      stale_dump(1'b0, 1'b0);
       carrier_dumps(16, 3000, 10, 375);
       power_at_dip(power_avg_cases[i], 10, power_avg_cases[i] == 0 ? 5 : 0,
                    power_avg_cases[i] == 0 ? 7 : 1);
@@ -464,15 +543,62 @@ module tb_loop;
       activate(0, TRACK);
       power_bits[0].delete();
       repeat (3) @(negedge clk);
+      stale_dump(1'b0, 1'b0);
       carrier_dumps(8, 3000, -1, 0, first ? 0 : 4);
       if (power_bits[0][first ? 0 : 4] != 0)
         fail($sformatf("scaling power %0d bits in the zero prompt interval", power_bits[0][first ? 0 : 4]));
     end
 
+    // A full-scale stale dump first, into PULL_IN and into TRACK, with one
+    // and eight dumps per interval, and the FLL on in both states. Case 4
+    // also drives a dump in the activation cycle, which is not taken and so
+    // is not the one discarded, and case 5 activates by dropping the abort.
+    for (int i = 0; i < 6; i++) begin
+      automatic int full[6] = '{0, 0, (1 << 23) - 1, 0, 0, 0};
+      reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | (i[0] ? 32'h3000_0000 : 32'h0) | FLL_GAIN_ON |
+                        32'h8000_0000;
+      reg_loop1[31:0] = LOOP1_RST;
+      reg_loop2[31:0] = LOOP2_RST;
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      if (i == 5) begin
+        seq_abort[0] = 1'b1;
+        seq_state[2:0] = PULL_IN;
+        repeat (3) @(negedge clk);
+        seq_abort[0] = 1'b0;
+        activate(0, PULL_IN);
+      end else begin
+        activate(0, i[1] ? TRACK : PULL_IN);
+        if (i == 4) drive_dump(0, full);
+      end
+      power_bits[0].delete();
+      @(negedge clk);
+      trk_dump_valid = '0;
+      stale_dump(1'b0, 1'b0);
+      carrier_dumps(4, 3000, -1, 0);
+      if (power_bits[0][0] > (i[0] ? 27 : 24))
+        fail($sformatf("scaling power %0d bits in the first interval, the stale dump was summed",
+                       power_bits[0][0]));
+    end
+
+    // lock detectors with mixed intervals: a failure before lock-in, a
+    // locked run that survives failures and then loses lock, the largest
+    // counts, and commits that lower LOCK_IN and LOCK_OUT below the count
+    lock_sequence("lock-in boundary", 0, 0, "PPFPPPPF", "FFFPPPPF", "00000111", "00000011");
+    lock_sequence("held then lost", 0, 1, "PPPPFPFPFFPFFPFFFFFFP", "PPPPFFFFFFFPFFPPPPFFF",
+                  "000111111111111111100", "000111111111100001111", 10);
+    lock_sequence("largest counts", 15, 15, {text(63, "P"), "FPP", text(63, "F"), "PFF"},
+                  {text(5, "F"), text(64, "P"), "FFFF", text(59, "P")}, {text(65, "0"), text(66, "1"), "0"},
+                  {text(68, "0"), text(64, "1")}, 80);
+    lock_sequence("LOCK_IN lowered", 3, 0, "PPPPPPPPPPFPFFFF", "PPPPPPPPPPPPPPPP", "0000000000011110",
+                  "0000000000111111", -1, 10, 1, 0);
+    lock_sequence("LOCK_OUT lowered", 0, 3, "PPPPFFFFFFFFFFPF", "PPPPFFFFFFPFFPFF", "0001111111111110",
+                  "0001111111111110", 6, 14, 0, 1);
+
     // FLL term at several dump lengths, in PULL_IN and in TRACK with FLL_TRACK
     foreach (fll_sf[i]) begin
       for (int tracking = 0; tracking < 2; tracking++) begin
-        reg_loop0[31:0] = LOOP0_RST | (tracking ? 32'h8000_0000 : 32'd0);
+        reg_loop0[31:0] = LOOP0_RST | FLL_GAIN_ON | (tracking ? 32'h8000_0000 : 32'd0);
         reg_loop1[31:0] = LOOP1_RST;
         reg_loop2[31:0] = LOOP2_RST;
         reg_sf[14:0] = 15'(fll_sf[i]);
@@ -481,14 +607,24 @@ module tb_loop;
         @(negedge clk);
         activate(0, tracking ? TRACK : PULL_IN);
         repeat (3) @(negedge clk);
+        stale_dump(1'b0, 1'b0);
         carrier_dumps(4, 3000, -1, 0);
       end
     end
     reg_sf[14:0] = 15'd12;
     reg_dump_len[9:0] = '0;
 
-    // abort of channel 0 with its dump waiting; channel 1 keeps running
+    // abort of channel 0 with its dump waiting; channel 1 keeps running and
+    // its dump ends an interval
+    seq_state[5:3] = IDLE;
     @(negedge clk);
+    random_regs(1, 0);
+    activate(1, PULL_IN);
+    repeat (3) @(negedge clk);
+    dump(1, 1 << 12);
+    @(negedge clk);
+    trk_dump_valid = '0;
+    repeat (60) @(negedge clk);
     dump(0, 1 << 12);
     dump(1, 1 << 12);
     @(negedge clk);
@@ -532,6 +668,11 @@ module tb_loop;
       dump(1, 1 << 14);
       @(negedge clk);
       trk_dump_valid = '0;
+      repeat (60) @(negedge clk);
+      dump(0, 1 << 14);
+      dump(1, 1 << 14);
+      @(negedge clk);
+      trk_dump_valid = '0;
       upset_step("interval end job", 1'b0, 1'b1, 5'd18, 3, hit);
       repeat (60) @(negedge clk);
       if (pending[1-hit] != 0) fail("the other channel lost its update with the upset");
@@ -546,6 +687,10 @@ module tb_loop;
       end
       repeat (3) @(negedge clk);
       @(negedge clk);
+      dump(1, 1 << 14);
+      @(negedge clk);
+      trk_dump_valid = '0;
+      repeat (60) @(negedge clk);
       dump(1, 1 << 14);
       @(negedge clk);
       trk_dump_valid = '0;
