@@ -30,6 +30,8 @@ module tb_top_weak_large;
   int weak_bits = 16;
   int weak_alpha = 16'h0800;
   int frames1 = 1;
+  int power_avg1 = 3;
+  int node_window1 = 2;
   int link[2];
   int seed1 = 52;
   longint unsigned limit1 = 50000000;
@@ -129,6 +131,7 @@ module tb_top_weak_large;
     bit reached;
     logic [31:0] status;
     logic [31:0] data;
+    longint unsigned track_cycle;
 
     void'($value$plusargs("snr=%f", snr1));
     void'($value$plusargs("doppler=%f", doppler1));
@@ -138,6 +141,8 @@ module tb_top_weak_large;
     void'($value$plusargs("bits=%d", weak_bits));
     void'($value$plusargs("alpha=%d", weak_alpha));
     void'($value$plusargs("frames=%d", frames1));
+    void'($value$plusargs("power_avg=%d", power_avg1));
+    void'($value$plusargs("node_window=%d", node_window1));
     void'($value$plusargs("seed=%d", seed1));
     void'($value$plusargs("limit=%d", limit1));
     void'($value$plusargs("track_limit=%d", track_limit));
@@ -165,15 +170,17 @@ module tb_top_weak_large;
     // every route that would enter it has to go to FREQ_ACQ instead
     channel_config(0, 12, 16, 1);
 
-    // channel 1: two FLL updates, then the weak search at one block and sub-band
+    // channel 1: one FLL update, then the weak search at one block and sub-band
     channel_config(1, SF1, FRAME1, 2);
-    apb.write(ch_reg(1, REG_CH_FLL), (REG_CH_FLL_RST & 32'h00FF_FFFF) | (32'd2 << FLL_UPDATE_LIMIT_LSB));
+    apb.write(ch_reg(1, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h0300_07FF) | 32'(FRAME1) |
+              (32'(node_window1) << FRAME_NODE_WINDOW_LSB));
+    apb.write(ch_reg(1, REG_CH_FLL), (REG_CH_FLL_RST & 32'h00FF_FFFF) | (32'd1 << FLL_UPDATE_LIMIT_LSB));
     apb.write(ch_reg(1, REG_CH_TRK), 32'(spacing1) | (32'(dump1) << TRK_DUMP_LEN_LSB));
     apb.write(ch_reg(1, REG_CH_LIMITS), (REG_CH_LIMITS_RST & ~32'h0000_FF00) | (32'd1 << LIMIT_HOLDOFF_LSB));
     // loop settings for SF 2,046 at this level, from the tracking specification
     apb.write(ch_reg(1, REG_CH_LOOP0), 32'h307C_0240);
-    apb.write(ch_reg(1, REG_CH_LOOP1), 32'h0844_0580);
-    apb.write(ch_reg(1, REG_CH_LOOP2), 32'h73B8_5B6C);
+    apb.write(ch_reg(1, REG_CH_LOOP1), 32'h0844_0580 | (32'(power_avg1) << LOOP1_POWER_AVG_LSB));
+    apb.write(ch_reg(1, REG_CH_LOOP2), 32'h30B8_5B6C);
     apb.write(ch_reg(1, REG_CH_WEAK0), 32'd128 | (32'(weak_bits) << WEAK0_BITS_LSB) |
               (32'(weak_alpha) << WEAK0_ALPHA_LSB));
     apb.write(ch_reg(1, REG_CH_WEAK1), 32'd1 | (32'd20 << WEAK1_BLOCK_START_LSB) | (32'd0 << WEAK1_SUBBANDS_LSB) |
@@ -206,15 +213,22 @@ module tb_top_weak_large;
 
     // both channels track and deliver frames
     wait_state(1, ST_TRACK, track_limit, reached);
+    track_cycle = cycle;
     check_doppler(1);
     if (!reached) begin
       fail($sformatf("channel 1 did not reach TRACK within %0d cycles of PULL_IN", track_limit));
       collect(1, frames1, limit1, 100000);
       check_gaps(0);
     end else begin
+      apb.write(REG_IRQ_STATUS, 32'h1 << (IRQ_CH_STRIDE + IRQ_LOCK_LOSS));
       collect(3, frames1, limit1, 100000);
       read_status(1, status);
-      if (int'(status[2:0]) != ST_TRACK) fail($sformatf("channel 1 in state %0d at the end", status[2:0]));
+      if (int'(status[2:0]) != ST_TRACK || !status[CH_STATUS_CODE_LOCK] || !status[CH_STATUS_CARR_LOCK])
+        fail($sformatf("channel 1 status 0x%04h at the end, TRACK with code and carrier lock expected",
+                       status[13:0]));
+      apb.read(REG_IRQ_STATUS, data);
+      if (data[IRQ_CH_STRIDE+IRQ_LOCK_LOSS]) fail("channel 1 lost lock in TRACK");
+      $display("cycle %0d: channel 1 held lock for %0d cycles of TRACK", cycle, cycle - track_cycle);
       mon_lead_sum[1][0] = 0;
       mon_lead_count[1][0] = 0;
       repeat (20000) @(posedge clk);
