@@ -280,6 +280,7 @@ module gb_rx_chan #(
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_ch_sf[SF_LSB+:GB_SF_W]),
       .seq_state(seq_state),
+      .loop_carr_lock(loop_carr_lock),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),

@@ -13,6 +13,7 @@ module gb_symsync #(
     input wire reg_commit_apply,
     input wire [14:0] reg_sf,
     input wire [2:0] seq_state,
+    input wire loop_carr_lock,
     input wire trk_desp_valid,
     input wire [4:0] trk_desp_i,
     input wire [4:0] trk_desp_q,
@@ -59,6 +60,11 @@ module gb_symsync #(
   end
   wire chip = trk_desp_valid & ~restart;
   wire signed [DESP_W-1:0] desp = trk_desp_i;
+
+  // Hold the edge search in PULL_IN until the carrier locks, because the data
+  // can sit on the Q arm until then and a histogram of I noise passes the H/8
+  // test. Boundaries keep coming meanwhile, since the loop dumps on them.
+  wire search_hold = (seq_state == GB_SEQ_PULL_IN) & ~loop_carr_lock;
 
   // chip position and edge
   reg [SF_W-1:0] pos_q;
@@ -240,7 +246,7 @@ module gb_symsync #(
       decide_s2 <= 1'b0;
       pass_count_q <= {HIST_W{1'b0}};
       hist_q <= {HIST_W * SLOTS{1'b0}};
-    end else if (restart) begin
+    end else if (restart | search_hold) begin
       edge_last_q <= sf_last;
       lock_q <= 1'b0;
       base_q <= {SF_W{1'b0}};

@@ -44,6 +44,10 @@ Ports
      - in
      - 3
      - sequencer state, symbol sync runs in PULL_IN and TRACK only
+   * - ``loop_carr_lock``
+     - in
+     - 1
+     - carrier lock, the edge search waits for it in PULL_IN
    * - ``trk_desp_valid``
      - in
      - 1
@@ -76,6 +80,15 @@ every cycle in which ``seq_state`` is neither PULL_IN nor TRACK. A restart
 clears every item of state listed below (the chip position, the edge, the
 refinement level and its histogram, the symbol sum, the mean magnitude and
 ``sym_lock``). Chips that arrive while a restart is active are ignored.
+
+In PULL_IN the edge search is also held while ``loop_carr_lock`` is low. The
+hold clears the edge, the level, the histogram and ``sym_lock`` as a restart
+does, but the chip position, the symbol sum and the boundaries go on, because
+the loop dumps on those boundaries. The carrier phase at the handoff is
+arbitrary, so until the carrier loop locks the data can sit on the Q arm, and
+a histogram of I-arm noise passes the ``H/8`` test as easily as one of true
+transitions. At SF 12 and 3 dB chip SNR such a search picked an edge six chips
+off, and the search never runs again in TRACK.
 
 Each accepted chip gets a position ``p`` from 0 to SF-1. The first chip after
 a restart has position 0, and positions then count up and wrap from SF-1 to

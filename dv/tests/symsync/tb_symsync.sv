@@ -40,6 +40,7 @@ module tb_symsync;
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
       .seq_state(seq_state),
+      .loop_carr_lock(1'b1),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
