@@ -598,12 +598,18 @@ figures are about twice as fast.
      - 294 (754,000 cycles)
      - see below
      - see below
-   * - SF 2,046, settings for weak signals, -35 dB chip SNR
+   * - SF 2,046, settings for weak signals, 0 dB chip SNR
      - 16
+     - 22
+     - 30 (6.5 million cycles, 80 ms)
+     - 15
+     - 19 (4.1 million cycles, 51 ms)
+   * - SF 2,046, settings for weak signals, -35 dB chip SNR
+     - 32
      - 28
-     - 69 (15.1 million cycles, 184 ms)
-     - 26
-     - 79 (17.3 million cycles, 211 ms)
+     - 55 (12.0 million cycles, 146 ms)
+     - 18
+     - 48 (10.5 million cycles, 128 ms)
 
 An interval is 2,563 cycles at SF 12 and 218,453 cycles at SF 2,046 with
 eight dumps of 1,023 chips. At SF 12 and 0 dB the Doppler word is within
@@ -624,17 +630,13 @@ same lock settings reached TRACK in 54 of 300 runs at -18 dB, and the PLL
 alone with a balance of only 16 intervals entered TRACK in a swing (125 Hz
 off, median) and lost lock in 191 of 300 runs at 0 dB.
 
-At SF 2,046 and -35 dB the frequency error mostly falls below 20 Hz before
-TRACK, but the carrier loop and its lock test are close to their limits
-there. The 16 runs (eight stimulus seeds, ±156 Hz each) lost no lock after
-TRACK. In 15 of them the Doppler word stayed within 13 Hz from 50 intervals
-after PULL_IN on. One run was slow: its code error grew to nearly half a
-chip, it entered TRACK 69 intervals after PULL_IN, just inside
-``LIMIT_PULL_IN`` (77 intervals), and it was still 70 Hz off 50 intervals
-after PULL_IN. With ``LOCK_OUT`` 1
-instead of 3 the same runs gave one loss of lock 10 intervals after TRACK,
-and in the dump-level model 12 of 300 pull-ins from 400 Hz lost lock against
-2 of 300 with ``LOCK_OUT`` 3.
+At SF 2,046 the frequency error falls below 20 Hz before TRACK, but at
+-35 dB the carrier loop and its lock test are close to their limits. The 32
+runs at -35 dB (16 stimulus seeds, ±156 Hz each) entered TRACK 3 Hz off
+median and 11 Hz at most, lost no lock after TRACK, and kept the Doppler word
+within 15 Hz from 50 intervals after PULL_IN on. The 16 runs at 0 dB (eight
+of the seeds) kept it within 4 Hz. With ``LOCK_OUT`` 1 instead of 3, four of
+the 32 runs at -35 dB lost lock within ten intervals of TRACK.
 
 Settings for weak signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,10 +662,20 @@ scaling power over about eight intervals (21 ms), which is short against any
 change of the signal level on a pass.
 
 Software programs these values for a channel at SF 2,046 that is acquired by
-the weak search. With them the carrier loop removes about a third of the
+the weak search. With them the carrier loop removes 12 to 24 % of the
 frequency error per interval in PULL_IN (dumps of 1,023 chips take no FLL
 shift, ``u = v = 0``), and a 156 Hz handoff error reaches TRACK after a
 median of 28 intervals (75 ms), inside the reset ``LIMIT_PULL_IN``.
+
+The FLL and DLL gains are limited by the noise at -35 dB. With twice the
+``FLL_GAIN`` (0x7C0) the interval noise of ``e_fll`` kept the Doppler word
+30 to 90 Hz off in PULL_IN. The carrier test then sometimes passed while the
+frequency lay outside the 10 to 15 Hz that the PLL holds, and in TRACK,
+where the FLL is off, the loop slipped instead of pulling in. With the reset
+``DLL_GAIN`` the code moved by more than half a chip in single intervals,
+and the code loop could lose the correlation peak for 30 intervals. With
+both of these higher gains, 4 of 16 pull-ins at -35 dB failed, against none
+of the 32 with the values below.
 
 .. list-table::
    :header-rows: 1
@@ -675,8 +687,8 @@ median of 28 intervals (75 ms), inside the reset ``LIMIT_PULL_IN``.
      - 0x03FF_001A
      - ``DUMP_LEN`` 1,023 (two dumps per symbol), ``SPACING`` 26
    * - ``CH_LOOP0``
-     - 0x307C_0240
-     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x7C0, ``DLL_GAIN`` 0x240
+     - 0x306C_0140
+     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x6C0, ``DLL_GAIN`` 0x140
    * - ``CH_LOOP1``
      - 0x6844_0580
      - ``POWER_AVG`` 3, ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P``
@@ -689,8 +701,8 @@ median of 28 intervals (75 ms), inside the reset ``LIMIT_PULL_IN``.
      - ``LIMIT_PULL_IN`` 16 (205 ms)
 
 At a spacing of 26 the code error ``(SE - SL)/SP`` has about a tenth of the
-slope it has at the reset spacing, so the reset ``DLL_GAIN`` closes only 10
-to 20 % of the code error per interval at this length and stays stable.
+slope it has at the reset spacing, so a ``DLL_GAIN`` of 0x140, half the
+reset value, closes 5 to 10 % of the code error per interval at this length.
 
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

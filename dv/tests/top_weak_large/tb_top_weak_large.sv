@@ -178,7 +178,7 @@ module tb_top_weak_large;
     apb.write(ch_reg(1, REG_CH_TRK), 32'(spacing1) | (32'(dump1) << TRK_DUMP_LEN_LSB));
     apb.write(ch_reg(1, REG_CH_LIMITS), (REG_CH_LIMITS_RST & ~32'h0000_FF00) | (32'd1 << LIMIT_HOLDOFF_LSB));
     // loop settings for SF 2,046 at this level, from the tracking specification
-    apb.write(ch_reg(1, REG_CH_LOOP0), 32'h307C_0240);
+    apb.write(ch_reg(1, REG_CH_LOOP0), 32'h306C_0140);
     apb.write(ch_reg(1, REG_CH_LOOP1), 32'h0844_0580 | (32'(power_avg1) << LOOP1_POWER_AVG_LSB));
     apb.write(ch_reg(1, REG_CH_LOOP2), 32'h30B8_5B6C);
     apb.write(ch_reg(1, REG_CH_WEAK0), 32'd128 | (32'(weak_bits) << WEAK0_BITS_LSB) |

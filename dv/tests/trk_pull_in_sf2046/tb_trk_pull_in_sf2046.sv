@@ -9,7 +9,7 @@ module tb_trk_pull_in_sf2046;
   localparam real DOPPLER_HZ = 900.0;
   localparam real DOPPLER_RATE = 300.0;
   localparam logic [31:0] REG_TRK = 32'h03FF_001A;
-  localparam logic [31:0] REG_LOOP0 = 32'h307C_0240;
+  localparam logic [31:0] REG_LOOP0 = 32'h306C_0140;
   localparam logic [31:0] REG_LOOP1 = 32'h6844_0580;
   localparam logic [31:0] REG_LOOP2 = 32'h30B8_5B6C;
 
