@@ -112,6 +112,7 @@ module gb_symsync #(
           sym_sum_q <= sym_sum_next;
         end
       end
+      if (search_hold) clean_q <= 1'b0;
     end
   end
 

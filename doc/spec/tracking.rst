@@ -84,7 +84,9 @@ refinement level and its histogram, the symbol sum, the mean magnitude and
 In PULL_IN the edge search is also held while ``loop_carr_lock`` is low. The
 hold clears the edge, the level, the histogram and ``sym_lock`` as a restart
 does, but the chip position, the symbol sum and the boundaries go on, because
-the loop dumps on those boundaries. The carrier phase at the handoff is
+the loop dumps on those boundaries. The symbol in progress when the hold
+begins is not sent, and after the hold the first search level waits for
+position 0, as the later levels wait for theirs. The carrier phase at the handoff is
 arbitrary, so until the carrier loop locks the data can sit on the Q arm, and
 a histogram of I-arm noise passes the ``H/8`` test as easily as one of true
 transitions. At SF 12 and 3 dB chip SNR such a search picked an edge six chips

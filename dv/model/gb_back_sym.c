@@ -108,8 +108,28 @@ static void edge_search(gbm_sym_t *sym, int value)
     }
 }
 
+/* PULL_IN hold: the search starts over, the chip position and the sum go
+ * on. Level 0 then waits for position 0 like a later level, and the symbol
+ * in progress is not sent because its end moves with the edge. */
+void gbm_sym_hold(gbm_sym_t *sym)
+{
+    level_begin(sym, 0, sym->sf, 0);
+    sym->in_window = 0;
+    sym->edge = 0;
+    sym->lock = 0;
+    sym->send = 0;
+    sym->searching_done = 0;
+}
+
 /* returns a soft symbol 0..7, or -1 when the chip ends no sent symbol */
 int gbm_sym_chip(gbm_sym_t *sym, int value)
+{
+    return gbm_sym_chip_held(sym, value, 0);
+}
+
+/* A chip in a hold cycle still sees the edge and lock of the cycle before,
+ * because the hold clears them at the end of the cycle. */
+int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold)
 {
     int out = -1;
     long long d;
@@ -124,7 +144,10 @@ int gbm_sym_chip(gbm_sym_t *sym, int value)
         sym->send = sym->lock;
         sym->boundaries++;
     }
-    edge_search(sym, value);
+    if (hold)
+        gbm_sym_hold(sym);
+    else
+        edge_search(sym, value);
     sym->pos = (sym->pos + 1) % sym->sf;
     return out;
 }

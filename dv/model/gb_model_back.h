@@ -187,6 +187,8 @@ typedef struct {
 
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
+int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold);
+void gbm_sym_hold(gbm_sym_t *sym);
 
 /* loop processor: one channel's context from activation on */
 typedef struct {

@@ -7,7 +7,7 @@ extern "C" {
 #endif
 
 void *gb_trk_sym_new(int hist_log2);
-int gb_trk_sym_step(void *handle, int restart, int sf, int chip_valid, int chip_value);
+int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value);
 int gb_trk_symbol(int seed, int index);
 
 #ifdef __cplusplus
@@ -28,8 +28,9 @@ void *gb_trk_sym_new(int hist_log2)
 }
 
 /* One cycle of symbol sync. Bit 8 of the result is a boundary after this
- * chip, bit 9 a sent symbol with its soft value in bits 2:0. */
-int gb_trk_sym_step(void *handle, int restart, int sf, int chip_valid, int chip_value)
+ * chip, bit 9 a sent symbol with its soft value in bits 2:0. Hold is the
+ * PULL_IN wait for carrier lock. */
+int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value)
 {
     trk_sym_t *t = (trk_sym_t *)handle;
     long before;
@@ -42,10 +43,13 @@ int gb_trk_sym_step(void *handle, int restart, int sf, int chip_valid, int chip_
         if (restart)
             return 0;
     }
-    if (!chip_valid)
+    if (!chip_valid) {
+        if (hold)
+            gbm_sym_hold(&t->sym);
         return 0;
+    }
     before = t->sym.boundaries;
-    out = gbm_sym_chip(&t->sym, chip_value);
+    out = gbm_sym_chip_held(&t->sym, chip_value, hold);
     if (t->sym.boundaries != before)
         result |= 0x100;
     if (out >= 0)

@@ -6,10 +6,12 @@ extern "C" {
 #endif
 
 void tb_sym_restart(int sf, int hist_log2);
-int tb_sym_chip(int value);
+int tb_sym_chip_held(int value, int hold);
+void tb_sym_hold(void);
 int tb_sym_lock(void);
 int tb_sym_edge(void);
 int tb_sym_boundaries(void);
+int tb_sym_level(void);
 
 #ifdef __cplusplus
 }
@@ -22,9 +24,14 @@ void tb_sym_restart(int sf, int hist_log2)
     gbm_sym_restart(&model, sf, hist_log2);
 }
 
-int tb_sym_chip(int value)
+int tb_sym_chip_held(int value, int hold)
 {
-    return gbm_sym_chip(&model, value);
+    return gbm_sym_chip_held(&model, value, hold);
+}
+
+void tb_sym_hold(void)
+{
+    gbm_sym_hold(&model);
 }
 
 int tb_sym_lock(void)
@@ -40,4 +47,9 @@ int tb_sym_edge(void)
 int tb_sym_boundaries(void)
 {
     return (int)model.boundaries;
+}
+
+int tb_sym_level(void)
+{
+    return model.level;
 }

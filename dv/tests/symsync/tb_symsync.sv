@@ -5,10 +5,15 @@ module tb_symsync;
     int sf,
     int hist_log2
   );
-  import "DPI-C" function int tb_sym_chip(int value);
+  import "DPI-C" function int tb_sym_chip_held(
+    int value,
+    int hold
+  );
+  import "DPI-C" function void tb_sym_hold();
   import "DPI-C" function int tb_sym_lock();
   import "DPI-C" function int tb_sym_edge();
   import "DPI-C" function int tb_sym_boundaries();
+  import "DPI-C" function int tb_sym_level();
 
   localparam int HIST_LOG2 = 4;
   localparam int CHIP_GAP = 4;
@@ -23,6 +28,7 @@ module tb_symsync;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
   logic [2:0] seq_state = IDLE;
+  logic loop_carr_lock = 1'b1;
   logic trk_desp_valid = 1'b0;
   logic [4:0] trk_desp_i = 5'd0;
   logic [4:0] trk_desp_q = 5'd0;
@@ -40,7 +46,7 @@ module tb_symsync;
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
       .seq_state(seq_state),
-      .loop_carr_lock(1'b1),
+      .loop_carr_lock(loop_carr_lock),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
@@ -64,16 +70,31 @@ module tb_symsync;
     $error("%s", msg);
   endtask
 
+  // symbol stream of the current case
+  int stream_sf;
+  int stream_edge;
+  int stream_amp;
+  int stream_noise;
+  int stream_chip;
+  int data;
+  bit sign_check;
+
+  function automatic bit held();
+    return seq_state == PULL_IN && !loop_carr_lock;
+  endfunction
+
   // One chip: drive it, feed the model, then check the boundary and the soft
-  // symbol the cycles after.
-  task automatic chip(int value, int data);
+  // symbol the cycles after. A carrier lock change given with the chip takes
+  // effect in the chip's own cycle.
+  task automatic chip(int value, int lock_with_chip = -1);
     int count_in, out;
     @(negedge clk);
+    if (lock_with_chip >= 0) loop_carr_lock = lock_with_chip[0];
     trk_desp_valid = 1'b1;
     trk_desp_i = value[4:0];
     trk_desp_q = 5'd1;
     count_in = tb_sym_boundaries();
-    out = tb_sym_chip(value);
+    out = tb_sym_chip_held(value, held());
     @(negedge clk);
     trk_desp_valid = 1'b0;
     if (sym_boundary != (tb_sym_boundaries() != count_in))
@@ -83,50 +104,179 @@ module tb_symsync;
     else if (sym_valid) begin
       soft_count++;
       if (sym_soft != out[2:0]) fail($sformatf("soft %0d, model %0d", sym_soft, out));
-      if ((sym_soft >= 4) == (data_at_edge < 0)) soft_right++;
+      if (!sign_check || (sym_soft >= 4) == (data_at_edge < 0)) soft_right++;
     end
     repeat (CHIP_GAP - 2) @(negedge clk);
     if (sym_lock != (tb_sym_lock() != 0))
       fail($sformatf("lock %0d, model %0d", sym_lock, tb_sym_lock()));
   endtask
 
-  // Random data with the symbol edge at chip offset true_edge, amplitude amp and
-  // even noise up to noise, for the given number of chips.
-  task automatic run_case(int sf, int true_edge, int amp, int noise, int chips,
-                          int stop_after_lock_symbols);
-    int data, value, pos, n, locked_symbols;
+  // carrier lock and state changes in the idle cycle before the next chip
+  task automatic set_lock(bit lock);
+    loop_carr_lock = lock;
+    if (held()) tb_sym_hold();
+  endtask
+
+  task automatic set_state(logic [2:0] state);
+    seq_state = state;
+    if (held()) tb_sym_hold();
+  endtask
+
+  task automatic start_case(int sf, int true_edge, int amp, int noise, bit lock);
     reg_sf = sf[14:0];
     seq_state = IDLE;
+    loop_carr_lock = lock;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
     tb_sym_restart(sf, HIST_LOG2);
+    if (held()) tb_sym_hold();
+    stream_sf = sf;
+    stream_edge = true_edge;
+    stream_amp = amp;
+    stream_noise = noise;
+    stream_chip = 0;
+    data = 1;
+    sign_check = 1'b1;
     soft_count = 0;
     soft_right = 0;
-    data = 1;
-    locked_symbols = 0;
-    for (n = 0; n < chips; n++) begin
-      pos = (n + sf - true_edge) % sf;
-      if (pos == 0) data = ($urandom_range(0, 1) != 0) ? 1 : -1;
-      // the symbol just ended is the one the soft symbol belongs to
-      if (pos == sf - 1) data_at_edge = data;
-      value = data * amp + 2 * $signed($urandom_range(0, noise)) - noise;
-      if (value > 15) value = 15;
-      if (value < -15) value = -15;
-      chip(value, data);
-      if (sym_lock) begin
-        if (pos == sf - 1) locked_symbols++;
-        if (locked_symbols >= stop_after_lock_symbols) break;
-      end
-      if (errors > 10) break;
+  endtask
+
+  // Random data with the symbol edge at chip offset stream_edge, amplitude
+  // stream_amp and even noise up to stream_noise.
+  function automatic int stream_pos();
+    return (stream_chip + stream_sf - stream_edge) % stream_sf;
+  endfunction
+
+  task automatic next_chip(int lock_with_chip = -1);
+    int value, pos;
+    pos = stream_pos();
+    if (pos == 0) data = ($urandom_range(0, 1) != 0) ? 1 : -1;
+    // the symbol just ended is the one the soft symbol belongs to
+    if (pos == stream_sf - 1) data_at_edge = data;
+    value = data * stream_amp + 2 * $signed($urandom_range(0, stream_noise)) - stream_noise;
+    if (value > 15) value = 15;
+    if (value < -15) value = -15;
+    chip(value, lock_with_chip);
+    stream_chip++;
+  endtask
+
+  task automatic stream(int chips);
+    for (int n = 0; n < chips && errors <= 10; n++) next_chip();
+  endtask
+
+  // chips until the symbol position of the next chip is pos
+  task automatic stream_to(int pos);
+    while (stream_pos() != pos && errors <= 10) next_chip();
+  endtask
+
+  // Chips until sym_lock and then the given number of symbols. Returns the
+  // chips it took to lock.
+  task automatic run_to_lock(int limit, int symbols, output int chips);
+    int locked_symbols = 0;
+    chips = 0;
+    while (!sym_lock && chips < limit && errors <= 10) begin
+      next_chip();
+      chips++;
     end
-    if (!sym_lock) fail($sformatf("SF %0d no symbol lock after %0d chips", sf, n));
-    else if (tb_sym_edge() != true_edge % sf)
-      fail($sformatf("SF %0d model true_edge %0d, true %0d", sf, tb_sym_edge(), true_edge));
+    while (sym_lock && locked_symbols < symbols && errors <= 10) begin
+      if (stream_pos() == stream_sf - 1) locked_symbols++;
+      next_chip();
+    end
+  endtask
+
+  task automatic check_lock(string name);
+    if (!sym_lock) fail($sformatf("%s: no symbol lock", name));
+    else if (tb_sym_edge() != stream_edge)
+      fail($sformatf("%s: model edge %0d, true %0d", name, tb_sym_edge(), stream_edge));
     if (sym_lock && soft_right != soft_count)
-      fail($sformatf(
-           "SF %0d: %0d of %0d soft symbols have the data sign", sf, soft_right, soft_count));
+      fail($sformatf("%s: %0d of %0d soft symbols have the data sign", name, soft_right, soft_count));
+  endtask
+
+  task automatic run_case(int sf, int true_edge, int amp, int noise, int chips,
+                          int stop_after_lock_symbols);
+    int n;
+    start_case(sf, true_edge, amp, noise, 1'b1);
+    run_to_lock(chips, stop_after_lock_symbols, n);
+    check_lock($sformatf("SF %0d", sf));
     $display("SF %0d edge %0d: lock after %0d chips, %0d soft symbols", sf, true_edge, n,
              soft_count);
+  endtask
+
+  // PULL_IN starts without carrier lock. Nothing is searched until the lock
+  // rises, while boundaries follow the edge at 0.
+  task automatic hold_case(int sf, int true_edge, int hold_chips, bit release_with_chip);
+    int n;
+    start_case(sf, true_edge, 5, 4, 1'b0);
+    stream(hold_chips);
+    if (sym_lock) fail($sformatf("SF %0d: symbol lock during the hold", sf));
+    if (tb_sym_boundaries() != hold_chips / sf)
+      fail($sformatf("SF %0d: %0d boundaries in %0d held chips", sf, tb_sym_boundaries(), hold_chips));
+    if (release_with_chip) next_chip(1);
+    else set_lock(1'b1);
+    run_to_lock(sf * 400, 8, n);
+    check_lock($sformatf("SF %0d after a hold", sf));
+    if (n < (1 << HIST_LOG2) * sf)
+      fail($sformatf("SF %0d: lock %0d chips after the carrier lock", sf, n));
+    $display("SF %0d edge %0d: held %0d chips, lock %0d chips after the carrier lock", sf,
+             true_edge, hold_chips, n);
+  endtask
+
+  // Carrier lock lost in PULL_IN after symbol lock, at the chip position
+  // given, and found again after hold_chips.
+  task automatic drop_case(int sf, int true_edge, int drop_pos, bit drop_with_chip,
+                           int hold_chips);
+    int n;
+    start_case(sf, true_edge, 5, 4, 1'b1);
+    run_to_lock(sf * 400, 4, n);
+    check_lock($sformatf("SF %0d before the drop", sf));
+    stream_to((drop_pos + sf - true_edge) % sf);
+    sign_check = 1'b0;
+    if (drop_with_chip) next_chip(0);
+    else set_lock(1'b0);
+    stream(hold_chips);
+    if (sym_lock) fail($sformatf("SF %0d: symbol lock kept through the drop", sf));
+    set_lock(1'b1);
+    run_to_lock(sf * 400, 0, n);
+    sign_check = 1'b1;
+    soft_count = 0;
+    soft_right = 0;
+    run_to_lock(0, 8, n);
+    check_lock($sformatf("SF %0d after the drop", sf));
+    $display("SF %0d edge %0d: carrier lock lost at chip %0d, symbol lock again", sf, true_edge,
+             drop_pos);
+  endtask
+
+  // Carrier lock lost in PULL_IN when the search has reached the given level
+  task automatic level_drop_case(int sf, int true_edge, int level, int hold_chips);
+    int n;
+    start_case(sf, true_edge, 5, 4, 1'b1);
+    while (tb_sym_level() < level && !sym_lock && errors <= 10) next_chip();
+    set_lock(1'b0);
+    stream(hold_chips);
+    set_lock(1'b1);
+    run_to_lock(sf * 400, 4, n);
+    check_lock($sformatf("SF %0d after a drop at level %0d", sf, level));
+    $display("SF %0d edge %0d: carrier lock lost at level %0d, symbol lock after %0d chips", sf,
+             true_edge, level, n);
+  endtask
+
+  // No hold in TRACK. The search goes on with the carrier lock low, whether
+  // PULL_IN searched before or was held.
+  task automatic track_case(int sf, int true_edge, bit pull_in_lock, int pull_in_chips);
+    int n;
+    start_case(sf, true_edge, 5, 4, pull_in_lock);
+    stream(pull_in_chips);
+    set_state(TRACK);
+    set_lock(1'b0);
+    run_to_lock(sf * 400, 4, n);
+    check_lock($sformatf("SF %0d in TRACK", sf));
+    set_lock(1'b1);
+    stream(sf + 3);
+    set_lock(1'b0);
+    stream(2 * sf);
+    check_lock($sformatf("SF %0d in TRACK, lock toggled", sf));
+    $display("SF %0d edge %0d: TRACK after %0d chips of PULL_IN, lock after %0d more chips", sf,
+             true_edge, pull_in_chips, n);
   endtask
 
   initial begin
@@ -147,6 +297,17 @@ module tb_symsync;
     run_case(2046, true_edge, 5, 4, 2046 * 90, 8);
     true_edge = $urandom_range(0, 30689);
     run_case(30690, true_edge, 5, 4, 30690 * 100, 3);
+
+    // carrier lock hold in PULL_IN
+    hold_case(100, 63, 100 * 45 + 37, 1'b0);
+    hold_case(12, 5, 12 * 40 + 7, 1'b1);
+    drop_case(100, 63, 62, 1'b1, 100 * 5 + 20);
+    drop_case(100, 63, 20, 1'b0, 250);
+    drop_case(12, 5, 9, 1'b0, 12 * 3 + 4);
+    true_edge = $urandom_range(0, 2045);
+    level_drop_case(2046, true_edge, 2, 2046 * 3 + 500);
+    track_case(100, 63, 1'b1, 500);
+    track_case(100, 63, 1'b0, 737);
 
     // a commit restarts symbol sync
     @(negedge clk);

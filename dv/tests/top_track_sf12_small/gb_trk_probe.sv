@@ -1,8 +1,8 @@
 // Probes on the tracking units' ports for the top-level tracking tests
 package gb_trk_probe_pkg;
   import "DPI-C" function chandle gb_trk_sym_new(int hist_log2);
-  import "DPI-C" function int gb_trk_sym_step(chandle handle, int restart, int sf, int chip_valid,
-                                              int chip_value);
+  import "DPI-C" function int gb_trk_sym_step(chandle handle, int restart, int hold, int sf,
+                                              int chip_valid, int chip_value);
   import "DPI-C" function int gb_trk_symbol(int seed, int index);
   import "DPI-C" function real gb_stim_true_code_phase(chandle handle);
 
@@ -211,6 +211,7 @@ module gb_trk_sym_probe (
     input logic reg_commit_apply,
     input logic [14:0] reg_sf,
     input logic [2:0] seq_state,
+    input logic loop_carr_lock,
     input logic trk_desp_valid,
     input logic [4:0] trk_desp_i,
     input logic sym_boundary,
@@ -227,6 +228,7 @@ module gb_trk_sym_probe (
   int soft_next = 0;
   int soft_after = 0;
   bit restarting = 1'b0;
+  bit holding = 1'b0;
 
   initial begin
     id = sym_probes;
@@ -245,6 +247,7 @@ module gb_trk_sym_probe (
     end else begin
       int result;
       bit restart;
+      bit hold;
 
       // outputs of this cycle against the model
       if (sym_boundary !== boundary_next) begin
@@ -274,14 +277,17 @@ module gb_trk_sym_probe (
       end
 
       // model step for this cycle's chip
-      // a restart held over many cycles is the same as one, so the model is
-      // called only on its first cycle and on chips
+      // a restart or hold over many cycles is the same as its first cycle, so
+      // the model is called only then and on chips
       restart = reg_srst || reg_commit_apply || !(seq_state == 3'd4 || seq_state == 3'd5);
+      hold = !restart && seq_state == 3'd4 && loop_carr_lock !== 1'b1;
       result = 0;
-      if ((restart && (!restarting || reg_commit_apply)) || (!restart && trk_desp_valid === 1'b1))
-        result = gb_trk_sym_step(model, int'(restart), int'(reg_sf), int'(trk_desp_valid),
+      if ((restart && (!restarting || reg_commit_apply)) || (hold && !holding) ||
+          (!restart && trk_desp_valid === 1'b1))
+        result = gb_trk_sym_step(model, int'(restart), int'(hold), int'(reg_sf), int'(trk_desp_valid),
                                  int'($signed(trk_desp_i)));
       restarting = restart;
+      holding = hold;
       valid_after = valid_next;
       soft_after = soft_next;
       boundary_next = result[8];
@@ -355,6 +361,7 @@ bind gb_symsync gb_trk_sym_probe u_trk_sym_probe (
     .reg_commit_apply(reg_commit_apply),
     .reg_sf(reg_sf),
     .seq_state(seq_state),
+    .loop_carr_lock(loop_carr_lock),
     .trk_desp_valid(trk_desp_valid),
     .trk_desp_i(trk_desp_i),
     .sym_boundary(sym_boundary),
