@@ -1,6 +1,6 @@
 // Top level, small build: ADC samples to frames in memory at a high spreading factor
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 15000000
+`define GB_WATCHDOG 21000000
 `define GB_MEM_SEED 4
 module tb_top_chain_small_sf;
   `include "gb_top_env.svh"
@@ -23,10 +23,11 @@ module tb_top_chain_small_sf;
     dma_start();
     channel_start(0);
 
-    // Symbol lock comes at about 3.4 million cycles, node sync may need two
-    // windows of 256 steps (1,024 symbols, 7 million cycles) and each frame
-    // is 192 symbols, so two frames can take until 13 million cycles.
-    collect(1, 2, 14000000, 100000);
+    // TRACK comes at about 5.7 million cycles, after a lock balance of 64
+    // intervals of 2,048 chips. Node sync may need two windows of 256 steps
+    // (1,024 symbols, 7 million cycles) and each frame is 192 symbols, so two
+    // frames can take until about 17 million cycles.
+    collect(1, 2, 19000000, 100000);
     check_gaps(0);
     finish_test();
   end
