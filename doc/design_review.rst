@@ -278,3 +278,96 @@ before those units were written.
      - In WEAK_SEARCH the early grid sits exactly half a chip ahead of
        prompt, and the programmed spacing returns at PULL_IN.
      - ``rx_weak_grid`` (spacings 0, 5, 13 and 26) and ``top_weak_large``.
+
+Review of the receive-chain fixes
+---------------------------------
+
+The changes to the commit rule, the slew of the tracking code generator, the
+search's candidate, the loop's FLL scaling, power average and lock detectors,
+and the node-sync window were read the same way, from the specification text
+alone, after they were specified. The cases below came out of that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-23
+     - SF 12 at -18 dB chip SNR, handed over 156 Hz off. With the FLL term
+       shifted by the dump length and an FLL gain of 0x640, the FLL noise of
+       12-chip dumps moves the Doppler word by about 120 Hz rms per
+       interval, and only 54 of 300 modelled pull-ins reach TRACK.
+     - High
+     - The FLL is off at reset. Pull-in at SF 12 rests on the PLL and a lock
+       balance of 64 intervals, and software enables the FLL for strong
+       signals and in the settings for weak signals.
+     - ``top_chain_low_snr_small``, ``trk_pull_in_sf12`` and ``loop``.
+   * - DR-24
+     - LOCK_IN 15 with a 4-bit counter that must reach LOCK_IN + 1 never
+       declares lock.
+     - Medium
+     - The lock counter has 6 bits and counts four intervals for each unit
+       of LOCK_IN and LOCK_OUT, and the flip compares with greater or equal.
+     - ``loop`` (largest counts and commits that lower the fields).
+   * - DR-25
+     - The first dump after activation spans every chip since the last one
+       the loop used, about 15,000 after a search, and seeds the scaling
+       power and the first interval's errors on its own.
+     - Medium
+     - The first dump after each activation is discarded.
+     - ``loop`` and ``top_hard_reset_large``.
+   * - DR-26
+     - Software rewrites the whole configuration to repair upsets. Each
+       write of RING_BASE or RING_SIZE initializes its ring, so the record in
+       flight is dropped and software's read pointer goes stale.
+     - High
+     - A ring is initialized only by a write that changes its base or size,
+       or while the ring is halted or fails its parity check.
+     - ``top_scrub_large`` and ``top_seu_parity_small``.
+   * - DR-27
+     - The active CH_SF of a tracking channel is upset to 0. Symbol sync
+       gives no boundary, so the repair commit, which waits for one, never
+       applies.
+     - Medium
+     - Symbol sync clamps the SF to 12 .. 30,690.
+     - ``top_seu_sf_small``.
+   * - DR-28
+     - A core fault within 352 cycles of a weak-search handoff. The channel
+       searches again and the still pending slew lands inside the first
+       dwell.
+     - Low
+     - An abort of the channel cancels a pending slew.
+     - ``trk_chan``.
+   * - DR-29
+     - The handoff example of the tracking specification lands 13 chips
+       short once slews take effect 352 cycles after the request.
+     - Medium
+     - The example includes the delay.
+     - No test, text only.
+   * - DR-30
+     - A commit in TRACK gives the restart pulse in the cycle in which the
+       last symbol at the old rate arrives, and the back end did not say
+       whether that symbol is kept.
+     - Low
+     - The decoder discards a symbol that arrives with the restart pulse,
+       and the back-end specification says so.
+     - No test forces a symbol into the cycle of the restart pulse.
+   * - DR-31
+     - An accept count of 0 and a scan without a crossing leave the handoff
+       offset undefined.
+     - Low
+     - A pass without a crossing fails whatever the accept count.
+     - ``srch`` (accept count 0 without a crossing).
+   * - DR-32
+     - The FLL discriminator is unambiguous only within a quarter of the
+       dump rate, 750 Hz at 1,023-chip dumps, which equals the weak search's
+       largest handoff error.
+     - Medium
+     - None in the design. The weak search's handoff error stays below half
+       a bin (750 Hz at P = 128), and the tracking specification gives the
+       settings for weak signals with 1,023-chip dumps.
+     - ``top_weak_large`` (handoffs about 400 Hz off).
