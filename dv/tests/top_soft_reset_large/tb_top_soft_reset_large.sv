@@ -11,10 +11,13 @@ module tb_top_soft_reset_large;
     int waited;
     logic [31:0] data;
 
+    // The stimulus replays its symbols from the start once they run out, and
+    // the replayed frames are repeats to the scoreboard. At SF 12 a frame of 320
+    // symbols lasts about 102,500 cycles, so 140 frames outlast the watchdog.
     link[0] = gbm_link_new(16, TEST_TFVN, TEST_SCID, 1, 91, 0);
     link[1] = gbm_link_new(16, TEST_TFVN, TEST_SCID, 2, 92, 0);
-    gbm_link_frames(link[0], 80);
-    gbm_link_frames(link[1], 80);
+    gbm_link_frames(link[0], 140);
+    gbm_link_frames(link[1], 140);
     source[0] = make_source(link[0], 93, 3.0, 2000.0, 50.0, 12, 2);
     source[1] = make_source(link[1], 94, 3.0, -1500.0, 700.0, 12, 4);
     source_on[0] = 1'b1;
@@ -53,7 +56,7 @@ module tb_top_soft_reset_large;
     // release and reacquire, with a fresh scoreboard for channel 1
     apb.write(ch_reg(1, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE));
     link[1] = gbm_link_new(16, TEST_TFVN, TEST_SCID, 2, 92, 0);
-    gbm_link_frames(link[1], 80);
+    gbm_link_frames(link[1], 140);
     ring_link[RING_CH1] = link[1];
     collect(3, gbm_sb_matched(link[0]) + 2, 4000000);
     check_gaps(0);
