@@ -34,20 +34,24 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
   programmed Doppler centre word. The FFT engine is shared and runs 128 to
   16,384 points over four single-port SRAM banks.
 - N-segment code search with L = 256, N from 1 to 64 at run time, a
-  time-shared correlator, normalized threshold and verification on recurrence.
-- Shared loop processor: early-minus-late DLL with carrier aiding,
-  FLL-assisted Costas PLL and lock detectors. A channel sequencer acquires,
-  tracks and reacquires without software, with a limit on every waiting state.
+  time-shared correlator, normalized threshold, the largest crossing of each
+  scan as candidate, and verification on recurrence.
+- Shared loop processor: early-minus-late DLL with carrier aiding, Costas
+  PLL with an FLL term scaled by the dump length, errors normalized by an
+  averaged prompt power, and lock detectors that count the balance of passing
+  and failing intervals. A channel sequencer acquires, tracks and reacquires
+  without software, with a limit on every waiting state.
 - Weak-signal search in the large build, at SF 2,046 and up: a bank of 32
   partial matched filters at half-chip spacing, 32 zero-padded 128-point
   transforms per data bit on the shared FFT engine with a double-buffered
   memory, non-coherent accumulation with a Doppler-dependent address shift,
   and a threshold from the cells' mean and mean absolute deviation.
 - Symbol sync by transition histogram refined to one chip, 3-bit soft symbols,
-  a shared 64-state Viterbi decoder with node sync, and shared frame sync with
-  ASM polarity, AOS header and CRC-16 checks.
-- APB4 registers with shadowed rate registers and per-channel commit,
-  interrupts, per-channel soft reset, and an AXI4 write master with one frame
+  a shared 64-state Viterbi decoder with node sync over a programmable window,
+  and shared frame sync with ASM polarity, AOS header and CRC-16 checks.
+- APB4 registers with shadowed rate registers and per-channel commit (a
+  commit of unchanged words restarts nothing, so software can rewrite the
+  whole configuration at any time), interrupts, per-channel soft reset, and an AXI4 write master with one frame
   ring per channel and one ring for measurement records.
 - Return-link modulator: TX frame FIFO written over APB, idle frames, ASM,
   the CCSDS convolutional encoder, Gold spreading with its own code NCO and
@@ -83,7 +87,8 @@ make lint           # lint of both builds
 make elab           # synthesis elaboration check of both builds
 make test           # every test in dv/tests/ on its fixed seed, JOBS at once
 make mutants        # the deliberate faults of dv/mutants/mutants.tsv
-.ci/run             # lint, elab, test and mutants, as CI runs them
+make test-verilator # the tests that must also pass in the second simulator
+.ci/run             # lint, elab, test, test-verilator and mutants, as CI runs them
 ```
 
 Longer runs, outside CI:
@@ -98,6 +103,9 @@ make target-weak    # weak-search detection and false alarms against alpha, and 
 make tx-long        # the return link's long steer and a whole frame at SF 30,690
 make seu-seeds      # the upset tests at more injection seeds
 make seu-quiet      # both channels, measurements and the return link without upsets
+make target-chain-low-snr  # reset to frames in memory at SF 12 and -18 dB chip SNR, several stimulus seeds
+make target-symsync # symbol sync lock time and edge error from -18 to +3 dB chip SNR
+make srch-theta     # the search's noise-alone R^ and threshold at each N, on the model
 ```
 
 `make test` prints one line per test and a summary. A test listed as
@@ -114,34 +122,77 @@ Figures measured on this tree. Targets are the requirements' figures.
 | Detection | Pd ≥ 85 % over 400 trials at SF 12, N = 32, −18 dB chip SNR after frequency lock | Pd 400/400 = 1.000 | `make target-pd` |
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
-| Search multipliers | ≤ 80 at N = 32 | 11 multipliers and 32 sign multipliers, 43 in all, the same at every N | `make srch-mults` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,711,017 µm² / 1,842,283 µm² = 1.472, with the weak-signal search in the large build | `make synth` |
-| Clock | 81.92 MHz at the slow and fast corners | slow corner only: met with 0.37 ns (small) and 0.18 ns (large) to spare by the synthesis estimate of the layout; no layout run, no fast corner | `make synth` |
+| Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,580,813 µm² / 1,742,503 µm² = 1.481, with the weak-signal search in the large build | `make synth` |
+| Clock | 81.92 MHz at the slow and fast corners | slow corner only: met with 0.07 ns (small) and 0.001 ns (large) to spare by the synthesis estimate of the layout; no layout run, no fast corner | `make synth` |
 
-Other figures, for which the requirements set no target:
+### Area by unit
+
+Synthesis keeps every module, so each cell of the netlist carries the path of
+its instance and `make synth` splits the area by unit. Standard-cell areas
+are in µm² at the slow corner, with the SRAM macros apart. "Core" is the
+logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
+the top level. Channel 1's units exist in the large build only and are about
+the size of channel 0's.
+
+| Unit | Instance | Small | Large | Macros, small | Macros, large |
+|---|---|---:|---:|---:|---:|
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 131,490 | 130,164 and 130,608 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 25,220 | 24,544 and 24,846 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 100,121 | 100,271 and 100,002 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 55,744 | 54,599 and 54,753 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 12,112 | 12,658 and 12,718 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,310 | 1,393 and 1,272 | | |
+| Loop | `u_loop` | 200,425 | 270,970 |  |  |
+| FFT engine | `u_fft` | 172,900 | 175,410 | 1,966,534 | 1,966,534 |
+| Frequency acquisition | `u_freq_acq` | 118,060 | 118,632 |  |  |
+| Code search | `u_code_search` | 304,379 | 305,834 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` |  | 220,803 |  | 257,608 |
+| Decoder | `u_viterbi` | 104,442 | 157,459 | 93,180 | 150,102 |
+| Frame sync | `u_frame_sync` | 25,130 | 48,198 | 79,720 | 140,183 |
+| DMA | `u_dma` | 183,392 | 200,459 |  |  |
+| Registers | `u_regs` | 149,774 | 275,504 |  |  |
+| Interrupts | `u_irq` | 1,156 | 1,754 |  |  |
+| Measurement latch | `u_meas` | 55,891 | 76,109 |  |  |
+| Return link | `u_tx_mod` | 49,791 | 49,834 | 79,720 | 79,720 |
+| Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
+| Core | `u_core` | 16,690 | 26,964 | | |
+| Other | top level | 33,281 | 4,859 | | |
+| Total | | 1,742,503 | 2,580,813 | 2,320,133 | 2,695,126 |
+
+The code search shares one 27 × 8 multiplier over ten steps per chip for its
+threshold products, and the register block forms one write merge and parity
+for the addressed word instead of one per word. Both work in the time the
+chip and APB rates leave. Against the same table synthesized before the
+change, the two units shrank by about 116,000 µm² in the large build and
+97,000 µm² in the small one. The savings looked at and not made are listed,
+with their estimates, in `dv/known_issues.txt`.
+
+### Other figures
+
+The requirements set no target for these.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Weak-signal search area | 478,775 µm², its 4,096 × 16 accumulator macro included | `make synth` |
-| Upset protection area | 115,370 µm² (2.13 %) in the large build and 92,848 µm² (2.23 %) in the small build, by class in the area table; every register copy and state check is present in both netlists | `make synth` |
+| Upset protection area | 100,435 µm² (3.89 % of the standard cells) in the large build and 85,434 µm² (4.90 %) in the small build, by class in the area table; every register copy and state check is present in both netlists | `make synth` |
+| Symbol sync at SF 12 | lock after 64 symbols at every level; edge exact in 200 of 200 restarts at +3, −10 and −15 dB chip SNR, and in 189 of 200 at −18 dB (192 within one chip, worst 5 chips) | `make target-symsync` |
+| Symbol sync at SF 2,046 | lock after 255 to 256 symbols; edge exact in 16 of 16 restarts at +3, −10, −15 and −18 dB | `make target-symsync` |
+| Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification | `make srch-theta` |
+| Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
+| Pull-in at SF 2,046, −35 dB, settings for weak signals | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 26.7 ms and 56.0 ms after PULL_IN, TRACK after 50.7 ms and 64.0 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
+| Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.2 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
 | Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak search at the top level | −35 dB chip SNR: at an early-late spacing of 13 sixteenths of a chip handed over, TRACK and two frames in memory; at spacing 3 handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak-search area | 220,803 µm² of standard cells and its 257,608 µm² accumulator macro | `make synth` |
 
-The small build's standard-cell area grew from 1,497,599 µm² with the return
-link, the measurement latch and the upset protection, which both builds carry.
-The weak-signal search is in the large build only. The top-level runs of the
-weak search inside `make target-weak` at spacings of 13 and 26 sixteenths of a
-chip did not reach TRACK within their limits, and the run at spacing 3 passed.
-
-In CI, `make test` runs every test in `dv/tests` (73 tests and the NumPy check
-of the model's FFT). Three tests fail and are listed as failing in
-`dv/known_issues.txt`: `top_regs_large` (a verified sidelobe of the code
-search at high chip SNR), `top_hard_reset_large` (carrier lock lost after the
-hard reset, not traced) and `top_weak_large` (no frame of the weak channel
-within the run). `make mutants` runs the 46 faults of the mutant table: 41 are
-killed by their tests, three are proved equivalent (`make mutant-proofs`) and
-two are waived with their reasons in `dv/mutants/waivers.txt`. `target_fll` and
-`target_pd` are reduced forms of the target runs with three trials each. The
-Verilator builds of the tests were not all rerun on this tree; the upset,
-weak-search, measurement and return-link tests that were built in Verilator
-5.052 passed there.
+In CI, `make test` runs every test in `dv/tests` (83 tests and the NumPy check
+of the model's FFT), and `make test-verilator` builds `dma_model` in Verilator
+5.052 and runs it there as well. No test is listed as failing in
+`dv/known_issues.txt`. `make mutants` runs the 45 faults of the mutant table:
+41 are killed by their tests, three are proved equivalent (`make
+mutant-proofs`) and one is waived with its reason in `dv/mutants/waivers.txt`.
+`target_fll` and `target_pd` are reduced forms of the target runs with three
+trials each. The other tests were not all rebuilt in Verilator on this tree.
+The layout, the fast corner, coverage and the formal proofs are not set up
+(see `dv/known_issues.txt`).
