@@ -371,3 +371,11 @@ alone, after they were specified. The cases below came out of that reading.
        a bin (750 Hz at P = 128), and the tracking specification gives the
        settings for weak signals with 1,023-chip dumps.
      - ``top_weak_large`` (handoffs about 400 Hz off).
+   * - DR-33
+     - The scaling power is seeded at the first interval after the channel
+       becomes active, but neither the activation nor the abort list
+       cleared it or armed the first interval again.
+     - Low
+     - Both lists now name the scaling power and the first interval.
+     - ``loop`` (reactivations with POWER_AVG 3 and 7, compared with the
+       model bit for bit); no case aborts a channel with POWER_AVG above 0.

@@ -712,7 +712,8 @@ Activation and aiding outside tracking
 A channel is active while ``seq_state`` is PULL_IN or TRACK and its abort is
 low. When it becomes active the loop loads ``F = ddc_doppler_fcw << 16`` from
 that cycle, clears the interval sums, the dump count and the lock detectors,
-and forgets the previous prompt. Dumps are taken from the cycle after the
+forgets the previous prompt, and arms the first interval again, so that its
+``SP`` sets the scaling power ``A`` afresh. Dumps are taken from the cycle after the
 channel becomes active, and a dump at any other time is ignored. The first
 dump taken is discarded (see "Per dump"), and the discard is armed again
 every time the channel becomes active, after an abort too.
@@ -730,7 +731,8 @@ Abort
 
 When ``seq_abort[c]`` rises, a job of channel ``c`` in progress is cut off
 with no write, a waiting dump is dropped, and the channel's context (``F``,
-sums, counters, lock bits, previous prompt, last aiding word) is cleared.
+sums, counters, lock bits, previous prompt, scaling power, last aiding word)
+is cleared.
 ``loop_abort_ack[c]`` follows ``seq_abort[c]`` one cycle later in both
 directions. The other channel is not disturbed.
 
