@@ -128,6 +128,9 @@ Offset    Name                 Access Reset      Contents
 0x00C     ``CODE_FCW``         RW     0x09973333 Nominal code rate word
 0x010     ``IRQ_STATUS``       W1C    0x00000000 Interrupt status, bits [23:0]
 0x014     ``IRQ_ENABLE``       RW     0x00000000 Interrupt enable, bits [23:0]
+0x018     ``CH_ENABLE``        RW     0x00000000 Bit c is ``CH_CTRL.ENABLE`` of
+                                                 channel c
+0x01C     ``VERSION``          RO     0x00000009 [15:8] major, [7:0] minor
 0x020     ``DMA_CTRL``         RW     0x00000000 [0] ENABLE, [1] STOP
 0x024     ``DMA_STATUS``       RO     --         [0] IDLE, [6:4] HALT, [10:8] RANGE,
                                                  [14:12] PARITY, one bit a ring
@@ -172,6 +175,14 @@ Offset    Name                 Access Reset      Contents
 and the revision (1) in bits [15:8]. It reads 0x00000112 in the large build and
 0x00000101 in the small build.
 
+``CH_ENABLE`` is a second view of the ``ENABLE`` bits of every channel's
+``CH_CTRL``, so one write starts or stops several channels in the same cycle.
+A write changes only ``ENABLE`` in each ``CH_CTRL`` word (and its parity bit)
+and leaves the other bits of the word as they are. Bit 1 exists in the large
+build only and reads zero in the small build. A read returns the stored
+``ENABLE`` bits. ``VERSION`` gives the release of the design, major number in
+bits [15:8] and minor number in bits [7:0].
+
 A write of 1 to ``MEAS_TRIG`` bit 0 (with strobe 0 set) sends one register
 trigger to the measurement latch, in the cycle after the access.
 
@@ -215,7 +226,8 @@ Offset Name               Access Reset      Mask       Notes
 0x30   ``CH_AGC``         RW     0x01000008 0x0FFF0F3F AGC settings
 0x34   ``CH_TRK``         RW sh  0x0000000D 0x03FF001F Correlator spacing, dump
 0x38   ``CH_LIMITS``      RW     0x10104010 0xFFFFFFFF Sequencer limits
-0x3C   ``CH_FRAME``       RW sh  0x00320400 0x03F777FF Frame length, tolerances
+0x3C   ``CH_FRAME``       RW sh  0x20320400 0x3FF777FF Frame length, tolerances,
+                                                       node window, resync
 0x40   ``CH_AOS``         RW sh  0x00000001 0x0001FF03 AOS header check
 0x44   ``CH_DOPPLER``     RO     --         --         Doppler word
 0x48   ``CH_CODE_RATE``   RO     --         --         Code rate word
@@ -229,6 +241,9 @@ Offset Name               Access Reset      Mask       Notes
 0x6C   ``CNT_DROP_SLOT``  RO     0x00000000 --         Frames dropped, no slot
 0x70   ``CNT_DROP_LOCK``  RO     0x00000000 --         Frames dropped on lock loss
 0x74   ``CNT_DROP_FAIL``  RO     0x00000000 --         Failed frames dropped
+0x90   ``CNT_RESYNC``     RO     0x00000000 --         Symbol edge searches
+                                                       restarted without frame
+                                                       lock
 0x5C   ``CH_WEAK_RESULT`` RO     --         --         Last weak-search result
 0x78   ``CH_WEAK0``       RW sh  0x05002080 0xFFFFFFFF [7:0] PARTS (P),
                                                        [15:8] BITS (Q),
@@ -260,6 +275,16 @@ FREQ_ACQ or WEAK_SEARCH, so a write takes effect at the next attempt and
 never moves the word of an attempt in progress. ``CH_CTRL`` bit 3 reads zero. The
 small build stores ``ACQ_SEL`` and ``WEAK_FALLBACK`` as written, but it has no
 weak search, so software must not select it there.
+
+``CH_FRAME`` bits 29:26 hold ``RESYNC``, the limit of the symbol-sync
+recovery. While symbol sync is locked and frame sync is not, the channel
+counts frame periods of 2·(8L + 32) coded symbols, where L is the frame length
+in bytes as frame sync clamps it. When ``RESYNC`` periods pass without frame
+lock, symbol sync drops its edge and searches again, node sync and frame sync
+restart with it, and ``CNT_RESYNC`` counts the event. The count of periods
+starts again at the next symbol lock, and ``RESYNC`` = 0 turns the recovery
+off. The reset value of 8 gives frame sync room for a node-sync slip and
+several markers before the edge is doubted.
 
 The counters and ring drop counters are 32 bits wide and wrap. They are
 cleared only by a hard reset, so they survive a channel soft reset.
@@ -577,6 +602,10 @@ interrupt bit in one cycle
 A counter read and a counter event in       The read returns the count before the
 the access cycle                            event.
 A write to a read-only register or counter  Ignored, the hardware update goes on.
+A ``CH_ENABLE`` write that sets the enable  Both channels leave IDLE in the same
+of both channels                            cycle and request the FFT engine in
+                                            the same cycle, with channel 0 first
+                                            after reset.
 A shadow write and a commit copy in one     The copy takes the old shadow value.
 cycle
 A ``COMMIT`` write and a commit copy in     The flag stays set and a second copy

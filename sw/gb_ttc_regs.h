@@ -13,6 +13,8 @@ extern "C" {
 #define GB_TTC_CODE_FCW          0x00Cu
 #define GB_TTC_IRQ_STATUS        0x010u
 #define GB_TTC_IRQ_ENABLE        0x014u
+#define GB_TTC_CH_ENABLE         0x018u
+#define GB_TTC_VERSION           0x01Cu
 #define GB_TTC_DMA_CTRL          0x020u
 #define GB_TTC_DMA_STATUS        0x024u
 
@@ -20,6 +22,11 @@ extern "C" {
 #define GB_TTC_IF_FCW_RST        0x4A800000u
 #define GB_TTC_CODE_FCW_RST      0x09973333u
 #define GB_TTC_IRQ_ENABLE_MASK   0x00FFFFFFu
+
+/* VERSION fields */
+#define GB_TTC_VERSION_MINOR_LSB 0
+#define GB_TTC_VERSION_MAJOR_LSB 8
+#define GB_TTC_VERSION_VALUE     0x00000009u
 
 /* BUILD fields */
 #define GB_TTC_BUILD_NCH_LSB     0
@@ -108,6 +115,7 @@ extern "C" {
 #define GB_TTC_CH_CNT_DROP_SLOT  0x6Cu
 #define GB_TTC_CH_CNT_DROP_LOCK  0x70u
 #define GB_TTC_CH_CNT_DROP_FAIL  0x74u
+#define GB_TTC_CH_CNT_RESYNC     0x90u
 
 /* CH_CTRL fields */
 #define GB_TTC_CH_CTRL_ENABLE          (1u << 0)
@@ -203,13 +211,14 @@ extern "C" {
 #define GB_TTC_TRK_SPACING_LSB   0
 #define GB_TTC_TRK_DUMP_LEN_LSB  16
 
-#define GB_TTC_CH_FRAME_MASK     0x03F777FFu
-#define GB_TTC_CH_FRAME_RST      0x00320400u
+#define GB_TTC_CH_FRAME_MASK     0x3FF777FFu
+#define GB_TTC_CH_FRAME_RST      0x20320400u
 #define GB_TTC_FRAME_LEN_LSB     0
 #define GB_TTC_FRAME_SEARCH_TOL_LSB 12
 #define GB_TTC_FRAME_CHECK_TOL_LSB 16
 #define GB_TTC_FRAME_FLYWHEEL_LSB 20
 #define GB_TTC_FRAME_NODE_WINDOW_LSB 24
+#define GB_TTC_FRAME_RESYNC_LSB  26
 
 #define GB_TTC_CH_AOS_MASK       0x0001FF03u
 #define GB_TTC_CH_AOS_RST        0x00000001u

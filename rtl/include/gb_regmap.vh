@@ -10,12 +10,18 @@ localparam REG_IF_FCW = 12'h008;
 localparam REG_CODE_FCW = 12'h00C;
 localparam REG_IRQ_STATUS = 12'h010;
 localparam REG_IRQ_ENABLE = 12'h014;
+localparam REG_CH_ENABLE = 12'h018;
+localparam REG_VERSION = 12'h01C;
 localparam REG_DMA_CTRL = 12'h020;
 localparam REG_DMA_STATUS = 12'h024;
 
 localparam REG_ID_VALUE = 32'h4742_5454;
 localparam REG_IF_FCW_RST = 32'h4A80_0000;
 localparam REG_CODE_FCW_RST = 32'h0997_3333;
+localparam VERSION_MINOR_LSB = 0;
+localparam VERSION_MAJOR_LSB = 8;
+localparam VERSION_FIELD_W = 8;
+localparam REG_VERSION_VALUE = 32'h0000_0009;
 
 // DMA rings: frames of channel 0 and 1, then measurement records
 localparam REG_RING_BASE0 = 12'h040;
@@ -83,6 +89,7 @@ localparam REG_CH_CNT_HDR_FAIL = 8'h68;
 localparam REG_CH_CNT_DROP_SLOT = 8'h6C;
 localparam REG_CH_CNT_DROP_LOCK = 8'h70;
 localparam REG_CH_CNT_DROP_FAIL = 8'h74;
+localparam REG_CH_CNT_RESYNC = 8'h90;
 
 // CH_CTRL fields
 localparam CH_CTRL_ENABLE = 0;
@@ -207,8 +214,8 @@ localparam LIMIT_SEARCHES_LSB = 16;
 localparam LIMIT_WEAK_LSB = 24;
 localparam LIMIT_W = 8;
 
-localparam REG_CH_FRAME_MASK = 32'h03F7_77FF;
-localparam REG_CH_FRAME_RST = 32'h0032_0400;
+localparam REG_CH_FRAME_MASK = 32'h3FF7_77FF;
+localparam REG_CH_FRAME_RST = 32'h2032_0400;
 localparam FRAME_LEN_LSB = 0;
 localparam FRAME_SEARCH_TOL_LSB = 12;
 localparam FRAME_CHECK_TOL_LSB = 16;
@@ -217,6 +224,8 @@ localparam FRAME_FLYWHEEL_LSB = 20;
 localparam FRAME_FLYWHEEL_W = 4;
 localparam FRAME_NODE_WINDOW_LSB = 24;
 localparam FRAME_NODE_WINDOW_W = 2;
+localparam FRAME_RESYNC_LSB = 26;
+localparam FRAME_RESYNC_W = 4;
 
 localparam REG_CH_AOS_MASK = 32'h0001_FF03;
 localparam REG_CH_AOS_RST = 32'h0000_0001;
