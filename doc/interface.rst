@@ -277,14 +277,17 @@ small build stores ``ACQ_SEL`` and ``WEAK_FALLBACK`` as written, but it has no
 weak search, so software must not select it there.
 
 ``CH_FRAME`` bits 29:26 hold ``RESYNC``, the limit of the symbol-sync
-recovery. While symbol sync is locked and frame sync is not, the channel
-counts frame periods of 2·(8L + 32) coded symbols, where L is the frame length
-in bytes as frame sync clamps it. When ``RESYNC`` periods pass without frame
-lock, symbol sync drops its edge and searches again, node sync and frame sync
-restart with it, and ``CNT_RESYNC`` counts the event. The count of periods
-starts again at the next symbol lock, and ``RESYNC`` = 0 turns the recovery
-off. The reset value of 8 gives frame sync room for a node-sync slip and
-several markers before the edge is doubted.
+recovery. While the channel is in TRACK with symbol sync locked and frame sync
+not locked, the channel counts frame periods of 2·(8L + 32) coded symbols,
+where L is the frame length in bytes as frame sync clamps it. When ``RESYNC``
+periods pass without frame lock, symbol sync drops its edge and searches
+again, node sync and frame sync restart with it, and ``CNT_RESYNC`` counts the
+event. The count of periods starts again at the next symbol lock and after
+every frame lock, and ``RESYNC`` = 0 turns the recovery off. Symbols of
+PULL_IN are not counted, because frame sync runs only in TRACK. The reset
+value of 8 gives frame sync room for a node-sync slip and several markers
+before the edge is doubted. The tracking specification gives the rule cycle
+by cycle.
 
 The counters and ring drop counters are 32 bits wide and wrap. They are
 cleared only by a hard reset, so they survive a channel soft reset.

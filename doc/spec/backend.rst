@@ -139,8 +139,8 @@ shorten the window only for a strong signal.
 Restart
 ~~~~~~~
 
-A rate commit (``reg_commit_apply[c]``) or an abort (``seq_abort[c]``)
-restarts channel ``c``. Its queued symbols, half-formed pair, metrics,
+A rate commit (``reg_commit_apply[c]``), a symbol-sync recovery
+(``sym_resync[c]``) or an abort (``seq_abort[c]``) restarts channel ``c``. Its queued symbols, half-formed pair, metrics,
 growth sum, window and step counters, pending traceback and undelivered
 decoded bits are all discarded, ``vit_node_lock[c]`` is cleared and the
 pairing returns to the first symbol that arrives afterwards. A step or
@@ -157,6 +157,13 @@ A commit in TRACK waits for the symbol boundary in cycle B and applies in B+1,
 and the last symbol at the old rate, which ended at that boundary, arrives on
 ``sym_valid`` in B+1 as well. That symbol is therefore always dropped and
 never becomes the first symbol of a new pair.
+
+``sym_resync[c]`` comes one cycle after the ``sym_valid`` of the last symbol
+that symbol sync counted before it gave up its edge (see Recovery without
+frame lock in the tracking specification). That symbol is already queued and
+is discarded with the rest, and no symbol of the channel can arrive in the
+cycle of the pulse. The next symbols come only after the new edge search
+locks, and the first of them is taken as G1.
 
 Output
 ~~~~~~
@@ -319,8 +326,10 @@ with a bad header. In the same cycle the frame's outcome is decided:
 
 A frame in progress that is cut short raises ``fsy_evt_drop_lock`` and frees
 its slot, if it had one. That happens when ``seq_track[c]`` is low, when
-``seq_abort[c]`` is high, and at a rate commit that restarts the sync chain (``reg_commit_apply[c]``). In each case the channel's
-sync context returns to SEARCH with nothing shifted in. While
+``seq_abort[c]`` is high, at a rate commit that restarts the sync chain
+(``reg_commit_apply[c]``) and at a symbol-sync recovery
+(``sym_resync[c]``). In each case the channel's sync context returns to
+SEARCH with nothing shifted in. While
 ``seq_track[c]`` is low or ``seq_abort[c]`` is high the channel's bits are
 taken and ignored. An abort is acknowledged on ``fsy_abort_ack[c]`` the cycle
 after it is seen, and held until ``seq_abort[c]`` falls. Frames that are

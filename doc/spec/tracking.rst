@@ -68,6 +68,22 @@ Ports
      - out
      - 1
      - symbol timing found to one chip
+   * - ``reg_frame_len``
+     - in
+     - 11
+     - ``CH_FRAME.LEN`` of the active word, frame length in bytes
+   * - ``reg_resync``
+     - in
+     - 4
+     - ``CH_FRAME.RESYNC`` of the active word, limit of the recovery
+   * - ``fsy_lock``
+     - in
+     - 1
+     - frame lock of the channel, from frame sync
+   * - ``sym_resync``
+     - out
+     - 1
+     - one-cycle pulse, the edge is dropped and the search runs again
 
 Only ``trk_desp_i`` is used. The Costas loop puts the data on the I arm, so
 the Q chips carry noise only.
@@ -90,7 +106,7 @@ position 0, as the later levels wait for theirs. The carrier phase at the handof
 arbitrary, so until the carrier loop locks the data can sit on the Q arm, and
 a histogram of I-arm noise passes the ``H/8`` test as easily as one of true
 transitions. At SF 12 and 3 dB chip SNR such a search picked an edge six chips
-off, and the search never runs again in TRACK.
+off, and only the recovery described below would have searched again.
 
 Each accepted chip gets a position ``p`` from 0 to SF-1. The first chip after
 a restart has position 0, and positions then count up and wrap from SF-1 to
@@ -204,6 +220,93 @@ A soft symbol is sent on ``sym_valid`` only for a symbol that began after
 ``sym_lock`` was set. The flag is taken at each boundary from ``sym_lock``
 before step 3, so a symbol that began before the final level ended is never
 sent. ``A`` runs from the restart on, so it has settled by the time of lock.
+
+Recovery without frame lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The edge search stops at lock, and at low SNR it can stop on a wrong edge. At
+SF 12 and -18 dB chip SNR about 5 % of searches end up to 6 chips off. Each
+soft symbol then mixes two channel symbols, the decoder gets little but noise,
+and frame sync never locks. So symbol sync doubts its edge when the channel
+has tracked for a while without frame lock, and searches again.
+
+We count the soft symbols sent on ``sym_valid`` in TRACK, in periods of one
+frame with its marker. With ``L`` the frame length ``reg_frame_len`` clamped
+to 8 .. 1,024, as frame sync clamps it, a period is
+
+``P = 2 * (8L + 32) = 16L + 64`` coded symbols,
+
+from 192 at ``L = 8`` to 16,448 at ``L = 1,024`` (the reset value). The
+limit ``R`` is ``reg_resync`` (``CH_FRAME.RESYNC``, reset 8), and ``R = 0``
+turns the recovery off. Two counters hold the count, the symbols ``s`` of the
+current period and the periods ``n`` already complete, both 0 after a hard
+reset. In every cycle:
+
+#. The count is held at ``s = n = 0`` in a cycle in which any of these is
+   true: ``R = 0``, ``seq_state`` is not TRACK, ``sym_lock`` is low,
+   ``fsy_lock`` is high, a restart of symbol sync is active (``reg_srst``,
+   ``reg_commit_apply``), or ``sym_resync`` is high.
+#. Otherwise a cycle with ``sym_valid`` high counts one symbol. If
+   ``s = P - 1`` a period ends and ``s`` returns to 0, else ``s`` is
+   incremented. If a period ends with ``n = R - 1``, ``n`` returns to 0 and
+   ``sym_resync`` is high in the next cycle, else a period end increments
+   ``n``.
+
+So ``sym_resync`` follows the ``R * P``-th symbol of an unbroken run of
+counted symbols, one cycle after that symbol's ``sym_valid`` and three cycles
+after the chip that ended it. At the reset values that is 131,584 symbols,
+0.51 s at SF 12. The tests ``s >= P - 1`` and ``n >= R - 1`` are made as "at
+or past the limit", so an upset of the active ``CH_FRAME`` word that lowers
+``L`` or ``R`` without a commit ends the period at the next symbol instead of
+letting the counters run on.
+
+In the cycle of ``sym_resync`` symbol sync drops its edge exactly as the
+PULL_IN hold does (see Restart and chip position). The edge returns to 0, the
+level, the histogram and ``sym_lock`` are cleared, and the symbol in progress
+is not sent. The chip position, the symbol sum, the mean magnitude ``A`` and
+the boundaries go on, and the new level 0 waits for position 0. Chips are at
+least four cycles apart, so no chip arrives in the cycle of the pulse, and the
+first chip after it already meets the new search. In a chip-level model the
+recovery is one hold applied after the chip that ended the ``R * P``-th
+counted symbol and before the next chip.
+
+``sym_resync`` also restarts the channel's context in the Viterbi decoder and
+in frame sync, in the same cycle and with the same effect as a rate commit
+(see Restart in the decoder specification). The symbol sent in the cycle
+before the pulse is already queued in the decoder and is discarded with the
+rest. The register block counts the pulse in ``CNT_RESYNC``.
+
+``sym_lock`` is low from the cycle after the pulse, so the count stays at 0
+until the new search locks, and ``R`` full periods run again from that lock.
+A search that finds a wrong edge again is dropped again. The time from a
+wrong-edge lock to the restarted search is therefore ``R * P`` symbols plus
+the part of a symbol until the first counted boundary, and the new search
+takes what a search takes after the PULL_IN hold, at least ``H`` symbols.
+
+Other events meet the recovery as follows.
+
+* A rate commit restarts symbol sync and holds the count in the cycle of
+  ``reg_commit_apply``. A commit in TRACK applies in the cycle of a
+  ``sym_valid`` (see the decoder's restart rules), so a commit that meets the
+  ``R * P``-th symbol wins and no pulse follows. A restart in the cycle of
+  ``sym_resync`` does not withdraw the pulse. It is sent and counted, and both
+  restarts act together.
+* Nothing is counted in PULL_IN, where frame sync does not run, so the
+  edge-search hold of PULL_IN never meets the recovery. Counting starts with
+  the first symbol sent in TRACK, whether ``sym_lock`` was set in PULL_IN or
+  in TRACK.
+* Frame lock holds the count at 0. After frame sync loses lock, ``R`` full
+  periods run again before the edge is doubted.
+* A loss of lock in TRACK takes the channel out of TRACK, which holds the
+  count and restarts symbol sync. A pulse due from the last cycle in TRACK is
+  still sent.
+* The channel clear of a soft reset restarts symbol sync and holds the
+  count, and no pulse follows it. ``CNT_RESYNC`` keeps its value through a
+  soft reset, like the other ``CNT_*`` counters. A hard reset clears the
+  counters, the pulse and ``CNT_RESYNC``.
+* ``RESYNC`` is part of the rate register ``CH_FRAME``, so a new limit takes
+  effect at a commit, and since that commit changes the frame word it also
+  restarts the sync chain and the count.
 
 Loop processor
 --------------
@@ -1065,10 +1168,39 @@ state ``u_seq.state_q`` (IDLE to HOLDOFF, codes 0 to 6) and the abort
 handshake ``u_seq.hs_q`` (idle, raise and fall, codes 0 to 2). In the cycle
 either holds another value, ``seq_illegal`` is high for that one cycle and
 the next edge puts the state to IDLE and starts the abort handshake, because
-any shared unit may still hold a job of the channel. If ``core_abort_ack``
-is already high, the acknowledged abort has cleared the channel, so the
-sequencer only waits for it to fall. The counts and the frequency lock
-status are cleared as on leaving a job. From IDLE the channel then
+any shared unit may still hold a job of the channel. The counts and the
+frequency lock status are cleared as on leaving a job.
+
+The route always ends with a complete handshake whose ``seq_abort`` rises
+after the illegal value, because the tracking channel cancels a pending slew
+only in the first cycle of an abort. A handoff slew is sent in the first
+cycle of its own abort and survives it, so an abort that was already running
+would leave it to move the code NCO after the recovery has begun. The handshake register therefore
+goes as follows at the edge after the illegal value:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - in the cycle of the illegal value
+     - handshake
+   * - ``core_abort_ack`` high
+     - FALL, and a second handshake is due
+   * - ``core_abort_ack`` low, ``seq_abort`` high
+     - RAISE is kept, and a second handshake is due
+   * - ``core_abort_ack`` and ``seq_abort`` low
+     - RAISE, so ``seq_abort`` rises at this edge
+
+A due handshake starts when FALL sees ``core_abort_ack`` low. Instead of
+going to idle the register goes to RAISE, so ``seq_abort`` rises in the
+next cycle after at least one cycle low, and the second handshake runs as
+any other. The flag that marks it due (``u_seq.rerun_q``) is set by the
+first two rows, cleared by the third, cleared when the second handshake
+starts and cleared by a hard reset. Another illegal value while one is due
+adds no third handshake. The channel clear waits for the second handshake as
+well before ``seq_srst_ack`` rises. The flag has no illegal value. An upset
+of it adds a handshake or drops the second one, and the channel reaches IDLE
+and reacquires either way. From IDLE the channel then
 reacquires by itself through FREQ_ACQ, with the centre set, and needs no
 software. The core counts the pulse in ``SEU_ILLEGAL`` (bit ``SEQ0`` or
 ``SEQ1``). The state can still be flipped to another legal value, and then
