@@ -122,6 +122,7 @@ module gb_chan_seq #(
 
   reg [STATE_W-1:0] state_q;
   reg [HS_W-1:0] hs_q;
+  reg rerun_q;
   reg clear_q;
   reg [TIMER_W-1:0] timer_q;
   reg [COUNT_W-1:0] update_count_q;
@@ -364,6 +365,7 @@ module gb_chan_seq #(
     if (!rst_n) begin
       state_q <= GB_SEQ_IDLE;
       hs_q <= HS_IDLE;
+      rerun_q <= 1'b0;
       clear_q <= 1'b0;
       timer_q <= {TIMER_W{1'b0}};
       update_count_q <= {COUNT_W{1'b0}};
@@ -373,11 +375,17 @@ module gb_chan_seq #(
       freq_lock_q <= 1'b0;
       search_fail_q <= 1'b0;
     end else if (seq_bad) begin
-      // Back to IDLE through the abort. An acknowledge that is already high
-      // belongs to an abort that has cleared the channel, so it is only
-      // waited out.
+      // Back to IDLE through an abort that rises after the illegal value,
+      // because only the first cycle of an abort cancels a pending slew. A
+      // handshake already under way is finished first and then run again.
       state_q <= GB_SEQ_IDLE;
-      hs_q <= core_abort_ack ? HS_FALL : HS_RAISE;
+      if (core_abort_ack) begin
+        hs_q <= HS_FALL;
+        rerun_q <= 1'b1;
+      end else begin
+        hs_q <= HS_RAISE;
+        rerun_q <= (hs_q == HS_RAISE);
+      end
       timer_q <= {TIMER_W{1'b0}};
       update_count_q <= {COUNT_W{1'b0}};
       bound_count_q <= {LOCK_COUNT_W{1'b0}};
@@ -398,14 +406,24 @@ module gb_chan_seq #(
       end else begin
         case (hs_q)
           HS_RAISE: if (core_abort_ack) hs_q <= HS_FALL;
-          HS_FALL:  if (!core_abort_ack) hs_q <= HS_IDLE;
+          HS_FALL: begin
+            if (!core_abort_ack) begin
+              hs_q <= rerun_q ? HS_RAISE : HS_IDLE;
+              rerun_q <= 1'b0;
+            end
+          end
           default:  if (!reg_srst) clear_q <= 1'b0;
         endcase
       end
     end else begin
       case (hs_q)
         HS_RAISE: if (core_abort_ack) hs_q <= HS_FALL;
-        HS_FALL:  if (!core_abort_ack) hs_q <= HS_IDLE;
+        HS_FALL: begin
+          if (!core_abort_ack) begin
+            hs_q <= rerun_q ? HS_RAISE : HS_IDLE;
+            rerun_q <= 1'b0;
+          end
+        end
         default:  if (take && leave_job) hs_q <= HS_RAISE;
       endcase
 

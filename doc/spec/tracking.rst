@@ -1217,4 +1217,7 @@ abort is already on its way.
 
 The test ``chan_seq`` writes an illegal value into each register for one
 cycle from the testbench and sends a fault in each job-holding state, and
-``rx_upset`` does the same for the state at the channel's ports.
+``rx_upset`` does the same for the state at the channel's ports. ``chan_seq``
+also writes illegal values in every phase of a handoff's abort, with the
+handoff slew pending in a model of the tracking channel, and requires one new
+abort rise after each and no slew taking effect after the recovery.

@@ -101,6 +101,27 @@ module gb_chan_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_illegal |=> seq_state == IDLE && !seq_illegal)
   else $error("illegal value not returned to IDLE");
 
+  // After an illegal value the channel stays in IDLE until an abort has
+  // risen after it, because only the first cycle of an abort cancels a
+  // pending slew.
+  logic abort_owed;
+  logic abort_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_owed   <= 1'b0;
+      abort_before <= 1'b0;
+    end else begin
+      abort_before <= seq_abort;
+      if (seq_illegal) abort_owed <= 1'b1;
+      else if (seq_abort && !abort_before) abort_owed <= 1'b0;
+    end
+  end
+
+  a_illegal_fresh_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_owed |-> seq_state == IDLE && !seq_srst_ack)
+  else $error("channel left IDLE after an illegal value without a new abort");
+
   // a lost job restarts the channel through the abort
   a_fault_aborts :
   assert property (@(posedge clk) disable iff (!rst_n)

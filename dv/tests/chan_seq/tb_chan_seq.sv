@@ -392,6 +392,82 @@ module tb_chan_seq;
     if (!seq_abort && !core_abort_ack) fail("fault did not abort");
   endtask
 
+  // Pending slew of the tracking channel as the front-end specification
+  // gives it: a request waits SLEW_DELAY cycles before it takes effect, and
+  // the first cycle of an abort cancels it unless a request comes in that
+  // cycle. The abort rises are counted as well.
+  localparam int SLEW_DELAY = 352;
+  int slew_left = 0;
+  int slews_landed = 0;
+  int abort_rises = 0;
+  logic abort_prev = 1'b0;
+
+  always @(posedge clk) begin
+    abort_prev <= seq_abort;
+    if (seq_abort && !abort_prev) abort_rises <= abort_rises + 1;
+    if (seq_slew_valid) slew_left <= SLEW_DELAY;
+    else if (seq_abort && !abort_prev) slew_left <= 0;
+    else if (slew_left > 0) begin
+      slew_left <= slew_left - 1;
+      if (slew_left == 1) slews_landed <= slews_landed + 1;
+    end
+  end
+
+  // An illegal value while the handoff's own abort runs or after it, with
+  // the handoff slew still pending. Phase 0 injects while seq_abort is high
+  // and the acknowledge low, 1 in the first cycle of the acknowledge, 2 in
+  // FALL with the acknowledge still high and 3 after the handshake. The
+  // recovery must raise seq_abort once more after the illegal value, so the
+  // slew never lands, and then reacquire from FREQ_ACQ.
+  task automatic illegal_with_slew(int phase, bit handshake_value);
+    int rises, landed, acks, n;
+    restart_channel();
+    repeat (3) fll_update(1'b1);
+    wait_state(CODE_SEARCH, 50);
+    settle();
+    ack_delay = 3;
+    search_done(1'b1, 10'd300 + 10'(phase * 100), 8'd0, d);
+    if (!seq_abort || !seq_slew_valid) fail("handoff slew not in the first cycle of its abort");
+    step();
+    case (phase)
+      0: if (!seq_abort || core_abort_ack) fail("abort not waiting for its acknowledge");
+      1: begin
+        while (!core_abort_ack) step();
+        if (!seq_abort) fail("acknowledge without the abort");
+      end
+      2: begin
+        while (!core_abort_ack) step();
+        step();
+        if (seq_abort || !core_abort_ack) fail("not in FALL with the acknowledge high");
+      end
+      default: begin
+        settle();
+        if (slew_left == 0) fail("handoff slew not pending after its handshake");
+      end
+    endcase
+    rises = abort_rises;
+    landed = slews_landed;
+    acks = aborts;
+    if (handshake_value) inject_handshake();
+    else inject_state(3'd7);
+    n = 0;
+    while (seq_state != FREQ_ACQ && n < 200) begin
+      if (seq_state != IDLE) fail("left IDLE before FREQ_ACQ");
+      step();
+      n++;
+    end
+    if (seq_state != FREQ_ACQ) fail("no reacquisition after the illegal value");
+    if (abort_rises != rises + 1)
+      fail($sformatf("phase %0d: %0d abort rises after the illegal value, expected 1", phase,
+                     abort_rises - rises));
+    if (slew_left != 0) fail($sformatf("phase %0d: the handoff slew survived the recovery", phase));
+    settle();
+    step(SLEW_DELAY + 10);
+    if (slews_landed != landed) fail($sformatf("phase %0d: a slew landed after the recovery", phase));
+    $display("illegal %s in phase %0d of the handoff abort: %0d abort rises, %0d acknowledges after it",
+             handshake_value ? "handshake" : "state", phase, abort_rises - rises, aborts - acks);
+  endtask
+
   int holdoff_seen;
 
   initial begin
@@ -703,6 +779,13 @@ module tb_chan_seq;
     wait_state(FREQ_ACQ, 20);
     settle();
     if (illegal_seen != 2) fail($sformatf("%0d illegal pulses, expected 2", illegal_seen));
+    for (int phase = 0; phase < 4; phase++) illegal_with_slew(phase, 1'b0);
+    // An illegal handshake value in the raise phase drops seq_abort before
+    // its acknowledge, which the checker flags, so it is written only where
+    // the abort is already low.
+    illegal_with_slew(2, 1'b1);
+    illegal_with_slew(3, 1'b1);
+    if (illegal_seen != 8) fail($sformatf("%0d illegal pulses, expected 8", illegal_seen));
     restart_seen = 1'b0;
 
     if (aborts < 10) fail($sformatf("only %0d abort handshakes", aborts));
