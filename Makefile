@@ -278,6 +278,10 @@ CHAIN_SEEDS ?= 31 32 33 34
 CHAIN_FRAMES ?= 300
 SYMSYNC_TRIALS ?= 200
 SYMSYNC_TRIALS_2046 ?= 16
+SYMSYNC_FRAME_LEN ?= 1024
+SYMSYNC_RESYNC ?= 8
+# seconds a chip at 3.069 Mcps, for the recovery times
+SYMSYNC_CHIP_S := 0.000000325839
 SRCH_THETA_CELLS ?= 4000000
 
 .PHONY: target-chain-low-snr target-symsync srch-theta
@@ -307,7 +311,8 @@ target-symsync:
 	per2046=$$(( ($(SYMSYNC_TRIALS_2046) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
 	for shard in $$(seq 0 $$(( $(LOW_SNR_SHARDS) - 1 ))); do \
 	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 \
-	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
+	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) +recovery=1 +frame_len=$(SYMSYNC_FRAME_LEN) \
+	    +resync=$(SYMSYNC_RESYNC) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
 	done; wait; status=0; \
 	for log in $(LOW_SNR_OUT)/symsync_*.log; do \
 	  grep -q "^TEST PASSED" $$log || { echo "$$log: FAILED"; status=1; }; \
@@ -317,9 +322,18 @@ target-symsync:
 	    if ($$NF == "LOCK") { lock[key]++; sum[key] += $$10; if ($$10 > most[key]) most[key] = $$10; \
 	      e = $$12 < 0 ? -$$12 : $$12; if (e == 0) exact[key]++; if (e <= 1) near[key]++; if (e > worst[key]) worst[key] = e } } \
 	  /^MODEL symsync/ { model[sprintf("SF %5d at %5.1f dB", $$4, $$6)] = $$0 } \
+	  /^MODELREC symsync/ { model[sprintf("SF %5d at %5.1f dB, recovery", $$4, $$6)] = $$0 } \
+	  /^RECOVERY symsync/ { key = sprintf("SF %5d at %5.1f dB", $$4, $$6); sf[key] = $$4; rec[key]++; \
+	    if ($$10 == 0) wrong[key]++; else again[key]++; \
+	    pulse[key] += $$14; relock[key] += $$16; if ($$16 > relock_max[key]) relock_max[key] = $$16; \
+	    e = $$18 < 0 ? -$$18 : $$18; if ($$NF == "LOCK" && e <= 1) good[key]++ } \
+	  /^FORCED symsync/ { forced[++nf] = $$0 } \
 	  END { for (k in n) printf "%s: design %d trials, %d locked, lock after %.1f symbols (at most %d), edge exact %d, within 1 chip %d, worst %d chips\n", \
 	          k, n[k], lock[k], lock[k] ? sum[k] / lock[k] : 0, most[k], exact[k], near[k], worst[k]; \
-	        for (k in model) print model[k] }' | sort; \
+	        for (k in rec) { ms = 1000 * $(SYMSYNC_CHIP_S) * sf[k]; \
+	          printf "%s: recovery, %d locks more than 1 chip off, %d recoveries (%d after a second wrong edge), %d ended within 1 chip; lock to pulse %.1f symbols (%.1f ms), pulse to lock %.1f symbols (%.2f ms, at most %d symbols)\n", \
+	          k, wrong[k], rec[k], again[k], good[k], pulse[k] / rec[k], pulse[k] / rec[k] * ms, relock[k] / rec[k], relock[k] / rec[k] * ms, relock_max[k] } \
+	        for (k in model) print model[k]; for (f = 1; f <= nf; f++) print forced[f] }' | sort; \
 	exit $$status
 
 srch-theta:

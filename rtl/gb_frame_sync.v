@@ -17,6 +17,7 @@ module gb_frame_sync #(
     input wire [NCH*8-1:0] reg_aos_scid,
     input wire [NCH-1:0] reg_aos_check_en,
     input wire [NCH-1:0] reg_deliver_failed,
+    input wire [NCH-1:0] sym_resync,
     input wire [NCH-1:0] seq_abort,
     input wire [NCH-1:0] seq_track,
     input wire vit_bit_valid,
@@ -136,7 +137,7 @@ module gb_frame_sync #(
   wire [NCH-1:0] fsy_ctx_bad;
 
   // A context found illegal restarts its channel as a loss of lock does.
-  assign fsy_restart = reg_commit_apply | seq_abort | ~seq_track | fsy_ctx_bad;
+  assign fsy_restart = reg_commit_apply | sym_resync | seq_abort | ~seq_track | fsy_ctx_bad;
 
   // Legal-value check of each context. Besides the state code, the fill,
   // the frame length and the bit count have ranges that the update keeps,

@@ -21,6 +21,7 @@ module gb_rx_chan #(
     input wire [31:0] reg_ch_agc,
     input wire [31:0] reg_ch_trk,
     input wire [31:0] reg_ch_limits,
+    input wire [31:0] reg_ch_frame,
     // verilator lint_on UNUSEDSIGNAL
     input wire [31:0] reg_ch_dop_centre,
     input wire reg_ch_weak_en,
@@ -95,6 +96,7 @@ module gb_rx_chan #(
     output wire sym_boundary,
     output wire sym_valid,
     output wire [2:0] sym_soft,
+    output wire sym_resync,
     output wire [2:0] seq_state,
     output wire seq_fll_req,
     output wire seq_srch_req,
@@ -104,7 +106,7 @@ module gb_rx_chan #(
     output wire seq_srst,
     output wire seq_illegal,
     output wire [191:0] rx_ch_ro,
-    output wire [5:0] rx_cnt_evt,
+    output wire [6:0] rx_cnt_evt,
     output wire [7:0] rx_irq_evt
 );
 
@@ -281,13 +283,17 @@ module gb_rx_chan #(
       .reg_sf(reg_ch_sf[SF_LSB+:GB_SF_W]),
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
+      .reg_frame_len(reg_ch_frame[FRAME_LEN_LSB+:GB_FRAME_LEN_W]),
+      .reg_resync(reg_ch_frame[FRAME_RESYNC_LSB+:FRAME_RESYNC_W]),
+      .fsy_lock(fsy_lock),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .sym_boundary(sym_boundary),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
-      .sym_lock(sym_lock)
+      .sym_lock(sym_lock),
+      .sym_resync(sym_resync)
   );
 
   gb_chan_seq #(
@@ -398,6 +404,7 @@ module gb_rx_chan #(
   };
 
   assign rx_cnt_evt = {
+    sym_resync,
     fsy_evt_drop_fail,
     fsy_evt_drop_lock,
     fsy_evt_drop_slot,

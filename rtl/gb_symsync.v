@@ -3,7 +3,9 @@
 // min(SF,16) slots of the whole symbol and then again inside a window around
 // the winning slot boundary until the slots are one chip wide. The despread
 // chips are integrated and dumped on the edge, and each symbol is quantized
-// to 3 bits against a running mean of the symbol magnitude.
+// to 3 bits against a running mean of the symbol magnitude. In TRACK without
+// frame lock the sent symbols are counted in frame periods, and after the
+// programmed number of periods the edge is dropped and searched again.
 module gb_symsync #(
     parameter HIST_LOG2 = 6
 ) (
@@ -14,13 +16,17 @@ module gb_symsync #(
     input wire [14:0] reg_sf,
     input wire [2:0] seq_state,
     input wire loop_carr_lock,
+    input wire [10:0] reg_frame_len,
+    input wire [3:0] reg_resync,
+    input wire fsy_lock,
     input wire trk_desp_valid,
     input wire [4:0] trk_desp_i,
     input wire [4:0] trk_desp_q,
     output wire sym_boundary,
     output wire sym_valid,
     output wire [2:0] sym_soft,
-    output wire sym_lock
+    output wire sym_lock,
+    output wire sym_resync
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -44,6 +50,12 @@ module gb_symsync #(
   localparam SCALED_W = SUM_W + 3;
   localparam [SF_W-1:0] SF_MIN = 15'd12;
   localparam [SF_W-1:0] SF_MAX = 15'd30690;
+  localparam LEN_W = GB_FRAME_LEN_W;
+  localparam [LEN_W-1:0] LEN_MIN = 11'd8;
+  localparam [LEN_W-1:0] LEN_MAX = 11'd1024;
+  localparam RESYNC_W = 4;
+  localparam PERIOD_W = LEN_W + 4;
+  localparam [PERIOD_W-1:0] MARKER_SYMBOLS = 15'd64;
 
   // Clamp the SF, because at 0 there would be no boundary, and a commit in
   // TRACK waits for one, even the commit that repairs the SF.
@@ -65,6 +77,10 @@ module gb_symsync #(
   // can sit on the Q arm until then and a histogram of I noise passes the H/8
   // test. Boundaries keep coming meanwhile, since the loop dumps on them.
   wire search_hold = (seq_state == GB_SEQ_PULL_IN) & ~loop_carr_lock;
+
+  // The recovery drops the edge as the hold does, for one cycle.
+  reg resync_q;
+  wire search_drop = search_hold | resync_q;
 
   // chip position and edge
   reg [SF_W-1:0] pos_q;
@@ -112,7 +128,7 @@ module gb_symsync #(
           sym_sum_q <= sym_sum_next;
         end
       end
-      if (search_hold) clean_q <= 1'b0;
+      if (search_drop) clean_q <= 1'b0;
     end
   end
 
@@ -247,7 +263,7 @@ module gb_symsync #(
       decide_s2 <= 1'b0;
       pass_count_q <= {HIST_W{1'b0}};
       hist_q <= {HIST_W * SLOTS{1'b0}};
-    end else if (restart | search_hold) begin
+    end else if (restart | search_drop) begin
       edge_last_q <= sf_last;
       lock_q <= 1'b0;
       base_q <= {SF_W{1'b0}};
@@ -315,6 +331,41 @@ module gb_symsync #(
     end
   end
 
+  // recovery count, symbols of a period and periods
+  wire [LEN_W-1:0] frame_len = (reg_frame_len < LEN_MIN) ? LEN_MIN :
+      (reg_frame_len > LEN_MAX) ? LEN_MAX : reg_frame_len;
+  wire [PERIOD_W-1:0] period_last = {frame_len, 4'b0000} + MARKER_SYMBOLS - 1'b1;
+  wire [RESYNC_W-1:0] resync_last = reg_resync - 1'b1;
+  reg [PERIOD_W-1:0] period_symbols_q;
+  reg [RESYNC_W-1:0] periods_q;
+  wire seq_track = (seq_state == GB_SEQ_TRACK);
+  wire count_run = seq_track & lock_q & ~fsy_lock & (reg_resync != 0) & ~restart & ~resync_q;
+  wire period_end = (period_symbols_q >= period_last);
+  wire resync_due = count_run & valid_s2 & period_end & (periods_q >= resync_last);
+
+  // An upset of the frame word can leave a count past its limit, so the
+  // limits are tested as at or past.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_symbols_q <= {PERIOD_W{1'b0}};
+      periods_q <= {RESYNC_W{1'b0}};
+      resync_q <= 1'b0;
+    end else begin
+      resync_q <= resync_due;
+      if (!count_run || resync_due) begin
+        period_symbols_q <= {PERIOD_W{1'b0}};
+        periods_q <= {RESYNC_W{1'b0}};
+      end else if (valid_s2) begin
+        if (period_end) begin
+          period_symbols_q <= {PERIOD_W{1'b0}};
+          periods_q <= periods_q + 1'b1;
+        end else begin
+          period_symbols_q <= period_symbols_q + 1'b1;
+        end
+      end
+    end
+  end
+
   // the Q arm carries no data
   wire unused_q = ^trk_desp_q | mean_next[MEAN_W];
 
@@ -322,5 +373,6 @@ module gb_symsync #(
   assign sym_valid = valid_s2;
   assign sym_soft = soft_s2;
   assign sym_lock = lock_q;
+  assign sym_resync = resync_q;
 
 endmodule

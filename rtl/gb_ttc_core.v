@@ -45,7 +45,7 @@ module gb_ttc_core #(
   `include "gb_regmap.vh"
 
   localparam CH_RO_W = 6 * 32;
-  localparam CH_CNT_W = 6;
+  localparam CH_CNT_W = 7;
 
   // reset and trigger synchronizers
   wire core_rst_n;
@@ -147,6 +147,7 @@ module gb_ttc_core #(
   wire [NCH-1:0] sym_boundary;
   wire [NCH-1:0] sym_valid;
   wire [NCH*3-1:0] sym_soft;
+  wire [NCH-1:0] sym_resync;
 
   wire [NCH*3-1:0] seq_state;
   wire [NCH-1:0] seq_fll_req;
@@ -500,6 +501,7 @@ module gb_ttc_core #(
           .reg_ch_agc(reg_ch_agc[ch*32+:32]),
           .reg_ch_trk(reg_ch_trk[ch*32+:32]),
           .reg_ch_limits(reg_ch_limits[ch*32+:32]),
+          .reg_ch_frame(reg_ch_frame[ch*32+:32]),
           .reg_ch_dop_centre(reg_ch_dop_centre[ch*32+:32]),
           .reg_ch_weak_en(WEAK_EN != 0),
           .core_abort_ack(core_abort_ack[ch]),
@@ -573,6 +575,7 @@ module gb_ttc_core #(
           .sym_boundary(sym_boundary[ch]),
           .sym_valid(sym_valid[ch]),
           .sym_soft(sym_soft[ch*3+:3]),
+          .sym_resync(sym_resync[ch]),
           .seq_state(seq_state[ch*3+:3]),
           .seq_fll_req(seq_fll_req[ch]),
           .seq_srch_req(seq_srch_req[ch]),
@@ -816,6 +819,7 @@ module gb_ttc_core #(
       .rst_n(core_rst_n),
       .reg_commit_apply(reg_commit_apply),
       .reg_node_window(core_node_window),
+      .sym_resync(sym_resync),
       .seq_abort(seq_abort),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
@@ -843,6 +847,7 @@ module gb_ttc_core #(
       .reg_aos_scid(core_aos_scid),
       .reg_aos_check_en(core_aos_check_en),
       .reg_deliver_failed(core_deliver_failed),
+      .sym_resync(sym_resync),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .vit_bit_valid(vit_bit_valid),

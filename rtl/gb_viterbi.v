@@ -12,6 +12,7 @@ module gb_viterbi #(
     input wire rst_n,
     input wire [NCH-1:0] reg_commit_apply,
     input wire [NCH*2-1:0] reg_node_window,
+    input wire [NCH-1:0] sym_resync,
     input wire [NCH-1:0] seq_abort,
     input wire [NCH-1:0] sym_valid,
     input wire [NCH*3-1:0] sym_soft,
@@ -78,7 +79,7 @@ module gb_viterbi #(
   // A context found illegal restarts its channel as a commit does.
   wire [NCH-1:0] vit_ctx_clear;
 
-  assign vit_restart = reg_commit_apply | seq_abort | vit_ctx_clear;
+  assign vit_restart = reg_commit_apply | sym_resync | seq_abort | vit_ctx_clear;
 
   genvar chan_g;
   generate

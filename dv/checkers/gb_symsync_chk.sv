@@ -5,10 +5,17 @@ module gb_symsync_chk (
     input logic trk_desp_valid,
     input logic restart,
     input logic [14:0] sf,
+    input logic [2:0] seq_state,
+    input logic [10:0] reg_frame_len,
+    input logic [3:0] reg_resync,
+    input logic fsy_lock,
     input logic sym_boundary,
     input logic sym_valid,
-    input logic sym_lock
+    input logic sym_lock,
+    input logic sym_resync
 );
+
+  localparam logic [2:0] TRACK = 3'd5;
 
   a_chip_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) trk_desp_valid |-> !$past(
@@ -64,6 +71,74 @@ module gb_symsync_chk (
   c_lock :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sym_lock));
 
+  // Recovery: the pulse follows the R * P-th symbol sent in an unbroken run
+  // of counted cycles. The run is counted here as one number. A change of the
+  // frame word without a restart turns the exact check off until the next
+  // held cycle, because the design then ends a period at the next symbol.
+  int run_symbols;
+  logic exact;
+  logic due_q;
+  logic check_q;
+  logic [10:0] len_before;
+  logic [3:0] resync_before;
+  int frame_len;
+  int limit;
+  logic held;
+  logic exact_now;
+
+  always_comb begin
+    frame_len = reg_frame_len < 11'd8 ? 8 : reg_frame_len > 11'd1024 ? 1024 : int'(reg_frame_len);
+    limit = int'(reg_resync) * (16 * frame_len + 64);
+    held = reg_resync == 0 || seq_state != TRACK || !sym_lock || fsy_lock || restart || sym_resync;
+    exact_now = held || (exact && reg_frame_len == len_before && reg_resync == resync_before);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_symbols <= 0;
+      exact <= 1'b1;
+      due_q <= 1'b0;
+      check_q <= 1'b0;
+      len_before <= '0;
+      resync_before <= '0;
+    end else begin
+      len_before <= reg_frame_len;
+      resync_before <= reg_resync;
+      due_q <= !held && sym_valid && run_symbols + 1 == limit;
+      check_q <= exact_now;
+      exact <= exact_now;
+      if (held) run_symbols <= 0;
+      else if (sym_valid) run_symbols <= run_symbols + 1;
+    end
+  end
+
+  a_resync_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) check_q |-> sym_resync == due_q)
+  else $error("recovery pulse %0d, expected %0d", $sampled(sym_resync), $sampled(due_q));
+
+  a_resync_after_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_resync |-> $past(
+      sym_valid
+  ) && $past(
+      seq_state == TRACK
+  ) && !$past(
+      fsy_lock
+  ) && $past(
+      reg_resync != 0
+  ))
+  else $error("recovery pulse without a counted symbol before it");
+
+  a_resync_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_resync |=> !sym_resync && !sym_lock)
+  else $error("recovery pulse longer than a cycle or symbol lock kept");
+
+  a_resync_no_chip :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_resync |-> !trk_desp_valid)
+  else $error("chip in the cycle of the recovery pulse");
+
+  c_resync :
+  cover property (@(posedge clk) disable iff (!rst_n) sym_resync);
+
 endmodule
 
 bind gb_symsync gb_symsync_chk u_symsync_chk (
@@ -72,7 +147,12 @@ bind gb_symsync gb_symsync_chk u_symsync_chk (
     .trk_desp_valid(trk_desp_valid),
     .restart(restart),
     .sf(sf),
+    .seq_state(seq_state),
+    .reg_frame_len(reg_frame_len),
+    .reg_resync(reg_resync),
+    .fsy_lock(fsy_lock),
     .sym_boundary(sym_boundary),
     .sym_valid(sym_valid),
-    .sym_lock(sym_lock)
+    .sym_lock(sym_lock),
+    .sym_resync(sym_resync)
 );

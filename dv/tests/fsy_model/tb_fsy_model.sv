@@ -102,6 +102,7 @@ module tb_fsy_model;
       .reg_aos_scid(reg_aos_scid),
       .reg_aos_check_en(reg_aos_check_en),
       .reg_deliver_failed(reg_deliver_failed),
+      .sym_resync('0),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .vit_bit_valid(vit_bit_valid),

@@ -129,9 +129,10 @@ int regs_table_build(int nch, int weak_en) {
   static const unsigned ro_ofs[6] = {
     GB_TTC_CH_STATUS, GB_TTC_CH_DOPPLER, GB_TTC_CH_CODE_RATE, GB_TTC_CH_CODE_PHASE,
     GB_TTC_CH_SRCH_RESULT, GB_TTC_CH_AGC_GAIN};
-  static const unsigned count_ofs[6] = {
+  static const unsigned count_ofs[7] = {
     GB_TTC_CH_CNT_FRAMES, GB_TTC_CH_CNT_CRC_FAIL, GB_TTC_CH_CNT_HDR_FAIL,
-    GB_TTC_CH_CNT_DROP_SLOT, GB_TTC_CH_CNT_DROP_LOCK, GB_TTC_CH_CNT_DROP_FAIL};
+    GB_TTC_CH_CNT_DROP_SLOT, GB_TTC_CH_CNT_DROP_LOCK, GB_TTC_CH_CNT_DROP_FAIL,
+    GB_TTC_CH_CNT_RESYNC};
   static const unsigned weak_ofs[3] = {GB_TTC_CH_WEAK0, GB_TTC_CH_WEAK1, GB_TTC_CH_WEAK2};
   static const unsigned weak_rst[3] = {
     GB_TTC_CH_WEAK0_RST, GB_TTC_CH_WEAK1_RST, GB_TTC_CH_WEAK2_RST};
@@ -203,7 +204,7 @@ int regs_table_build(int nch, int weak_en) {
           OUT_CODE_TAPS + k);
     for (k = 0; k < 6; k++)
       add(GB_TTC_CH(ch, ro_ofs[k]), KIND_CH_RO, 0, 0, ch, k);
-    for (k = 0; k < 6; k++)
+    for (k = 0; k < 7; k++)
       add(GB_TTC_CH(ch, count_ofs[k]), KIND_COUNTER, 0, 0, ch, k);
     if (weak_en) {
       for (k = 0; k < 3; k++)

@@ -114,7 +114,7 @@ module tb_regs;
   logic [    MAXCH*3-1:0] seq_state       [DUTS];
   logic [      MAXCH-1:0] sym_boundary    [DUTS];
   logic [ MAXCH*6*32-1:0] core_ch_ro      [DUTS];
-  logic [    MAXCH*6-1:0] core_ch_cnt_evt [DUTS];
+  logic [    MAXCH*7-1:0] core_ch_cnt_evt [DUTS];
   logic [       3*32-1:0] dma_ring_wptr   [DUTS];
   logic [            2:0] dma_ring_halted [DUTS];
   logic                   dma_idle        [DUTS];
@@ -317,7 +317,7 @@ module tb_regs;
       .seq_state(seq_state[1][2:0]),
       .sym_boundary(sym_boundary[1][0]),
       .core_ch_ro(core_ch_ro[1][6*32-1:0]),
-      .core_ch_cnt_evt(core_ch_cnt_evt[1][5:0]),
+      .core_ch_cnt_evt(core_ch_cnt_evt[1][6:0]),
       .reg_dma_enable(reg_dma_enable[1]),
       .reg_dma_stop(reg_dma_stop[1]),
       .reg_ring_base(reg_ring_base[1]),
@@ -458,7 +458,7 @@ module tb_regs;
   int        par_active [DUTS] [PARS];
   int        par_group  [DUTS] [PARS];
   int        par_word   [DUTS] [PARS];
-  bit [31:0] exp_count  [DUTS] [MAXCH] [ 6];
+  bit [31:0] exp_count  [DUTS] [MAXCH] [ 7];
   bit [31:0] exp_drop   [DUTS] [    3];
   bit [23:0] exp_irq    [DUTS];
 
@@ -503,7 +503,7 @@ module tb_regs;
         if (tab_kind[d][w] == KIND_SHADOW)
           exp_active[d][tab_unit[d][w]][tab_index[d][w]] = tab_reset[d][w];
       end
-      for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 6; n++) exp_count[d][c][n] = 0;
+      for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 7; n++) exp_count[d][c][n] = 0;
       for (int r = 0; r < 3; r++) exp_drop[d][r] = 0;
       exp_irq[d] = 0;
       exp_tx_active[d][0] = exp_val[d][regs_tx_ctrl()/4+2];
@@ -874,12 +874,12 @@ module tb_regs;
   endtask
 
   // one-cycle hardware pulses
-  task automatic pulse_counters(input int d, input bit [11:0] mask);
+  task automatic pulse_counters(input int d, input bit [13:0] mask);
     @(posedge clk);
     #1;
     core_ch_cnt_evt[d] = mask;
     for (int c = 0; c < nch_of[d]; c++)
-      for (int n = 0; n < 6; n++) if (mask[c*6+n]) exp_count[d][c][n]++;
+      for (int n = 0; n < 7; n++) if (mask[c*7+n]) exp_count[d][c][n]++;
     @(posedge clk);
     #1;
     core_ch_cnt_evt[d] = '0;
@@ -1145,7 +1145,7 @@ module tb_regs;
     $display("counters");
     for (int d = 0; d < DUTS; d++) begin
       for (int i = 0; i < 40; i++) begin
-        pulse_counters(d, 12'($urandom));
+        pulse_counters(d, 14'($urandom));
         pulse_drops(d, 3'($urandom));
       end
       for (w = 0; w < WORDS; w++) begin
@@ -1468,7 +1468,7 @@ module tb_regs;
       begin
         repeat (37) @(posedge clk);
         #3 rst_n = 1'b0;
-        pulse_counters(0, 12'hFFF);
+        pulse_counters(0, 14'h3FFF);
         repeat (3) @(posedge clk);
       end
     join

@@ -33,7 +33,7 @@ module tb_rx_phase;
   wire [2:0] sym_soft, seq_state;
   wire seq_fll_req, seq_srch_req, seq_weak_req, seq_abort, seq_track, seq_srst, seq_illegal;
   wire [191:0] rx_ch_ro;
-  wire [  5:0] rx_cnt_evt;
+  wire [  6:0] rx_cnt_evt;
   wire [  7:0] rx_irq_evt;
 
   always #5 clk = ~clk;
@@ -55,6 +55,7 @@ module tb_rx_phase;
       .reg_ch_agc(32'h0100_0008),
       .reg_ch_trk(SPACING),
       .reg_ch_limits(32'h1010_4010),
+      .reg_ch_frame(32'h2032_0400),
       .reg_ch_dop_centre(DOP_CENTRE),
       .reg_ch_weak_en(1'b0),
       .core_abort_ack(seq_abort),
@@ -128,6 +129,7 @@ module tb_rx_phase;
       .sym_boundary(sym_boundary),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
+      .sym_resync(),
       .seq_state(seq_state),
       .seq_fll_req(seq_fll_req),
       .seq_srch_req(seq_srch_req),

@@ -37,7 +37,7 @@ module tb_rx_weak_grid;
   wire [2:0] sym_soft, seq_state;
   wire seq_fll_req, seq_srch_req, seq_weak_req, seq_abort, seq_track, seq_srst, seq_illegal;
   wire [191:0] rx_ch_ro;
-  wire [  5:0] rx_cnt_evt;
+  wire [  6:0] rx_cnt_evt;
   wire [  7:0] rx_irq_evt;
 
   always #5 clk = ~clk;
@@ -59,6 +59,7 @@ module tb_rx_weak_grid;
       .reg_ch_agc(32'h0100_0008),
       .reg_ch_trk(reg_ch_trk),
       .reg_ch_limits(32'h1010_4010),
+      .reg_ch_frame(32'h2032_0400),
       .reg_ch_dop_centre(DOP_CENTRE),
       .reg_ch_weak_en(1'b1),
       .core_abort_ack(seq_abort),
@@ -132,6 +133,7 @@ module tb_rx_weak_grid;
       .sym_boundary(sym_boundary),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
+      .sym_resync(),
       .seq_state(seq_state),
       .seq_fll_req(seq_fll_req),
       .seq_srch_req(seq_srch_req),

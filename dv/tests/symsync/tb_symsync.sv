@@ -1,4 +1,5 @@
-// Symbol sync against the model, with the symbol edge at a random chip
+// Symbol sync against the model, with the symbol edge at a random chip, and
+// the recovery from a wrong edge against the counting rule of the specification
 module tb_symsync;
 
   import "DPI-C" function void tb_sym_restart(
@@ -19,6 +20,7 @@ module tb_symsync;
   localparam int CHIP_GAP = 4;
   localparam int WATCHDOG = 40_000_000;
   localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] FREQ_ACQ = 3'd1;
   localparam logic [2:0] PULL_IN = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
 
@@ -29,6 +31,9 @@ module tb_symsync;
   logic [14:0] reg_sf = 15'd12;
   logic [2:0] seq_state = IDLE;
   logic loop_carr_lock = 1'b1;
+  logic [10:0] reg_frame_len = 11'd1024;
+  logic [3:0] reg_resync = 4'd8;
+  logic fsy_lock = 1'b0;
   logic trk_desp_valid = 1'b0;
   logic [4:0] trk_desp_i = 5'd0;
   logic [4:0] trk_desp_q = 5'd0;
@@ -36,6 +41,7 @@ module tb_symsync;
   wire sym_valid;
   wire [2:0] sym_soft;
   wire sym_lock;
+  wire sym_resync;
 
   gb_symsync #(
       .HIST_LOG2(HIST_LOG2)
@@ -47,13 +53,17 @@ module tb_symsync;
       .reg_sf(reg_sf),
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
+      .reg_frame_len(reg_frame_len),
+      .reg_resync(reg_resync),
+      .fsy_lock(fsy_lock),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .sym_boundary(sym_boundary),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
-      .sym_lock(sym_lock)
+      .sym_lock(sym_lock),
+      .sym_resync(sym_resync)
   );
 
   always #5 clk = ~clk;
@@ -76,6 +86,7 @@ module tb_symsync;
   int stream_amp;
   int stream_noise;
   int stream_chip;
+  int pos_origin;
   int data;
   bit sign_check;
 
@@ -83,22 +94,77 @@ module tb_symsync;
     return seq_state == PULL_IN && !loop_carr_lock;
   endfunction
 
-  // One chip: drive it, feed the model, then check the boundary and the soft
-  // symbol the cycles after. A carrier lock change given with the chip takes
-  // effect in the chip's own cycle.
+  // Recovery count of the testbench, two counters as the specification
+  // states them, kept at chip level. The tests change the holding conditions
+  // only between chips, so the value in the cycle of a soft symbol stands for
+  // the whole chip.
+  int rec_symbols = 0;
+  int rec_periods = 0;
+  int resyncs_expected = 0;
+  int resyncs_seen = 0;
+  bit commit_on_due = 1'b0;
+  bit commit_on_pulse = 1'b0;
+  int commits_on_due = 0;
+  int commits_on_pulse = 0;
+
+  always @(posedge clk) if (sym_resync) resyncs_seen++;
+
+  function automatic int period_symbols();
+    int frame_len;
+    frame_len = reg_frame_len < 8 ? 8 : reg_frame_len > 1024 ? 1024 : int'(reg_frame_len);
+    return 16 * frame_len + 64;
+  endfunction
+
+  function automatic void rec_clear();
+    rec_symbols = 0;
+    rec_periods = 0;
+  endfunction
+
+  // the chip's soft symbol, if any, with lock as it stood before the chip
+  function automatic bit rec_count(bit sent, bit locked);
+    if (reg_resync == 0 || seq_state != TRACK || !locked || fsy_lock) begin
+      rec_clear();
+      return 1'b0;
+    end
+    if (!sent) return 1'b0;
+    if (rec_symbols >= period_symbols() - 1) begin
+      rec_symbols = 0;
+      if (rec_periods >= int'(reg_resync) - 1) begin
+        rec_periods = 0;
+        return 1'b1;
+      end
+      rec_periods++;
+    end else begin
+      rec_symbols++;
+    end
+    return 1'b0;
+  endfunction
+
+  // One chip: drive it, feed the model, then check the boundary, the soft
+  // symbol and the recovery pulse the cycles after. A carrier lock change
+  // given with the chip takes effect in the chip's own cycle. A commit asked
+  // for at the recovery is placed in the cycle of the soft symbol that makes
+  // the count due, or in the cycle of the pulse.
   task automatic chip(int value, int lock_with_chip = -1);
-    int count_in, out;
+    int count_in, out, lock_before;
+    bit due, commit_valid, commit_pulse;
     @(negedge clk);
     if (lock_with_chip >= 0) loop_carr_lock = lock_with_chip[0];
     trk_desp_valid = 1'b1;
     trk_desp_i = value[4:0];
     trk_desp_q = 5'd1;
     count_in = tb_sym_boundaries();
+    lock_before = tb_sym_lock();
     out = tb_sym_chip_held(value, held());
+    due = rec_count(out >= 0, lock_before != 0);
+    commit_valid = due && commit_on_due;
+    commit_pulse = due && commit_on_pulse && !commit_valid;
+    if (commit_valid) due = 1'b0;
     @(negedge clk);
     trk_desp_valid = 1'b0;
     if (sym_boundary != (tb_sym_boundaries() != count_in))
       fail($sformatf("boundary %0d, model %0d", sym_boundary, tb_sym_boundaries() != count_in));
+    if (sym_resync) fail("recovery pulse in the cycle after a chip");
     @(negedge clk);
     if (sym_valid != (out >= 0)) fail($sformatf("soft valid %0d, model %0d", sym_valid, out));
     else if (sym_valid) begin
@@ -106,7 +172,28 @@ module tb_symsync;
       if (sym_soft != out[2:0]) fail($sformatf("soft %0d, model %0d", sym_soft, out));
       if (!sign_check || (sym_soft >= 4) == (data_at_edge < 0)) soft_right++;
     end
-    repeat (CHIP_GAP - 2) @(negedge clk);
+    if (sym_resync) fail("recovery pulse with the soft symbol");
+    reg_commit_apply = commit_valid;
+    @(negedge clk);
+    reg_commit_apply = commit_pulse;
+    if (sym_resync != due)
+      fail($sformatf("recovery pulse %0d, expected %0d (%0d symbols, %0d periods counted)", sym_resync,
+                     due, rec_symbols, rec_periods));
+    if (due) begin
+      tb_sym_hold();
+      resyncs_expected++;
+    end
+    if (commit_valid || commit_pulse) begin
+      tb_sym_restart(stream_sf, HIST_LOG2);
+      rec_clear();
+      pos_origin = stream_chip + 1;
+      commits_on_due += commit_valid;
+      commits_on_pulse += commit_pulse;
+      commit_on_due = 1'b0;
+      commit_on_pulse = 1'b0;
+    end
+    repeat (CHIP_GAP - 3) @(negedge clk);
+    reg_commit_apply = 1'b0;
     if (sym_lock != (tb_sym_lock() != 0))
       fail($sformatf("lock %0d, model %0d", sym_lock, tb_sym_lock()));
   endtask
@@ -135,6 +222,7 @@ module tb_symsync;
     stream_amp = amp;
     stream_noise = noise;
     stream_chip = 0;
+    pos_origin = 0;
     data = 1;
     sign_check = 1'b1;
     soft_count = 0;
@@ -186,8 +274,9 @@ module tb_symsync;
 
   task automatic check_lock(string name);
     if (!sym_lock) fail($sformatf("%s: no symbol lock", name));
-    else if (tb_sym_edge() != stream_edge)
-      fail($sformatf("%s: model edge %0d, true %0d", name, tb_sym_edge(), stream_edge));
+    else if (tb_sym_edge() != ((stream_edge - pos_origin) % stream_sf + stream_sf) % stream_sf)
+      fail($sformatf("%s: model edge %0d, true %0d from chip %0d", name, tb_sym_edge(), stream_edge,
+                     pos_origin));
     if (sym_lock && soft_right != soft_count)
       fail($sformatf("%s: %0d of %0d soft symbols have the data sign", name, soft_right, soft_count));
   endtask
@@ -279,6 +368,164 @@ module tb_symsync;
              true_edge, pull_in_chips, n);
   endtask
 
+  // Symbols sent since the last restart of the tests' own counts
+  function automatic int symbols_of(int chips);
+    return chips / stream_sf;
+  endfunction
+
+  // Lock on the true edge in PULL_IN, enter TRACK, then move the sent symbol
+  // timing by shift chips, so the locked edge is wrong from then on. The
+  // recovery must come after exactly R * P sent symbols without frame lock,
+  // and the search after it must find the moved edge.
+  task automatic wrong_edge_case(int sf, int true_edge, int shift, int frame_len, int resync,
+                                 output int chips_to_pulse, output int chips_to_lock);
+    int n, seen;
+    reg_frame_len = frame_len[10:0];
+    reg_resync = resync[3:0];
+    start_case(sf, true_edge, 5, 4, 1'b1);
+    run_to_lock(sf * 400, 2, n);
+    check_lock($sformatf("SF %0d before the move", sf));
+    stream_to(0);
+    set_state(TRACK);
+    stream_edge = (true_edge + shift + sf) % sf;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    chips_to_pulse = 0;
+    while (resyncs_seen == seen && chips_to_pulse < sf * (resync * period_symbols() + 4) && errors <= 10) begin
+      next_chip();
+      chips_to_pulse++;
+    end
+    if (resyncs_seen == seen) fail($sformatf("SF %0d: no recovery after %0d chips", sf, chips_to_pulse));
+    if (sym_lock) fail($sformatf("SF %0d: symbol lock kept through the recovery", sf));
+    run_to_lock(sf * 400, 0, chips_to_lock);
+    sign_check = 1'b1;
+    soft_count = 0;
+    soft_right = 0;
+    run_to_lock(0, 8, n);
+    check_lock($sformatf("SF %0d after the recovery", sf));
+    $display("SF %0d edge %0d moved by %0d, L %0d, RESYNC %0d: pulse after %0d symbols, lock %0d chips later",
+             sf, true_edge, shift, frame_len, resync, symbols_of(chips_to_pulse), chips_to_lock);
+  endtask
+
+  // a run of symbols with the frame lock high in the middle
+  task automatic frame_lock_symbols(int free_symbols, int locked_symbols);
+    stream(free_symbols * stream_sf);
+    fsy_lock = 1'b1;
+    stream(locked_symbols * stream_sf);
+    fsy_lock = 1'b0;
+  endtask
+
+  // Every condition that holds the count, each met with a wrong edge, and the
+  // pulse after a full R * P symbols once the condition is gone.
+  task automatic hold_rules_case();
+    int pulse, lock, seen;
+    // frame lock in the middle of a run starts the count again
+    wrong_edge_case(12, 3, 4, 3, 1, pulse, lock);
+    stream_to(0);
+    frame_lock_symbols(0, 1);
+    stream_edge = (stream_edge + 5) % 12;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    frame_lock_symbols(150, 20);
+    if (resyncs_seen != seen) fail("recovery while the count was held by frame lock");
+    stream(192 * 12);
+    if (resyncs_seen != seen + 1) fail("no recovery 192 symbols after frame lock fell");
+    run_to_lock(12 * 400, 0, lock);
+    sign_check = 1'b1;
+    soft_count = 0;
+    soft_right = 0;
+    run_to_lock(0, 8, lock);
+    check_lock("SF 12 after frame lock fell");
+
+    // no count in PULL_IN, nor with RESYNC at 0, and a new limit written
+    // without a commit counts from the next symbol on
+    stream_to(0);
+    stream_edge = (stream_edge + 7) % 12;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    set_state(PULL_IN);
+    stream(300 * 12);
+    set_state(TRACK);
+    reg_resync = 4'd0;
+    stream(300 * 12);
+    if (resyncs_seen != seen) fail("recovery in PULL_IN or with RESYNC 0");
+    reg_resync = 4'd1;
+    stream(192 * 12);
+    if (resyncs_seen != seen + 1) fail("no recovery 192 symbols after RESYNC was set");
+    run_to_lock(12 * 400, 8, lock);
+
+    // a limit lowered in the middle of a run ends it at the next period end
+    reg_resync = 4'd3;
+    stream_to(0);
+    frame_lock_symbols(0, 1);
+    stream_edge = (stream_edge + 2) % 12;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    stream((2 * 192 + 50) * 12);
+    reg_resync = 4'd1;
+    stream(141 * 12);
+    if (resyncs_seen != seen) fail("a lowered limit ended the run before the period end");
+    stream(12);
+    if (resyncs_seen != seen + 1) fail("a lowered limit did not end the run at the period end");
+    run_to_lock(12 * 400, 8, lock);
+    $display("SF 12: frame lock, PULL_IN, RESYNC 0 and a lowered RESYNC hold or end the count");
+  endtask
+
+  // restarts in the cycle of the last counted symbol and of the pulse, the
+  // soft reset and a loss of lock
+  task automatic restart_rules_case();
+    int pulse, lock, seen;
+    wrong_edge_case(12, 8, -3, 0, 2, pulse, lock);
+
+    // a commit in the cycle of the symbol that makes the count due wins
+    stream_to(0);
+    frame_lock_symbols(0, 1);
+    stream_edge = (stream_edge + 6) % 12;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    commit_on_due = 1'b1;
+    stream((2 * 192 + 2) * 12);
+    if (commits_on_due != 1 || resyncs_seen != seen) fail("a commit with the due symbol left a pulse");
+    run_to_lock(12 * 400, 8, lock);
+    check_lock("SF 12 after the commit");
+
+    // a commit in the cycle of the pulse leaves it
+    stream_to(0);
+    frame_lock_symbols(0, 1);
+    stream_edge = (stream_edge + 6) % 12;
+    sign_check = 1'b0;
+    seen = resyncs_seen;
+    commit_on_pulse = 1'b1;
+    stream((2 * 192 + 2) * 12);
+    if (commits_on_pulse != 1 || resyncs_seen != seen + 1) fail("a commit in the pulse cycle took the pulse");
+    run_to_lock(12 * 400, 8, lock);
+
+    // a soft reset and a loss of lock restart symbol sync and the count
+    for (int cause = 0; cause < 2; cause++) begin
+      stream_to(0);
+    frame_lock_symbols(0, 1);
+      stream_edge = (stream_edge + 5) % 12;
+      sign_check = 1'b0;
+      seen = resyncs_seen;
+      stream(300 * 12);
+      @(negedge clk);
+      if (cause == 0) reg_srst = 1'b1;
+      else seq_state = FREQ_ACQ;
+      repeat (3) @(negedge clk);
+      reg_srst = 1'b0;
+      seq_state = PULL_IN;
+      tb_sym_restart(stream_sf, HIST_LOG2);
+      rec_clear();
+      pos_origin = stream_chip;
+      run_to_lock(12 * 400, 0, lock);
+      check_lock(cause == 0 ? "SF 12 after the soft reset" : "SF 12 after the loss of lock");
+      set_state(TRACK);
+      stream(100 * 12);
+      if (resyncs_seen != seen) fail("recovery from a count begun before the restart");
+    end
+    $display("SF 12: commits at the due symbol and the pulse, soft reset and loss of lock");
+  endtask
+
   initial begin
     int true_edge;
     void'($urandom(7));
@@ -308,6 +555,21 @@ module tb_symsync;
     level_drop_case(2046, true_edge, 2, 2046 * 3 + 500);
     track_case(100, 63, 1'b1, 500);
     track_case(100, 63, 1'b0, 737);
+
+    // recovery from a wrong edge
+    begin
+      int pulse, lock;
+      wrong_edge_case(12, 5, 6, 8, 2, pulse, lock);
+      if (pulse != 2 * 192 * 12) fail($sformatf("recovery after %0d chips, expected 4,608", pulse));
+      wrong_edge_case(100, 63, 40, 20, 1, pulse, lock);
+      wrong_edge_case(12, 0, -6, 1500, 1, pulse, lock);
+      if (pulse != 16448 * 12) fail($sformatf("recovery after %0d chips, expected 197,376", pulse));
+    end
+    hold_rules_case();
+    restart_rules_case();
+    if (resyncs_seen != resyncs_expected)
+      fail($sformatf("%0d recovery pulses, expected %0d", resyncs_seen, resyncs_expected));
+    $display("%0d recovery pulses, %0d expected", resyncs_seen, resyncs_expected);
 
     // a commit restarts symbol sync
     @(negedge clk);

@@ -9,14 +9,18 @@ extern "C" {
 #endif
 
 void sss_open(int seed, double chip_snr_db, int sf, int true_edge);
+void sss_move_edge(int chips);
+int sss_edge(void);
 int sss_chip(void);
 double sss_step(void);
 void sss_model_restart(int sf, int hist_log2);
 int sss_model_chip(int value);
 int sss_model_lock(void);
+void sss_model_hold(void);
 int sss_model_edge(void);
 int sss_model_boundaries(void);
-void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials);
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials,
+                      int recovery_symbols);
 
 #ifdef __cplusplus
 }
@@ -108,6 +112,17 @@ void sss_open(int seed, double chip_snr_db, int sf, int true_edge)
     source.data = 1;
 }
 
+/* Moves the sent symbol timing, so that a locked edge is wrong from here on. */
+void sss_move_edge(int chips)
+{
+    source.edge = ((source.edge + chips) % source.sf + source.sf) % source.sf;
+}
+
+int sss_edge(void)
+{
+    return source.edge;
+}
+
 double sss_step(void)
 {
     return source.step;
@@ -137,6 +152,11 @@ int sss_model_lock(void)
     return model.lock;
 }
 
+void sss_model_hold(void)
+{
+    gbm_sym_hold(&model);
+}
+
 int sss_model_edge(void)
 {
     return model.edge;
@@ -147,13 +167,30 @@ int sss_model_boundaries(void)
     return (int)model.boundaries;
 }
 
-/* the model alone over many trials, for the expected figures */
-void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials)
+static int edge_error(int edge, int true_edge, int sf)
+{
+    int error = ((edge - true_edge) % sf + sf) % sf;
+    if (error > sf / 2)
+        error -= sf;
+    return error < 0 ? -error : error;
+}
+
+/* The model alone over many trials, for the expected figures. With
+   recovery_symbols above 0, a lock more than one chip off is taken as one
+   that frame sync cannot use: the model runs on until that many symbols have
+   been sent, as the recovery counts them in TRACK without frame lock, then
+   drops the edge as the recovery does and searches again, up to four
+   times. */
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials,
+                      int recovery_symbols)
 {
     int histogram[5] = {0, 0, 0, 0, 0};
     long long symbols_sum = 0;
     long symbols_max = 0;
     int locked = 0, t, worst = 0;
+    int wrong = 0, recoveries = 0, recovered = 0, second = 0;
+    long long relock_sum = 0;
+    long relock_max = 0;
     uint64_t rng = 0xD1B54A32D192ED03ull + (uint64_t)seed;
 
     for (t = 0; t < trials; t++) {
@@ -165,11 +202,8 @@ void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int t
         for (chip = 0; chip < limit && !sym.lock; chip++)
             gbm_sym_chip(&sym, sss_chip());
         if (sym.lock) {
-            int error = ((sym.edge - edge) % sf + sf) % sf;
-            if (error > sf / 2)
-                error -= sf;
-            if (error < 0)
-                error = -error;
+            int error = edge_error(sym.edge, edge, sf);
+            int attempt;
             locked++;
             symbols_sum += chip / sf;
             if (chip / sf > symbols_max)
@@ -177,10 +211,37 @@ void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int t
             histogram[error > 3 ? 4 : error]++;
             if (error > worst)
                 worst = error;
+            if (recovery_symbols > 0 && error > 1)
+                wrong++;
+            for (attempt = 0; recovery_symbols > 0 && error > 1 && attempt < 4; attempt++) {
+                int sent = 0;
+                long relock = 0;
+                while (sent < recovery_symbols)
+                    sent += gbm_sym_chip(&sym, sss_chip()) >= 0;
+                gbm_sym_hold(&sym);
+                while (!sym.lock && relock < limit) {
+                    gbm_sym_chip(&sym, sss_chip());
+                    relock++;
+                }
+                recoveries++;
+                if (attempt == 1)
+                    second++;
+                relock_sum += relock / sf;
+                if (relock / sf > relock_max)
+                    relock_max = relock / sf;
+                error = sym.lock ? edge_error(sym.edge, edge, sf) : sf;
+                if (error <= 1)
+                    recovered++;
+            }
         }
     }
     printf("MODEL symsync sf %d snr %.1f trials %d locked %d mean_symbols %.1f max_symbols %ld "
            "edge_exact %d edge_1 %d edge_2 %d edge_3 %d edge_over3 %d worst %d\n",
            sf, chip_snr_db, trials, locked, locked ? (double)symbols_sum / locked : 0.0, symbols_max, histogram[0],
            histogram[1], histogram[2], histogram[3], histogram[4], worst);
+    if (recovery_symbols > 0)
+        printf("MODELREC symsync sf %d snr %.1f wrong %d recoveries %d recovered %d second %d "
+               "relock_mean %.1f relock_max %ld\n",
+               sf, chip_snr_db, wrong, recoveries, recovered, second,
+               recoveries ? (double)relock_sum / recoveries : 0.0, relock_max);
 }

@@ -45,6 +45,7 @@ module tb_vit_model;
       .rst_n(rst_n),
       .reg_commit_apply(reg_commit_apply),
       .reg_node_window(reg_node_window),
+      .sym_resync('0),
       .seq_abort(seq_abort),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),

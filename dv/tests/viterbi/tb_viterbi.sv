@@ -54,6 +54,7 @@ module tb_viterbi;
       .rst_n(rst_n),
       .reg_commit_apply(reg_commit_apply),
       .reg_node_window('0),
+      .sym_resync('0),
       .seq_abort(seq_abort),
       .sym_valid(sym_valid),
       .sym_soft(sym_soft),
