@@ -527,8 +527,10 @@ task automatic check_shadow_track(int ch);
   logic [31:0] irq_seen;
   wr(REG_IRQ_STATUS, IRQ_MASK);
   rd(ch_reg(ch, REG_CH_STATUS), status);
+  // The edge search starts at carrier lock, which can come with TRACK, and
+  // takes 64 passes after the first symbol start.
   if (!status[CH_STATUS_SYM_LOCK]) begin
-    repeat (50 * SYMBOL_CYCLES) @(posedge clk);
+    repeat (80 * SYMBOL_CYCLES) @(posedge clk);
     rd(ch_reg(ch, REG_CH_STATUS), status);
   end
   if (!status[CH_STATUS_SYM_LOCK]) fail($sformatf("channel %0d in TRACK without symbol lock", ch));
