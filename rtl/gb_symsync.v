@@ -55,7 +55,7 @@ module gb_symsync #(
   localparam [LEN_W-1:0] LEN_MAX = 11'd1024;
   localparam RESYNC_W = 4;
   localparam PERIOD_W = LEN_W + 4;
-  localparam [PERIOD_W-1:0] MARKER_SYMBOLS = 15'd64;
+  localparam [PERIOD_W-1:0] MARKER_SYMBOLS = 64;
 
   // Clamp the SF, because at 0 there would be no boundary, and a commit in
   // TRACK waits for one, even the commit that repairs the SF.
@@ -331,7 +331,8 @@ module gb_symsync #(
     end
   end
 
-  // recovery count, symbols of a period and periods
+  // recovery count
+  // A period is the frame and its marker, 16 coded symbols a byte.
   wire [LEN_W-1:0] frame_len = (reg_frame_len < LEN_MIN) ? LEN_MIN :
       (reg_frame_len > LEN_MAX) ? LEN_MAX : reg_frame_len;
   wire [PERIOD_W-1:0] period_last = {frame_len, 4'b0000} + MARKER_SYMBOLS - 1'b1;
