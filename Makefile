@@ -271,6 +271,8 @@ seu-quiet:
 
 # Low-SNR figures. The chain runs go from reset to frames in memory at SF 12,
 # one run per stimulus seed, and the symbol sync trials are split into shards.
+# A symbol sync trial at SF 12 that locks more than one chip off goes on in
+# TRACK through the recovery, with the CH_FRAME length and RESYNC given here.
 LOW_SNR_OUT ?= build/low_snr
 LOW_SNR_SHARDS ?= 4
 CHAIN_SNR ?= -18
