@@ -260,11 +260,46 @@ only that channel's fields, as given above.
 Upset protection
 ----------------
 
-The sample counter is held in three copies, ``meas_time_a``,
-``meas_time_b`` and ``meas_time_c``. In every cycle each copy is loaded with
-the bitwise majority of the three plus one, and the record takes the
-majority. So an upset of one copy is outvoted at once and repaired at the
-next clock edge, and nothing of it is visible.
+The sample counter, the sequence number, the drop count and the two one-bit
+slot pointers are each held in three copies. In every cycle the logic reads
+the bitwise majority of the three copies, and the next value computed from it
+is written to all three, so an upset of one copy is outvoted at once and
+repaired at the next clock edge, and nothing of it is visible. The copies are
+these registers of ``u_meas``, named by their path from the core
+(``gb_ttc_core``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - copies
+     - bits
+     - value
+   * - ``u_meas.meas_time_a``, ``u_meas.meas_time_b``,
+       ``u_meas.meas_time_c``
+     - 48
+     - sample counter
+   * - ``u_meas.meas_seq_count_a``, ``u_meas.meas_seq_count_b``,
+       ``u_meas.meas_seq_count_c``
+     - 16
+     - sequence number (``meas_seq``, ``MEAS_SEQ``)
+   * - ``u_meas.meas_drop_total_a``, ``u_meas.meas_drop_total_b``,
+       ``u_meas.meas_drop_total_c``
+     - 32
+     - drop count (``meas_drop_count``, ``MEAS_DROP_CNT``)
+   * - ``u_meas.meas_queue_head_a``, ``u_meas.meas_queue_head_b``,
+       ``u_meas.meas_queue_head_c``
+     - 1
+     - slot of the oldest record, read by the DMA
+   * - ``u_meas.meas_last_slot_a``, ``u_meas.meas_last_slot_b``,
+       ``u_meas.meas_last_slot_c``
+     - 1
+     - slot written last, read as the snapshot
+
+All of them reset to the values given under "Reset" (the last-slot copies
+to 1, the others to 0). A flip of one bit in any single copy, at any time,
+changes no record, no snapshot, no ``MEAS_SEQ`` or ``MEAS_DROP_CNT`` value
+and no event.
 
 The queue state ``meas_queue_count`` is the number of records held and is
 checked for a legal value (0, 1 or 2). If it reads 3, the latch gives a
@@ -273,16 +308,13 @@ queue to empty at the end of that cycle and drops a trigger taken in that
 cycle with the usual drop count and pulse. The records that were in the
 queue are lost and are reported only through ``SEU_ILLEGAL`` bit 10 and the
 ``ILLEGAL_STATE`` interrupt, and software sees the gap in the sequence
-numbers of the ring.
+numbers of the ring. A flip between two legal counts is not found.
 
 The period counter needs no copies, because an upset of it moves at most one
 epoch: a count pushed up fires the epoch early and restarts the count, and a
 count pushed down delays the epoch by less than one period. The trigger
-pipeline, the records, the sequence number, the drop count and the two
-one-bit slot pointers (``meas_queue_head`` for the DMA and
-``meas_last_slot`` for the snapshot) are not protected. Any value of them is
-legal, and an upset there spoils one record, repeats or skips one record
-towards the DMA, or shifts a count.
+pipeline and the record slots are not protected, and an upset there spoils
+one record.
 
 Checks
 ------

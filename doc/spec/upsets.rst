@@ -44,8 +44,9 @@ Classes of state
      - the unit returns to idle, the event is counted and raises the
        ``ILLEGAL_STATE`` interrupt, and the channel whose job was lost
        reacquires by itself. The DMA drains its owed AXI beats first
-   * - 48-bit sample counter, code epoch counters, whole cycles of the Doppler
-       phase, return-link held rate word
+   * - 48-bit sample counter, measurement sequence number, drop count and
+       slot pointers, code epoch counters, whole cycles of the Doppler phase,
+       return-link held rate word
      - three copies with a majority vote written back every cycle
      - none visible
    * - code generator LFSRs
@@ -108,8 +109,10 @@ core.
        ``u_outstanding``, ``u_owed``, ``u_w_beat``
      - per pointer and count
      - Decoder, frame sync and DMA
-   * - measurement latch ``meas_time_a``, ``meas_time_b``, ``meas_time_c``
-     - 48 each
+   * - ``u_meas``: ``_a``, ``_b`` and ``_c`` copies of ``meas_time``,
+       ``meas_seq_count``, ``meas_drop_total``, ``meas_queue_head`` and
+       ``meas_last_slot``
+     - 48, 16, 32, 1 and 1
      - Measurement latch, "Upset protection"
    * - return link ``tx_hold_rate_a``, ``tx_hold_rate_b``, ``tx_hold_rate_c``
        and ``tx_hold_valid_a``, ``tx_hold_valid_b``, ``tx_hold_valid_c``
