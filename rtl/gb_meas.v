@@ -2,7 +2,8 @@
 // register pulse are detected in one cycle, and in the next cycle every field
 // of the record is registered at once from the inputs of that cycle. Records
 // wait in a two-slot queue for the DMA, and the slot written last is also the
-// APB snapshot. The sample counter is kept in three voted copies.
+// APB snapshot. The sample counter, the sequence number, the drop count and
+// the slot pointers are kept in three voted copies.
 module gb_meas #(
     parameter NCH = 2
 ) (
@@ -139,8 +140,8 @@ module gb_meas #(
 
   // Queue state with its legal-value check
   reg [QUEUE_W-1:0] meas_queue_count;
-  reg meas_queue_head;
-  reg meas_last_slot;
+  wire meas_queue_head;
+  wire meas_last_slot;
   wire meas_queue_bad = (meas_queue_count > QUEUE_FULL);
   wire meas_queue_busy = (meas_queue_count >= QUEUE_FULL);
   wire meas_queue_tail = meas_queue_head ^ meas_queue_count[0];
@@ -153,34 +154,93 @@ module gb_meas #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meas_queue_count <= QUEUE_EMPTY;
-      meas_queue_head  <= 1'b0;
-      meas_last_slot   <= 1'b1;
     end else if (meas_queue_bad) begin
       meas_queue_count <= QUEUE_EMPTY;
     end else begin
       if (meas_push && !meas_pop) meas_queue_count <= meas_queue_count + QUEUE_ONE;
       else if (meas_pop && !meas_push) meas_queue_count <= meas_queue_count - QUEUE_ONE;
-      if (meas_pop) meas_queue_head <= !meas_queue_head;
-      if (meas_push) meas_last_slot <= meas_queue_tail;
     end
   end
 
-  // Counters and events
-  reg [SEQ_W-1:0] meas_seq_count;
-  reg [DROP_W-1:0] meas_drop_total;
-  reg meas_evt_record_s2;
-  reg meas_evt_drop_s2;
-  wire [SEQ_W-1:0] meas_seq_next = meas_seq_count + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+  // Slot pointers, three copies voted every cycle
+  reg meas_queue_head_a;
+  reg meas_queue_head_b;
+  reg meas_queue_head_c;
+  reg meas_last_slot_a;
+  reg meas_last_slot_b;
+  reg meas_last_slot_c;
+
+  assign meas_queue_head = (meas_queue_head_a & meas_queue_head_b) |
+      (meas_queue_head_a & meas_queue_head_c) | (meas_queue_head_b & meas_queue_head_c);
+  assign meas_last_slot = (meas_last_slot_a & meas_last_slot_b) |
+      (meas_last_slot_a & meas_last_slot_c) | (meas_last_slot_b & meas_last_slot_c);
+
+  wire meas_queue_head_next = meas_pop ? !meas_queue_head : meas_queue_head;
+  wire meas_last_slot_next = meas_push ? meas_queue_tail : meas_last_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meas_seq_count <= {SEQ_W{1'b0}};
-      meas_drop_total <= {DROP_W{1'b0}};
-      meas_evt_record_s2 <= 1'b0;
-      meas_evt_drop_s2 <= 1'b0;
+      meas_queue_head_a <= 1'b0;
+      meas_queue_head_b <= 1'b0;
+      meas_queue_head_c <= 1'b0;
+      meas_last_slot_a  <= 1'b1;
+      meas_last_slot_b  <= 1'b1;
+      meas_last_slot_c  <= 1'b1;
     end else begin
-      if (meas_push) meas_seq_count <= meas_seq_next;
-      if (meas_drop) meas_drop_total <= meas_drop_total + {{(DROP_W - 1) {1'b0}}, 1'b1};
+      meas_queue_head_a <= meas_queue_head_next;
+      meas_queue_head_b <= meas_queue_head_next;
+      meas_queue_head_c <= meas_queue_head_next;
+      meas_last_slot_a  <= meas_last_slot_next;
+      meas_last_slot_b  <= meas_last_slot_next;
+      meas_last_slot_c  <= meas_last_slot_next;
+    end
+  end
+
+  // Sequence number and drop count, three copies voted every cycle
+  reg [SEQ_W-1:0] meas_seq_count_a;
+  reg [SEQ_W-1:0] meas_seq_count_b;
+  reg [SEQ_W-1:0] meas_seq_count_c;
+  reg [DROP_W-1:0] meas_drop_total_a;
+  reg [DROP_W-1:0] meas_drop_total_b;
+  reg [DROP_W-1:0] meas_drop_total_c;
+
+  wire [SEQ_W-1:0] meas_seq_count = (meas_seq_count_a & meas_seq_count_b) |
+      (meas_seq_count_a & meas_seq_count_c) | (meas_seq_count_b & meas_seq_count_c);
+  wire [DROP_W-1:0] meas_drop_total = (meas_drop_total_a & meas_drop_total_b) |
+      (meas_drop_total_a & meas_drop_total_c) | (meas_drop_total_b & meas_drop_total_c);
+
+  wire [SEQ_W-1:0] meas_seq_next = meas_seq_count + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+  wire [SEQ_W-1:0] meas_seq_count_next = meas_push ? meas_seq_next : meas_seq_count;
+  wire [DROP_W-1:0] meas_drop_total_next = meas_drop ?
+      meas_drop_total + {{(DROP_W - 1) {1'b0}}, 1'b1} : meas_drop_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_seq_count_a  <= {SEQ_W{1'b0}};
+      meas_seq_count_b  <= {SEQ_W{1'b0}};
+      meas_seq_count_c  <= {SEQ_W{1'b0}};
+      meas_drop_total_a <= {DROP_W{1'b0}};
+      meas_drop_total_b <= {DROP_W{1'b0}};
+      meas_drop_total_c <= {DROP_W{1'b0}};
+    end else begin
+      meas_seq_count_a  <= meas_seq_count_next;
+      meas_seq_count_b  <= meas_seq_count_next;
+      meas_seq_count_c  <= meas_seq_count_next;
+      meas_drop_total_a <= meas_drop_total_next;
+      meas_drop_total_b <= meas_drop_total_next;
+      meas_drop_total_c <= meas_drop_total_next;
+    end
+  end
+
+  // Events
+  reg meas_evt_record_s2;
+  reg meas_evt_drop_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_evt_record_s2 <= 1'b0;
+      meas_evt_drop_s2   <= 1'b0;
+    end else begin
       meas_evt_record_s2 <= meas_push;
       meas_evt_drop_s2   <= meas_drop;
     end

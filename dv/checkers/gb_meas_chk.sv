@@ -17,8 +17,25 @@ module gb_meas_chk (
     input logic [47:0] meas_time,
     input logic [47:0] meas_time_a,
     input logic [47:0] meas_time_b,
-    input logic [47:0] meas_time_c
+    input logic [47:0] meas_time_c,
+    input logic [15:0] meas_seq_count_a,
+    input logic [15:0] meas_seq_count_b,
+    input logic [15:0] meas_seq_count_c,
+    input logic [31:0] meas_drop_total_a,
+    input logic [31:0] meas_drop_total_b,
+    input logic [31:0] meas_drop_total_c,
+    input logic meas_queue_head_a,
+    input logic meas_queue_head_b,
+    input logic meas_queue_head_c,
+    input logic meas_last_slot_a,
+    input logic meas_last_slot_b,
+    input logic meas_last_slot_c
 );
+
+  // every voted register, copy by copy
+  wire [49:0] voted_a = {meas_seq_count_a, meas_drop_total_a, meas_queue_head_a, meas_last_slot_a};
+  wire [49:0] voted_b = {meas_seq_count_b, meas_drop_total_b, meas_queue_head_b, meas_last_slot_b};
+  wire [49:0] voted_c = {meas_seq_count_c, meas_drop_total_c, meas_queue_head_c, meas_last_slot_c};
 
   // records held, counted from pushes and pops
   logic [2:0] held;
@@ -97,6 +114,11 @@ module gb_meas_chk (
       meas_time_a == meas_time_b && meas_time_a == meas_time_c)
   else $error("sample counter copies still disagree");
 
+  a_voted_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted_a != voted_b || voted_a != voted_c |=> voted_a == voted_b && voted_a == voted_c)
+  else $error("sequence, drop or slot pointer copies still disagree");
+
 endmodule
 
 bind gb_meas gb_meas_chk u_meas_chk (
@@ -117,5 +139,17 @@ bind gb_meas gb_meas_chk u_meas_chk (
     .meas_time(meas_time),
     .meas_time_a(meas_time_a),
     .meas_time_b(meas_time_b),
-    .meas_time_c(meas_time_c)
+    .meas_time_c(meas_time_c),
+    .meas_seq_count_a(meas_seq_count_a),
+    .meas_seq_count_b(meas_seq_count_b),
+    .meas_seq_count_c(meas_seq_count_c),
+    .meas_drop_total_a(meas_drop_total_a),
+    .meas_drop_total_b(meas_drop_total_b),
+    .meas_drop_total_c(meas_drop_total_c),
+    .meas_queue_head_a(meas_queue_head_a),
+    .meas_queue_head_b(meas_queue_head_b),
+    .meas_queue_head_c(meas_queue_head_c),
+    .meas_last_slot_a(meas_last_slot_a),
+    .meas_last_slot_b(meas_last_slot_b),
+    .meas_last_slot_c(meas_last_slot_c)
 );

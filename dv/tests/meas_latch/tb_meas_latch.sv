@@ -1,6 +1,6 @@
 // Measurement latch against the reference model: trigger timing, coincident
-// triggers, a full queue, soft and hard resets, and the external pin through
-// the synchronizer at several phases of the clock
+// triggers, a full queue, soft and hard resets, the external pin through the
+// synchronizer at several phases of the clock, and upsets of the voted copies
 `timescale 1ns / 1ps
 module tb_meas_latch;
   import gb_meas_ref_pkg::*;
@@ -381,6 +381,61 @@ module tb_meas_latch;
     repeat (4) @(posedge clk);
   endtask
 
+  // One bit of one copy of a voted register flipped between two edges, in
+  // both register-trigger instances. The model knows nothing of it, so any
+  // record, snapshot, count or event it changes is a mismatch.
+  int upsets_done = 0;
+
+  task automatic upset_copies(int count);
+    int unsigned reg_pick;
+    int unsigned copy;
+    int unsigned bit_pick;
+    repeat (count) begin
+      repeat (2 + rnd() % 40) @(posedge clk);
+      @(negedge clk);
+      reg_pick = rnd() % 4;
+      copy = rnd() % 3;
+      bit_pick = rnd();
+      case (reg_pick)
+        0: begin
+          bit_pick = bit_pick % 16;
+          case (copy)
+            0: dut_two.meas_seq_count_a[bit_pick] = ~dut_two.meas_seq_count_a[bit_pick];
+            1: dut_two.meas_seq_count_b[bit_pick] = ~dut_two.meas_seq_count_b[bit_pick];
+            default: dut_two.meas_seq_count_c[bit_pick] = ~dut_two.meas_seq_count_c[bit_pick];
+          endcase
+          dut_one.meas_seq_count_b[bit_pick] = ~dut_one.meas_seq_count_b[bit_pick];
+        end
+        1: begin
+          bit_pick = bit_pick % 32;
+          case (copy)
+            0: dut_two.meas_drop_total_a[bit_pick] = ~dut_two.meas_drop_total_a[bit_pick];
+            1: dut_two.meas_drop_total_b[bit_pick] = ~dut_two.meas_drop_total_b[bit_pick];
+            default: dut_two.meas_drop_total_c[bit_pick] = ~dut_two.meas_drop_total_c[bit_pick];
+          endcase
+          dut_one.meas_drop_total_c[bit_pick] = ~dut_one.meas_drop_total_c[bit_pick];
+        end
+        2: begin
+          case (copy)
+            0: dut_two.meas_queue_head_a = ~dut_two.meas_queue_head_a;
+            1: dut_two.meas_queue_head_b = ~dut_two.meas_queue_head_b;
+            default: dut_two.meas_queue_head_c = ~dut_two.meas_queue_head_c;
+          endcase
+          dut_one.meas_queue_head_a = ~dut_one.meas_queue_head_a;
+        end
+        default: begin
+          case (copy)
+            0: dut_two.meas_last_slot_a = ~dut_two.meas_last_slot_a;
+            1: dut_two.meas_last_slot_b = ~dut_two.meas_last_slot_b;
+            default: dut_two.meas_last_slot_c = ~dut_two.meas_last_slot_c;
+          endcase
+          dut_one.meas_last_slot_b = ~dut_one.meas_last_slot_b;
+        end
+      endcase
+      upsets_done++;
+    end
+  endtask
+
   initial begin
     bit checked;
     longint unsigned mark;
@@ -461,6 +516,18 @@ module tb_meas_latch;
     seq_srst <= '0;
     if (meas_srst_records[two] < 50) fail($sformatf("only %0d records with a channel in soft reset",
                                                   meas_srst_records[two]));
+
+    // upsets of the voted copies while records are taken, dropped and
+    // taken by a DMA that is often not ready
+    ready_percent = 40;
+    reg_meas_period <= 32'd7;
+    reg_meas_ctrl <= 2'b01;
+    fork
+      random_register_triggers(8000, 10);
+      upset_copies(300);
+    join
+    ready_percent = 100;
+    if (upsets_done != 300) fail($sformatf("%0d upsets injected, 300 expected", upsets_done));
 
     // hard reset with records waiting, and the first cycles after it
     ready_percent = 0;
