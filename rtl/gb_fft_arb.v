@@ -1,8 +1,8 @@
 // Job arbiter of the FFT engine. A job owns the whole FFT memory from grant to
 // release. The weak search can only take the memory at a bit start, so its
 // request is granted in its own cycle or refused, and a refusal during an FLL
-// job makes the next free slot its own. FLL requests are served round-robin,
-// channel 0 first after reset.
+// job makes the next free slot its own until the weak search takes a bit or
+// releases. FLL requests are served round-robin, channel 0 first after reset.
 module gb_fft_arb #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -113,7 +113,8 @@ module gb_fft_arb #(
     end
   end
 
-  // weak search waiting after a refusal
+  // Weak search waiting after a refusal. The weak search releases in every
+  // stop cycle, so the time-out only ends a mark that an upset has set.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_weak_wait  <= 1'b0;
@@ -126,6 +127,8 @@ module gb_fft_arb #(
         arb_weak_wait <= 1'b0;
       end else if (arb_weak_live && arb_own_fll) begin
         arb_weak_wait <= 1'b1;
+      end else if (weak_release) begin
+        arb_weak_wait <= 1'b0;
       end else if (arb_weak_wait && arb_free && (&arb_wait_count)) begin
         arb_weak_wait <= 1'b0;
       end

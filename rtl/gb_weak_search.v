@@ -374,7 +374,9 @@ module gb_weak_search #(
   );
 
   assign ws_hold_bad  = ws_hold && !ws_busy;
-  assign weak_release = ws_job_release || (ws_stop && ws_hold);
+  // A stop releases even without a job, so that the arbiter drops the
+  // waiting mark of a refused bit.
+  assign weak_release = ws_job_release || ws_stop;
   assign ws_visit_go  = (ws_state == ST_RATE) && !ser_busy && (ws_sf >= SF_MIN) && !ws_stop;
 
   // decision

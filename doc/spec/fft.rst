@@ -302,16 +302,28 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    build ``weak_req`` is ignored.
 3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
-   granted, so the weak search gets the next bit. The mark is cleared by the
-   next weak grant or after 2^20 free cycles. The time-out ends the wait when
-   the weak search was aborted or stopped after a refusal, because a search
-   that holds no job never sends ``weak_release``.
+   granted, so the weak search gets the next bit. The mark is cleared at the
+   end of a cycle with a weak grant or with ``weak_release``. The weak search
+   pulses ``weak_release`` in every cycle in which it stops, also when it
+   holds no job, so the mark never outlives the search that set it. A
+   time-out after 2^20 free cycles also clears the mark. It only ends a mark
+   set by an upset, and is never reached in operation.
 4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
    choice is round-robin: the search starts at the channel after the last one
    granted, and at channel 0 after reset. ``fft_fll_grant`` pulses in the
    cycle after the decision, with the channel on ``fft_grant_chan``, and the
    job is held from that cycle.
+
+An abort therefore never holds an FLL job back. If the weak search stops in
+cycle *a* (the abort of its channel rises, its request falls, or it finds an
+illegal value), the mark is gone after cycle *a*. A channel whose
+``seq_fll_req`` is high and whose abort is low is then decided in cycle
+*a + 1* if the memory is free, and its ``fft_fll_grant`` pulses in cycle
+*a + 2*. If a job holds the memory in cycle *a*, the grant pulses two cycles
+after that job's release, as for any FLL request. In operation the mark
+lasts at most until the weak search's next bit start, because a search that
+was refused keeps requesting until the bits of its dwell are stored.
 
 ``fft_busy`` is high from the grant cycle up to and including the cycle of the
 release. Because ``weak_req`` wins against FLL requests that arrive in the same

@@ -390,11 +390,11 @@ partial sums are written during the first pair of the next bit, so the
 transforms start about two chips after the bit ends. The search releases the
 memory (``weak_release``) once the last cell of a bit is written, when no
 later bit is being stored or waits for its transforms. A search that stops
-or is aborted while it holds the memory releases it in the stop cycle. A
-search that holds no job never pulses ``weak_release``, so a waiting mark
-left by a refused bit is cleared by the arbiter's own time-out. With no FLL
-job waiting, the job is never
-released within a dwell, and no bit is skipped. An FLL job's data never
+or is aborted pulses ``weak_release`` in the stop cycle, whether it holds the
+memory or not. This frees a job it holds and clears the arbiter's waiting
+mark of a refused bit, so FLL jobs are never held back by a search that has
+stopped. With no FLL job waiting, the job is never released within a dwell,
+and no bit is skipped. An FLL job's data never
 reaches the accumulator, because every point the search transforms was
 written by the search within the same job.
 
@@ -418,8 +418,8 @@ Abort
 ``seq_abort[c]`` follows the abort handshake of every shared unit. If channel
 c is being served, the search stops at once: no further write to the FFT
 memory or the accumulator, no Doppler set, status or ``weak_done``, and a
-bit request due in the abort cycle is withdrawn. It
-releases the FFT job if it holds one, clears the channel's context and then
+bit request due in the abort cycle is withdrawn. It pulses
+``weak_release`` in the abort cycle, clears the channel's context and then
 raises ``weak_abort_ack[c]`` one cycle after the abort rises, holding it
 until one cycle after the abort falls. A channel that is waiting or not
 served is acknowledged the same way. The accumulator is cleared by the
@@ -436,7 +436,7 @@ idle, a bin read count above 128, a threshold step beyond the last, a
 deviation pass past the last cell, a pair waiting with no pair in the rings,
 a plain ring sweep past 16 steps, and a code load or a pair skip count above
 its start value. An illegal value returns the unit to idle in the next cycle,
-releases an FFT job it holds, drops the search and pulses ``weak_illegal``
+pulses ``weak_release``, drops the search and pulses ``weak_illegal``
 and ``weak_fault[c]`` for the channel being served, or for every requesting
 channel if the unit cannot tell. The sequencer then aborts and reacquires.
 
@@ -514,6 +514,9 @@ Test plan
 * The weak search with an FLL job waiting at a bit start: the running
   transforms finish, the FLL job is served, the skipped bits are counted, and
   no accumulator ever sees FLL data.
+* A bit refused during an FLL job, then the abort of the weak search while
+  the next FLL request waits on the free memory: the FLL grant pulses two
+  cycles after the abort rises (``weak_arb``).
 * A client write to the half that is being transformed is flagged by the
   engine's checker.
 * Partial sums, bins, cells with the drift shift, mean, spread and the

@@ -62,7 +62,7 @@ module gb_weak_search_chk #(
   a_abort_no_done :
   assert property (@(posedge clk) disable iff (!rst_n) (served_abort != '0) |-> weak_done == '0);
   a_abort_releases :
-  assert property (@(posedge clk) disable iff (!rst_n) (served_abort != '0) |-> weak_release == ws_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) (served_abort != '0) |-> weak_release);
   for (genvar c = 0; c < NCH; c++) begin : g_ack
     a_ack_follows :
     assert property (@(posedge clk) disable iff (!rst_n) weak_abort_ack[c] == $past(seq_abort[c]));

@@ -11,6 +11,10 @@ module tb_weak_arb;
   // A waiting weak search holds FLL grants back for at most 2^20 free cycles,
   // and the other channel's job comes on top.
   localparam longint FLL_WAIT_MAX = WAIT_LIMIT + FLL_JOB_MAX;
+  // An abort of the weak search clears its waiting mark in the abort cycle,
+  // so an FLL request waiting on the free memory is granted two cycles after
+  // the abort rises.
+  localparam longint ABORT_GRANT_MAX = 2;
 
   `include "gb_weak_bench.svh"
 
@@ -50,6 +54,17 @@ module tb_weak_arb;
   longint fll_wait_start[NCH];
   int bad_one_bit = 0;
   bit started = 1'b0;
+
+  // rise of channel 1's abort and the first FLL grant after it, once armed
+  bit abort_watch = 1'b0;
+  longint abort_rise = -1;
+  longint grant_after_abort = -1;
+  bit abort_prev = 1'b0;
+  always @(posedge clk) begin
+    if (abort_watch && seq_abort[1] && !abort_prev) abort_rise = cycle;
+    if (abort_watch && fft_fll_grant && abort_rise >= 0 && grant_after_abort < 0) grant_after_abort = cycle;
+    abort_prev = seq_abort[1];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -118,7 +133,14 @@ module tb_weak_arb;
       end
       if (waiting && free) begin
         free_cycles++;
-        if (free_cycles >= WAIT_LIMIT) waiting = 1'b0;
+        if (free_cycles >= WAIT_LIMIT) begin
+          waiting = 1'b0;
+          fail($sformatf("cycle %0d: the waiting mark of the weak search needed the time-out", cycle));
+        end
+      end
+      if (weak_release && !weak_req) begin
+        waiting = 1'b0;
+        free_cycles = 0;
       end
 
       // busy from the grant cycle through the release
@@ -150,6 +172,7 @@ module tb_weak_arb;
     bit seen;
     int grants0;
     int jobs0;
+    int order_checked;
 
     for (int c = 0; c < NCH; c++) begin
       set_weak(c, 128, 4, 16'h0A00, 8, 0, 0, 0, 2046, 65535);
@@ -198,6 +221,32 @@ module tb_weak_arb;
     repeat (200) @(posedge clk);
     if (held != HELD_NONE || fft_busy) fail("memory still held after the weak search's abort");
 
+    // A bit refused during channel 0's FLL job, then the abort of the weak
+    // search while channel 0's next FLL request waits on the free memory.
+    seq_weak_req[1] <= 1'b1;
+    grants0 = weak_grants;
+    while (weak_grants == grants0) @(posedge clk);
+    grants0 = weak_refused;
+    seq_fll_req[0] <= 1'b1;
+    while (!(fll_active && weak_refused > grants0)) @(posedge clk);
+    while (fll_active) @(posedge clk);
+    repeat (3) @(posedge clk);
+    if (!waiting || held != HELD_NONE || !fll_req_pins[0])
+      fail($sformatf("no refused bit waiting on a free memory (waiting %b, held %0d)", waiting, held));
+    order_checked = order.size();
+    abort_watch = 1'b1;
+    seq_weak_req[1] <= 1'b0;
+    seq_abort[1] <= 1'b1;
+    while (abort_rise < 0 || (grant_after_abort < 0 && cycle - abort_rise < 200000)) @(posedge clk);
+    $display("cycle %0d: abort of the waiting weak search, FLL grant %0d cycles later", abort_rise,
+             grant_after_abort < 0 ? -1 : grant_after_abort - abort_rise);
+    if (grant_after_abort < 0 || grant_after_abort - abort_rise > ABORT_GRANT_MAX)
+      fail($sformatf("FLL grant not within %0d cycles of the weak search's abort", ABORT_GRANT_MAX));
+    while (!weak_abort_ack[1]) @(posedge clk);
+    seq_abort[1] <= 1'b0;
+    seq_fll_req[0] <= 1'b0;
+    while (weak_abort_ack[1] || fll_active) @(posedge clk);
+
     $display("FLL grants %0d and %0d, order of the first %0d:", fll_grants[0], fll_grants[1], order.size());
     foreach (order[i]) $write(" %0d", order[i]);
     $display("");
@@ -205,7 +254,7 @@ module tb_weak_arb;
              weak_grants, weak_refused, longest_fll_wait[0], longest_fll_wait[1]);
     $display("monitor: %0d stored, %0d skipped, %0d decisions, %0d cell checks", mon_stored, mon_skipped,
              mon_decisions, acc_checks);
-    for (int i = 1; i < order.size(); i++)
+    for (int i = 1; i < order_checked; i++)
       if (order[i] == order[i-1]) fail($sformatf("FLL grants %0d and %0d both to channel %0d", i - 1, i, order[i]));
     if (order.size() > 0 && order[0] != 0) fail("first FLL grant after reset not to channel 0");
     if (fll_grants[0] < 4 || fll_grants[1] < 4) fail("an FLL channel starved");

@@ -83,6 +83,7 @@ module gb_weak_mon #(
   // the channel being served and its FFT job
   int served = -1;
   int served_start = -1;
+  bit stop_seen = 1'b0;
   longint abort_cycle = -1;
   bit own = 1'b0;
   int req_bit = -1;
@@ -158,6 +159,11 @@ module gb_weak_mon #(
     end else begin
       started <= 1'b1;
       served_start = served;
+
+      // a stop of the served channel, or of any channel before one is served, may release without a job
+      stop_seen = 1'b0;
+      for (int c = 0; c < NCH; c++)
+        if ((served_start == c || served_start < 0) && (seq_abort[c] || !seq_weak_req[c])) stop_seen = 1'b1;
 
       // upset outputs stay quiet
       if (weak_illegal || weak_fault != '0) mon_fail($sformatf("illegal %b fault %b", weak_illegal, weak_fault));
@@ -475,7 +481,7 @@ module gb_weak_mon #(
       // the job
       if (fft_weak_grant) own = 1'b1;
       else if (weak_release) begin
-        if (!own) mon_fail($sformatf("release at cycle %0d without the FFT job", cyc));
+        if (!own && !stop_seen) mon_fail($sformatf("release at cycle %0d without the FFT job or a stop", cyc));
         if (served >= 0 && half_pending())
           mon_fail($sformatf("release with bins still to read (%0d, %0d of 4096)", half_reads[0], half_reads[1]));
         own = 1'b0;
