@@ -21,7 +21,8 @@ module gb_vit_input (
   // verilator lint_on UNUSEDPARAM
 
   localparam DEPTH = 4;
-  localparam PTR_W = 2;
+  localparam ADDR_W = 2;
+  localparam PTR_W = 3;
   localparam COUNT_W = 3;
 
   reg     [GB_SOFT_W-1:0] fifo_data   [0:DEPTH-1];
@@ -42,7 +43,7 @@ module gb_vit_input (
 
   assign fifo_push = sym_valid && !vit_hold && !vit_restart;
   assign fifo_pop  = (fifo_count != {COUNT_W{1'b0}}) && !pair_valid && !vit_slip && !vit_restart;
-  assign fifo_head = fifo_data[fifo_rd_ptr];
+  assign fifo_head = fifo_data[fifo_rd_ptr[ADDR_W-1:0]];
 
   // symbol FIFO
   always @(posedge clk or negedge rst_n) begin
@@ -59,7 +60,7 @@ module gb_vit_input (
       fifo_count  <= {COUNT_W{1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_data[fifo_wr_ptr] <= sym_soft;
+        fifo_data[fifo_wr_ptr[ADDR_W-1:0]] <= sym_soft;
         fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
       end
       if (fifo_pop) begin
@@ -122,9 +123,10 @@ module gb_vit_input (
   assign vit_pair_second = pair_second;
   assign vit_fifo_full   = (fifo_count == DEPTH[COUNT_W-1:0]);
 
-  // The count must match the pointers, and reach at most the depth.
+  // The pointers carry one bit above the address, so that a full FIFO and an
+  // empty one differ in them. The count must then equal the pointer distance
+  // in every bit, and any single flip of the count or a pointer is illegal.
   wire [PTR_W-1:0] fifo_span = fifo_wr_ptr - fifo_rd_ptr;
-  assign vit_input_illegal = (fifo_count > DEPTH[COUNT_W-1:0]) ||
-                             (fifo_count[PTR_W-1:0] != fifo_span);
+  assign vit_input_illegal = (fifo_count > DEPTH[COUNT_W-1:0]) || (fifo_count != fifo_span);
 
 endmodule

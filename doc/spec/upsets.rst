@@ -278,16 +278,18 @@ Viterbi decoder
        flight, with no word left, or with more than 128, or a channel beyond
        the channel count (``vit_tb_bad``)
    * - symbol FIFO of each channel (``fifo_count``, pointers)
-     - a count above 4, or a count whose low bits differ from the pointer
-       distance (``vit_input_bad[c]``)
+     - a count above 4, or a count other than the pointer distance
+       (``vit_input_bad[c]``). The pointers are 3 bits wide for 4 entries,
+       so a full FIFO and an empty one differ in them and the distance
+       ``(fifo_wr_ptr - fifo_rd_ptr) mod 8`` equals the count in every bit
    * - output block count of each channel (``out_count``)
      - above 64 (``g_clear[c].out_bad``)
 
 An illegal engine state puts that engine to idle, and every illegal value
 restarts the affected channel's decoder context as a commit does. That
-channel's ``vit_fault`` bit pulses. A flip of the top bit of an empty FIFO
-count reads as a full FIFO with equal pointers and is not found, so four
-stale symbols are decoded, which the decoder treats as a short error burst.
+channel's ``vit_fault`` bit pulses. Every single flip of a FIFO count or
+pointer is found, including a flip of the top bit of an empty count, which
+would otherwise read as a full FIFO and decode four stale symbols.
 
 Frame sync
 ~~~~~~~~~~
@@ -412,8 +414,9 @@ pulse, so every run without injection also shows that the checks stay quiet.
        after the restart
    * - ``viterbi``
      - the issue and busy flags, a traceback word count, a symbol FIFO count
-       and an output block count while both channels decode; the pulse, the
-       fault, the idle engine, and a stream decoded bit for bit afterwards
+       (also its top bit while the FIFO is empty), a FIFO read pointer and an
+       output block count while both channels decode; the pulse, the fault,
+       the idle engine, and a stream decoded bit for bit afterwards
    * - ``frame_sync``
      - the state, fill, length and bit count of a locked context in a frame;
        the pulse, the fault, the cleared context, the lock drop count, and

@@ -204,13 +204,29 @@ module tb_viterbi;
     end
     upset_window = 0;
 
-    // symbol FIFO count of channel 1; a flip of the top bit of an empty
-    // count reads as full and is not found, so bit 0 is taken
+    // symbol FIFO count of channel 1
     repeat ($urandom_range(4000, 200)) @(posedge clk);
     @(negedge clk);
     upset_window = 1;
     dut.g_input[1].u_input.fifo_count[0] = ~dut.g_input[1].u_input.fifo_count[0];
     check_upset("symbol FIFO count flip", 2'b10);
+    upset_window = 0;
+
+    // top bit of an empty symbol FIFO count of channel 0, which would read
+    // as a full FIFO if the pointers could not tell the two apart
+    repeat ($urandom_range(4000, 200)) @(posedge clk);
+    do @(negedge clk); while (dut.g_input[0].u_input.fifo_count != 3'd0);
+    upset_window = 1;
+    dut.g_input[0].u_input.fifo_count[2] = ~dut.g_input[0].u_input.fifo_count[2];
+    check_upset("empty symbol FIFO count top bit flip", 2'b01);
+    upset_window = 0;
+
+    // top bit of a symbol FIFO read pointer of channel 1
+    repeat ($urandom_range(4000, 200)) @(posedge clk);
+    @(negedge clk);
+    upset_window = 1;
+    dut.g_input[1].u_input.fifo_rd_ptr[2] = ~dut.g_input[1].u_input.fifo_rd_ptr[2];
+    check_upset("symbol FIFO read pointer top bit flip", 2'b10);
     upset_window = 0;
 
     // output block count of channel 0
@@ -229,8 +245,8 @@ module tb_viterbi;
     wait (sym_sent[0] == sym_count[0] && sym_sent[1] == sym_count[1]);
     repeat (7) @(posedge clk);
     driving = 0;
-    if (illegal_seen != 5) begin
-      $error("%0d illegal states reported, 5 upsets injected", illegal_seen);
+    if (illegal_seen != 7) begin
+      $error("%0d illegal states reported, 7 upsets injected", illegal_seen);
       errors++;
     end
   endtask
