@@ -95,13 +95,14 @@ module gb_dma #(
   localparam [ADDR_W-1:0] WORD_MASK = 32'hFFFF_FFFC;
   localparam STATUS_CRC_OK = 0;
 
+  localparam [WORDS_W-1:0] HEADER_WORDS = 9'd2;
+
   // One-hot record states, so that any single upset gives an illegal value.
-  localparam ST_W = 5;
-  localparam [ST_W-1:0] ST_IDLE = 5'b00001;
-  localparam [ST_W-1:0] ST_CRC = 5'b00010;
-  localparam [ST_W-1:0] ST_CHECK = 5'b00100;
-  localparam [ST_W-1:0] ST_RUN = 5'b01000;
-  localparam [ST_W-1:0] ST_DRAIN = 5'b10000;
+  localparam ST_W = 4;
+  localparam [ST_W-1:0] ST_IDLE = 4'b0001;
+  localparam [ST_W-1:0] ST_CHECK = 4'b0010;
+  localparam [ST_W-1:0] ST_RUN = 4'b0100;
+  localparam [ST_W-1:0] ST_DRAIN = 4'b1000;
 
 
   // Ring index 3 is never produced, so it decodes like ring 2 and no fourth
@@ -217,12 +218,12 @@ module gb_dma #(
   wire rec_settle;
   wire rec_abort;
   wire drain_done;
-  wire crc_done;
   wire crc_bad;
+  wire [31:0] rec_status_word;
   wire [RING_W-1:0] chk_ring;
 
-  assign state_legal = rec_state == ST_IDLE || rec_state == ST_CRC || rec_state == ST_CHECK ||
-      rec_state == ST_RUN || rec_state == ST_DRAIN;
+  assign state_legal = rec_state == ST_IDLE || rec_state == ST_CHECK || rec_state == ST_RUN ||
+      rec_state == ST_DRAIN;
   assign state_illegal = !state_legal;
 
   assign start_allowed = reg_dma_enable && !reg_dma_stop && rec_state == ST_IDLE && !fill_mode;
@@ -268,16 +269,13 @@ module gb_dma #(
       if (rec_start) begin
         rec_seq <= chk_seq;
       end
-      if (crc_done && rec_status[STATUS_CRC_OK] && crc_bad) begin
-        rec_status[FRAME_STATUS_BUF_ERROR] <= 1'b1;
-      end
       if (state_illegal) begin
         rec_state <= ST_DRAIN;
       end else begin
         case (rec_state)
           ST_IDLE: begin
             if (take_frame) begin
-              rec_state <= ST_CRC;
+              rec_state <= ST_CHECK;
               rec_is_frame <= 1'b1;
               rec_ring <= {1'b0, fsy_frame_chan};
               rec_chan <= fsy_frame_chan;
@@ -295,11 +293,6 @@ module gb_dma #(
               rec_meas <= meas_rec_data;
               rec_record_bytes <= MEAS_RECORD_BYTES;
               rec_prefer_meas <= 1'b0;
-            end
-          end
-          ST_CRC: begin
-            if (crc_done) begin
-              rec_state <= ST_CHECK;
             end
           end
           ST_CHECK: begin
@@ -323,6 +316,11 @@ module gb_dma #(
       end
     end
   end
+
+  // The buffer-error bit follows the check of the payload read, which is
+  // complete before the status word is fetched.
+  assign rec_status_word = rec_status |
+      ({31'd0, rec_is_frame && rec_status[STATUS_CRC_OK] && crc_bad} << FRAME_STATUS_BUF_ERROR);
 
   // burst generator
   wire [PTR_W-1:0] aw_offset_q;
@@ -364,6 +362,13 @@ module gb_dma #(
   assign b_resp_low_unused = bresp[0];
   wire [ADDR_W-1:0] aw_offset_after;
   wire aw_room;
+  wire aw_payload;
+  wire [WORDS_W-1:0] aw_span;
+  wire [ADDR_W:0] aw_head_diff;
+  wire [ADDR_W-1:0] aw_head_offset;
+  wire aw_to_head;
+  wire [ADDR_W:0] chk_payload_sum;
+  wire [ADDR_W-1:0] chk_payload_offset;
 
   gb_dma_tmr #(
       .W(PTR_W)
@@ -396,6 +401,19 @@ module gb_dma #(
   wire [ADDR_W-1:0] aw_size = ring_word(aw_ring, ring_size[0], ring_size[1], ring_size[2]);
   wire [ADDR_W-1:0] aw_record_end = ring_word(aw_ring, ring_iptr[0], ring_iptr[1], ring_iptr[2]);
 
+  // A frame's payload bursts come first, from 8 bytes past the record start,
+  // and its two header words last, so that the status word can carry the
+  // check of the one read of the slot.
+  assign aw_payload = rec_is_frame && aw_words_left > HEADER_WORDS;
+  assign aw_span = aw_payload ? aw_words_left - HEADER_WORDS : aw_words_left;
+  assign aw_head_diff = {1'b0, aw_record_end} - {1'b0, rec_record_bytes};
+  assign aw_head_offset = aw_head_diff[ADDR_W] ? aw_head_diff[ADDR_W-1:0] + aw_size :
+      aw_head_diff[ADDR_W-1:0];
+  assign aw_to_head = aw_payload && (aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick} == HEADER_WORDS);
+  assign chk_payload_sum = {1'b0, chk_iptr} + 33'd8;
+  assign chk_payload_offset = (chk_payload_sum >= {1'b0, chk_size}) ?
+      chk_payload_sum[ADDR_W-1:0] - chk_size : chk_payload_sum[ADDR_W-1:0];
+
   assign aw_offset = {aw_offset_q, 2'b00};
   assign aw_next_addr = aw_base + aw_offset;
   assign aw_to_page = 11'd1024 - {1'b0, aw_next_addr[11:2]};
@@ -403,8 +421,8 @@ module gb_dma #(
 
   always @(*) begin
     aw_pick = BURST_MAX[LEN_W-1:0];
-    if ({{(ADDR_W - WORDS_W) {1'b0}}, aw_words_left} < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
-      aw_pick = aw_words_left[LEN_W-1:0];
+    if ({{(ADDR_W - WORDS_W) {1'b0}}, aw_span} < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
+      aw_pick = aw_span[LEN_W-1:0];
     end
     if ({21'd0, aw_to_page} < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
       aw_pick = aw_to_page[LEN_W-1:0];
@@ -441,12 +459,16 @@ module gb_dma #(
     aw_addr_next = aw_addr_q;
     aw_words_left_next = aw_words_left;
     if (rec_start) begin
-      aw_offset_next = chk_iptr[ADDR_W-1:2];
+      aw_offset_next = rec_is_frame ? chk_payload_offset[ADDR_W-1:2] : chk_iptr[ADDR_W-1:2];
       aw_words_left_next = rec_record_bytes[WORDS_W+1:2];
     end else if (aw_issue) begin
       aw_addr_next = aw_next_addr[ADDR_W-1:2];
       aw_words_left_next = aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
-      aw_offset_next = (aw_offset_after == aw_size) ? {PTR_W{1'b0}} : aw_offset_after[ADDR_W-1:2];
+      if (aw_to_head) begin
+        aw_offset_next = aw_head_offset[ADDR_W-1:2];
+      end else begin
+        aw_offset_next = (aw_offset_after == aw_size) ? {PTR_W{1'b0}} : aw_offset_after[ADDR_W-1:2];
+      end
     end
     if (rec_abort || state_illegal) begin
       aw_words_left_next = {WORDS_W{1'b0}};
@@ -550,7 +572,6 @@ module gb_dma #(
   gb_dma_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .st_crc(rec_state == ST_CRC),
       .st_run(rec_state == ST_RUN),
       .st_drain(rec_state == ST_DRAIN),
       .state_illegal(state_illegal),
@@ -568,7 +589,7 @@ module gb_dma #(
       .rec_seq(rec_seq),
       .rec_ring(rec_ring),
       .rec_bytes(rec_bytes),
-      .rec_status(rec_status),
+      .rec_status(rec_status_word),
       .rec_meas(rec_meas),
       .fsy_fb_ack(fsy_fb_ack),
       .fsy_fb_rvalid(fsy_fb_rvalid),
@@ -582,7 +603,6 @@ module gb_dma #(
       .dma_frame_done(dma_frame_done),
       .dma_frame_done_chan(dma_frame_done_chan),
       .dma_frame_done_slot(dma_frame_done_slot),
-      .crc_done(crc_done),
       .crc_bad(crc_bad),
       .evt_buf_err_q(evt_buf_err),
       .fetch_quiet(fetch_quiet),
@@ -653,7 +673,13 @@ module gb_dma #(
 
   // Pointers and burst addresses are word aligned, so their two low bits are dropped.
   // verilator lint_off UNUSEDSIGNAL
-  wire [5:0] word_low_unused = {ring_iptr_next[1:0], aw_next_addr[1:0], aw_record_end[1:0]};
+  wire [9:0] word_low_unused = {
+    ring_iptr_next[1:0],
+    aw_next_addr[1:0],
+    aw_record_end[1:0],
+    aw_head_offset[1:0],
+    chk_payload_offset[1:0]
+  };
   // verilator lint_on UNUSEDSIGNAL
 
   assign dma_idle = rec_state == ST_IDLE && outstanding == {OUT_W{1'b0}} && !aw_valid &&

@@ -1,12 +1,13 @@
-// Record words of the DMA. A frame's slot is read once to recompute its
-// CRC, then the header, the frame payload or the measurement words go
-// through a small FIFO to the W channel. After an abandoned record the FIFO
-// keeps only the words owed to bursts already on AW, a drain keeps none but a
-// beat already shown, and any other owed beat goes out with WSTRB zero.
+// Record words of the DMA. A frame's slot is read once, and each word goes
+// to the W channel as the CRC runs over it; the two header words follow, so
+// that the status word carries the result. A measurement record sends its
+// header first. Words pass through a small FIFO. After an abandoned record
+// the FIFO keeps only the words owed to bursts already on AW, a drain keeps
+// none but a beat already shown, and any other owed beat goes out with WSTRB
+// zero.
 module gb_dma_fetch (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         st_crc,
     input  wire         st_run,
     input  wire         st_drain,
     input  wire         state_illegal,
@@ -38,7 +39,6 @@ module gb_dma_fetch (
     output wire         dma_frame_done,
     output wire [  0:0] dma_frame_done_chan,
     output wire         dma_frame_done_slot,
-    output wire         crc_done,
     output wire         crc_bad,
     output wire         evt_buf_err_q,
     output wire         fetch_quiet,
@@ -99,7 +99,7 @@ module gb_dma_fetch (
     end
   endfunction
 
-  // frame buffer reads: the CRC pass, then the payload
+  // frame buffer reads and the CRC over them
   reg [DATA_W-1:0] wfifo[0:WFIFO_DEPTH-1];
   reg [WFIFO_PTR_W-1:0] wfifo_wr_ptr;
   reg [WFIFO_PTR_W-1:0] wfifo_rd_ptr;
@@ -127,35 +127,31 @@ module gb_dma_fetch (
   wire meas_push;
   wire [DATA_W-1:0] header_word;
   wire [2:0] crc_lane_bytes;
-  wire [WORDS_W-1:0] frame_words;
-  wire [10:0] frame_payload_bytes;
+  wire payload_read;
   reg [15:0] crc_q;
   reg slot_held;
   reg fill_mode;
-  // Only the low bits of the word index select a measurement word, and the
-  // padded payload length is a whole number of words.
+  // Only the low bits of the word index select a measurement word.
   // verilator lint_off UNUSEDSIGNAL
   wire [WORDS_W-1:0] meas_index;
-  wire [1:0] payload_low_unused = frame_payload_bytes[1:0];
   // verilator lint_on UNUSEDSIGNAL
 
   assign meas_index = src_index - 9'd2;
-  assign frame_words = frame_payload_bytes[10:2];
-  assign frame_payload_bytes = (fsy_frame_bytes + 11'd3) & 11'h7FC;
 
   assign wfifo_claimed = {1'b0, wfifo_count} + {3'd0, fetch_in_flight} + {4'd0, fb_req} +
       {4'd0, src_push};
   assign header_word = (src_index == {WORDS_W{1'b0}}) ?
       {rec_seq, 6'd0, rec_ring, 5'd0, rec_bytes} : rec_status;
+  assign payload_read = crc_bytes_left == {FRAME_BYTES_W{1'b0}};
   assign header_push = st_run && !rec_abort_q && src_index < HEADER_WORDS &&
-      src_words_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH;
+      src_words_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH &&
+      (!rec_is_frame || payload_read);
   assign meas_push = st_run && !rec_abort_q && !rec_is_frame && src_index >= HEADER_WORDS &&
       src_words_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH;
   assign fb_fire = fb_req && fsy_fb_ack;
   assign fb_return = fsy_fb_rvalid && fetch_in_flight != 2'd0;
   assign fetch_quiet = fetch_in_flight == 2'd0 && !fb_req;
   assign crc_lane_bytes = (crc_bytes_left >= 11'd4) ? 3'd4 : crc_bytes_left[2:0];
-  assign crc_done = st_crc && fetch_left == {WORDS_W{1'b0}} && fetch_quiet;
   assign fetch_done = src_words_left == {WORDS_W{1'b0}} && !src_push &&
       fetch_left == {WORDS_W{1'b0}} && fetch_quiet;
 
@@ -185,14 +181,13 @@ module gb_dma_fetch (
       crc_bytes_left <= {FRAME_BYTES_W{1'b0}};
       evt_buf_err <= 1'b0;
     end else begin
-      frame_done  <= 1'b0;
-      src_push    <= 1'b0;
-      evt_buf_err <= crc_done && rec_status[STATUS_CRC_OK] && crc_q != 16'd0;
+      frame_done <= 1'b0;
+      src_push <= 1'b0;
+      evt_buf_err <= header_push && rec_is_frame && src_index == {WORDS_W{1'b0}} &&
+          rec_status[STATUS_CRC_OK] && crc_q != 16'd0;
 
       if (take_frame) begin
         slot_held <= 1'b1;
-        fetch_left <= frame_words;
-        fetch_index <= {WORDS_W{1'b0}};
         crc_q <= CRC_INIT;
         crc_bytes_left <= fsy_frame_bytes;
       end else if (slot_release) begin
@@ -214,11 +209,9 @@ module gb_dma_fetch (
           src_index <= src_index + 1'b1;
           src_words_left <= src_words_left - 1'b1;
         end
-        if (fb_return && st_crc) begin
+        if (fb_return && st_run && !rec_abort_q) begin
           crc_q <= crc_word(crc_q, fsy_fb_rdata, crc_lane_bytes);
           crc_bytes_left <= crc_bytes_left - {8'd0, crc_lane_bytes};
-        end
-        if (fb_return && st_run && !rec_abort_q) begin
           src_push <= 1'b1;
           src_word <= fsy_fb_rdata;
           src_words_left <= src_words_left - 1'b1;
@@ -226,9 +219,8 @@ module gb_dma_fetch (
         if (fb_fire) begin
           fb_req <= 1'b0;
         end
-        if (!fb_req && fetch_left != {WORDS_W{1'b0}} && (st_crc ||
-            (st_run && !rec_abort_q && rec_is_frame && src_index >= HEADER_WORDS &&
-             wfifo_claimed < WFIFO_DEPTH))) begin
+        if (!fb_req && fetch_left != {WORDS_W{1'b0}} && st_run && !rec_abort_q && rec_is_frame &&
+            wfifo_claimed < WFIFO_DEPTH) begin
           fb_req <= 1'b1;
           fetch_left <= fetch_left - 1'b1;
         end

@@ -407,17 +407,32 @@ started on the ring since its last init, modulo 256, and is 0 for the first.
 Record bytes go to ring offsets ``iptr``, ``iptr + 1`` and so on, modulo the
 size, so a record can wrap past the end of the ring.
 
+A frame record is written payload first and header last, because its status
+word carries the check of the payload read (see Frame check). A measurement
+record is written in order. Software reads a record only once the write
+pointer has passed it, which happens after the B response of its last burst,
+so the order of the writes is not visible and every record has the layout
+above.
+
 Bursts
 ~~~~~~
 
-A record is written in INCR bursts of 32-bit beats, cut at 16 beats, at a
-4 KB address boundary and at the end of the ring. From ring offset ``o``
-with ``n`` words left, the burst address is ``base + o`` and its length is
-the smallest of ``n``, 16, ``(4096 - (base + o) mod 4096) / 4`` and
-``(size - o) / 4``. The next burst starts at ``(o + 4 * length) mod size``.
-For example a 40-byte record at offset 0x3FF8 of a 16 KB ring at base
-0x8000_0000 is written as two beats at 0x8000_3FF8 and eight at
-0x8000_0000.
+A record is written as one or two runs of words, each in INCR bursts of
+32-bit beats, cut at 16 beats, at a 4 KB address boundary and at the end of
+the ring. A measurement record is one run of ``R / 4`` words from ring
+offset ``iptr``. A frame record is two runs: first the payload, ``R / 4 - 2``
+words from offset ``(iptr + 8) mod size``, then the two header words from
+offset ``iptr``. Within a run, from ring offset ``o`` with ``n`` words of the
+run left, the burst address is ``base + o`` and its length is the smallest
+of ``n``, 16, ``(4096 - (base + o) mod 4096) / 4`` and ``(size - o) / 4``.
+The next burst of the run starts at ``(o + 4 * length) mod size``. No burst
+holds words of both runs.
+
+For example a frame record of 40 bytes at offset 0x3FF8 of a 16 KB ring at
+base 0x8000_0000 is written as eight payload beats at 0x8000_0000 and then
+the two header beats at 0x8000_3FF8. A 72-byte measurement record at offset
+0x3FF8 of the same ring is written as two beats at 0x8000_3FF8 and sixteen
+at 0x8000_0000, the latter as one burst.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +473,8 @@ Frames come from frame sync and measurement records on
 both are waiting, they alternate. The order between rings is free, and each
 ring's records are in order.
 
-When a record is taken, its ring is checked. If the ring is halted, its
+When a record is taken, its ring is checked before any word of a frame's
+slot is read. If the ring is halted, its
 ``reg_ring_par_err`` bit is set or the record does not fit, the record is
 dropped with a ``dma_evt_drop[r]`` pulse. A dropped frame's slot is returned
 at once with ``dma_frame_done``. Otherwise ``iptr`` moves on by ``R`` and the
@@ -468,17 +484,23 @@ been read from the frame buffer.
 Frame check
 ~~~~~~~~~~~
 
-Before a frame's ring is checked, the DMA reads the whole slot once and runs
-the frame's CRC-16 over its ``L`` bytes, with the same register as frame sync
-(the FECF included, so an intact frame ends at zero). If the frame's status
-says that its CRC passed (bit 0) and the recomputed CRC is not zero, the slot
-has changed since frame sync checked it. The DMA then sets bit 9
-(``FRAME_STATUS_BUF_ERROR``) of the status word it writes into the record and
-pulses ``dma_evt_buf_err``. A frame delivered with a failed CRC never gets the
-bit. The payload is then read a second time for the record. The check pass
-takes about two cycles a word, so a 1,024-byte frame spends about 520 cycles
-in it, far inside the frame time at the top bit rate. An upset between the
-two passes is not seen.
+The DMA reads each word of a frame's slot exactly once, for the payload of
+the record, and runs the frame's CRC-16 over the ``L`` bytes of these same
+words as they go to the W channel, with the same register as frame sync (the
+FECF included, so an intact frame ends at zero). Every byte written is
+therefore a byte checked. A slot upset before its word is read reaches both
+the record and the check, and one after the read reaches neither.
+
+The check is complete when the last payload word has been read, and only
+then are the two header words fetched. If the frame's status says that its
+CRC passed (bit 0) and the recomputed CRC is not zero, the slot has changed
+since frame sync checked it. The DMA then sets bit 9
+(``FRAME_STATUS_BUF_ERROR``) of the status word of the record and pulses
+``dma_evt_buf_err`` once, in the cycle after the first header word is
+fetched. A frame delivered with a failed CRC never gets the bit. A frame
+that is dropped when it is taken, or whose record is abandoned before its
+last payload word is read, is not fully read, so it is not checked, gives no
+``dma_evt_buf_err`` and is not counted in ``SEU_BUF_ERR_CNT``.
 
 Completion and errors
 ~~~~~~~~~~~~~~~~~~~~~

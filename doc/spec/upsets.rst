@@ -326,11 +326,15 @@ one code period.
 Frame buffer CRC
 ----------------
 
-The DMA recomputes the CRC-16 of each frame over the slot it reads. When the
-result differs from the CRC that frame sync found, the DMA sets bit 9, the
-buffer-error bit, of the frame status in the record, counts the frame in
-``SEU_BUF_ERR_CNT`` and raises ``BUF_ERROR``. The frame is still delivered,
-so software sees the record and its status.
+The DMA recomputes the CRC-16 of each frame over the words it reads from the
+slot for the record's payload, a single read of each word, so every byte
+written to memory has been checked. When the result differs from the CRC that
+frame sync found, the DMA sets bit 9, the buffer-error bit, of the frame
+status in the record, counts the frame in ``SEU_BUF_ERR_CNT`` and raises
+``BUF_ERROR``. The record's header is written after its payload, so the
+status can carry the result (back-end specification, "Frame check"). The
+frame is still delivered, so software sees the record and its status. A frame
+that the DMA drops without reading it is not checked.
 
 Status, counters and interrupts
 -------------------------------

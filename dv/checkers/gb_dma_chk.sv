@@ -17,11 +17,11 @@ module gb_dma_chk (
     input logic [3:0] wstrb,
     input logic [6:0] owed,
     input logic fill_mode,
-    input logic [4:0] rec_state,
+    input logic [3:0] rec_state,
     input logic dma_illegal
 );
 
-  localparam logic [4:0] ST_DRAIN = 5'b10000;
+  localparam logic [3:0] ST_DRAIN = 4'b1000;
 
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(

@@ -325,17 +325,23 @@ function automatic void check_record(int ring, logic [31:0] offset, int chan);
     fail($sformatf("ring %0d record %0d: status 0x%08h does not match frame %0d", ring, ring_records[ring], status,
                    index));
 
-  count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'(offset), bytes);
-  for (int b = 0; b < count; b++) begin
-    int i = next_ring_burst(ring);
-    if (i < 0) begin
-      ring_burst_errors++;
-      fail($sformatf("ring %0d record %0d: burst %0d not seen", ring, ring_records[ring], b));
-    end else if (mem.log_addr[i] !== 32'(gbm_burst_addr(b)) || mem.log_beats[i] != gbm_burst_beats(b)) begin
-      ring_burst_errors++;
-      fail($sformatf("ring %0d record %0d: burst at 0x%08h of %0d beats, expected 0x%08h of %0d", ring,
-                     ring_records[ring], mem.log_addr[i], mem.log_beats[i], gbm_burst_addr(b),
-                     gbm_burst_beats(b)));
+  // the payload from 8 bytes into the record comes first, the two header words last
+  for (int part = 0; part < 2; part++) begin
+    if (part == 0)
+      count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'((offset + 8) % ring_size[ring]),
+                         bytes - 8);
+    else count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'(offset), 8);
+    for (int b = 0; b < count; b++) begin
+      int i = next_ring_burst(ring);
+      if (i < 0) begin
+        ring_burst_errors++;
+        fail($sformatf("ring %0d record %0d: burst %0d not seen", ring, ring_records[ring], b));
+      end else if (mem.log_addr[i] !== 32'(gbm_burst_addr(b)) || mem.log_beats[i] != gbm_burst_beats(b)) begin
+        ring_burst_errors++;
+        fail($sformatf("ring %0d record %0d: burst at 0x%08h of %0d beats, expected 0x%08h of %0d", ring,
+                       ring_records[ring], mem.log_addr[i], mem.log_beats[i], gbm_burst_addr(b),
+                       gbm_burst_beats(b)));
+      end
     end
   end
   ring_seq[ring]++;

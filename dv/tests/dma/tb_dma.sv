@@ -95,9 +95,19 @@ module tb_dma;
   int buf_errors = 0;
   int buf_errors_expected = 0;
   assign fsy_fb_ack = dma_fb_req && rng[3:2] != 2'b00;
+  // A bit of word flip_after_read - 1 of a slot is flipped just after the
+  // DMA reads it. Every byte written must be a byte checked, so the record
+  // keeps the word as read and carries no buffer error.
+  int flip_after_read = 0;
+  int flips_after_read = 0;
   always @(posedge clk) begin
     fsy_fb_rvalid <= fsy_fb_ack;
     if (fsy_fb_ack) fsy_fb_rdata <= slot_data[dma_fb_addr[9]][dma_fb_addr[8]][dma_fb_addr[7:0]];
+    if (fsy_fb_ack && flip_after_read != 0 && int'(dma_fb_addr[7:0]) == flip_after_read - 1) begin
+      slot_data[dma_fb_addr[9]][dma_fb_addr[8]][dma_fb_addr[7:0]] ^= 32'h1 << rng[4:0];
+      flip_after_read = 0;
+      flips_after_read++;
+    end
     if (dma_evt_buf_err) buf_errors++;
   end
 
@@ -117,10 +127,7 @@ module tb_dma;
     status_out = status;
     if (corrupt_next >= 0) begin
       bytes[corrupt_next % len] ^= 8'(1 << (frame_id % 8));
-      if (status[0]) begin
-        status_out[9] = 1'b1;
-        buf_errors_expected++;
-      end
+      if (status[0]) status_out[9] = 1'b1;
       corrupt_next = -1;
     end
     words.delete();
@@ -251,16 +258,29 @@ module tb_dma;
     rec.write = !ref_halted[ring] && size >= 8 && longint'(total) <= free;
     rec.start = ref_iptr[ring];
     rec.seq = ref_seq[ring];
+    if (rec.write && status[9]) buf_errors_expected++;
     if (rec.write) begin
       logic [31:0] off;
       int left;
+      int head_left;
+      // a frame's payload from 8 bytes on, then its header; a measurement record in order
+      head_left = ring < 2 ? 2 : 0;
       off  = ref_iptr[ring];
-      left = total / 4;
-      while (left > 0) begin
+      if (head_left != 0) begin
+        off += 8;
+        if (off >= size) off -= size;
+      end
+      left = total / 4 - head_left;
+      while (left > 0 || head_left > 0) begin
         logic [31:0] addr;
         int len;
         int page;
         int to_end;
+        if (left == 0) begin
+          off = ref_iptr[ring];
+          left = head_left;
+          head_left = 0;
+        end
         addr = base + off;
         len = left < 16 ? left : 16;
         page = (4096 - int'(addr[11:0])) / 4;
@@ -276,6 +296,8 @@ module tb_dma;
         if (off == size) off = 0;
         left -= len;
       end
+      off = ref_iptr[ring] + 32'(total);
+      if (off >= size) off -= size;
       ref_iptr[ring] = off;
       ref_seq[ring]  = (ref_seq[ring] + 1) % 256;
     end
@@ -708,6 +730,28 @@ module tb_dma;
       errors++;
     end
 
+    // a slot bit flipped just after the DMA has read its word
+    consume_all();
+    traffic = 1;
+    for (int i = 0; i < 24; i++) begin
+      flip_after_read = 1 + int'(rng[0]);
+      while (flip_after_read != 0) @(posedge clk);
+      repeat (int'(rng[7:0])) @(posedge clk);
+      if (i % 6 == 5) begin
+        traffic = 0;
+        wait_idle();
+        consume_all();
+        traffic = 1;
+      end
+    end
+    traffic = 0;
+    wait_idle();
+    $display("slot bits flipped after their read: %0d, buffer errors %0d", flips_after_read, buf_errors);
+    if (buf_errors != buf_errors_expected) begin
+      $error("buffer error pulses %0d after flips behind the read, expected %0d", buf_errors, buf_errors_expected);
+      errors++;
+    end
+
     // one bit of one copy of a pointer, address or count at a time, with records flowing
     consume_all();
     begin
@@ -752,7 +796,7 @@ module tb_dma;
       automatic int ring_hit;
       automatic int drops_before;
       do @(posedge clk);
-      while (!(dut.rec_state == 5'b01000 && dut.aw_words_left > 16 && !dut.aw_valid &&
+      while (!(dut.rec_state == 4'b0100 && dut.aw_words_left > 16 && !dut.aw_valid &&
                dut.aw_ring != 2'd2));
       traffic = 0;
       ring_hit = int'(dut.aw_ring);
@@ -813,7 +857,7 @@ module tb_dma;
     begin
       int ring_hit;
       do @(posedge clk);
-      while (!(dut.rec_state == 5'b01000 && dut.aw_words_left > 16 && !dut.aw_valid));
+      while (!(dut.rec_state == 4'b0100 && dut.aw_words_left > 16 && !dut.aw_valid));
       ring_hit = int'(dut.aw_ring);
       ref_halted[ring_hit] = 1;
       #1 flip_offset_all(24);
@@ -843,7 +887,7 @@ module tb_dma;
       #1;
       strict_bursts = 0;
       for (int r = 0; r < 3; r++) ref_halted[r] = 1;
-      dut.rec_state[int'(rng[2:0]) % 5] = ~dut.rec_state[int'(rng[2:0]) % 5];
+      dut.rec_state[int'(rng[2:0]) % 4] = ~dut.rec_state[int'(rng[2:0]) % 4];
       traffic = 0;
       reg_dma_stop <= 1'b1;
       // a record whose last response meets the detection edge still completes

@@ -150,14 +150,32 @@ module tb_dma_model;
       exp_drops[r]++;
       return;
     end
-    n = gbm_bursts(int'(base[r]), int'(size[r]), int'(iptr[r]), bytes);
-    for (int i = 0; i < n; i++) begin
-      exp_aw_addr[r].push_back(gbm_burst_addr(i));
-      exp_aw_beats[r].push_back(gbm_burst_beats(i));
+    // a frame is written payload first, from 8 bytes into the record, and its
+    // two header words last; a measurement record is written in order
+    if (r < 2) begin
+      n = gbm_bursts(int'(base[r]), int'(size[r]), int'((iptr[r] + 8) % size[r]), bytes - 8);
+      for (int i = 0; i < n; i++) begin
+        exp_aw_addr[r].push_back(gbm_burst_addr(i));
+        exp_aw_beats[r].push_back(gbm_burst_beats(i));
+      end
+      n = gbm_bursts(int'(base[r]), int'(size[r]), int'(iptr[r]), 8);
+      for (int i = 0; i < n; i++) begin
+        exp_aw_addr[r].push_back(gbm_burst_addr(i));
+        exp_aw_beats[r].push_back(gbm_burst_beats(i));
+      end
+      for (int i = 0; i < (len + 3) / 4; i++) exp_word[r].push_back(payload[i]);
+      exp_word[r].push_back(32'(gbm_rec_header(len, r, seq[r])));
+      exp_word[r].push_back(status);
+    end else begin
+      n = gbm_bursts(int'(base[r]), int'(size[r]), int'(iptr[r]), bytes);
+      for (int i = 0; i < n; i++) begin
+        exp_aw_addr[r].push_back(gbm_burst_addr(i));
+        exp_aw_beats[r].push_back(gbm_burst_beats(i));
+      end
+      exp_word[r].push_back(32'(gbm_rec_header(len, r, seq[r])));
+      exp_word[r].push_back(status);
+      for (int i = 0; i < (len + 3) / 4; i++) exp_word[r].push_back(payload[i]);
     end
-    exp_word[r].push_back(32'(gbm_rec_header(len, r, seq[r])));
-    exp_word[r].push_back(status);
-    for (int i = 0; i < (len + 3) / 4; i++) exp_word[r].push_back(payload[i]);
     iptr[r] = (iptr[r] + 32'(bytes)) % size[r];
     exp_end[r].push_back(iptr[r]);
     exp_fails[r].push_back(error_ring == r);

@@ -44,7 +44,9 @@ module tb_top_chain_low_snr_small;
     if (status[8] !== 1'b0 || status[9] !== 1'b0)
       fail($sformatf("failed record %0d: status 0x%08h names another channel or a buffer error",
                      ring_records[RING_CH0], status));
-    count = gbm_bursts(int'(ring_base[RING_CH0]), int'(ring_size[RING_CH0]), int'(offset), gbm_rec_size(len));
+    count = gbm_bursts(int'(ring_base[RING_CH0]), int'(ring_size[RING_CH0]),
+                       int'((offset + 8) % ring_size[RING_CH0]), gbm_rec_size(len) - 8) +
+        gbm_bursts(int'(ring_base[RING_CH0]), int'(ring_size[RING_CH0]), int'(offset), 8);
     for (int b = 0; b < count; b++)
       if (next_ring_burst(RING_CH0) < 0) fail($sformatf("failed record %0d: burst %0d not seen", ring_records[RING_CH0], b));
     if (!status[0]) crc_records++;

@@ -7,7 +7,7 @@ module tb_top_seu_dma_drain_small;
   `include "gb_top_env.svh"
   `include "gb_seu_env.svh"
 
-  // 520-byte records: eight bursts of 16 beats and one of 2
+  // 520-byte records: eight payload bursts of 16 beats, then the header burst of 2
   localparam int FRAME_LEN = 512;
   localparam int RECORD_BYTES = 520;
   localparam logic [31:0] RING_BASE = 32'h8000_0000;
@@ -33,7 +33,7 @@ module tb_top_seu_dma_drain_small;
   always @(posedge clk) begin
     if (rst_n) begin
       if (awvalid && awready) begin
-        if (awaddr == RING_BASE + 32'(RECORD_BYTES) && record_first_aw < 0) record_first_aw = aw_total;
+        if (awaddr == RING_BASE + 32'(RECORD_BYTES) + 32'd8 && record_first_aw < 0) record_first_aw = aw_total;
         aw_total++;
         beats_accepted += int'(awlen) + 1;
         if (injected) aw_after++;
@@ -109,7 +109,7 @@ module tb_top_seu_dma_drain_small;
     w_exempt = wvalid;
     aw_allowed = awvalid ? 1 : 0;
     seu_allowed_units[SEU_UNIT_DMA] = 1'b1;
-    dut.u_core.u_dma.rec_state = 5'b00000;
+    dut.u_core.u_dma.rec_state = 4'b0000;
     injected = 1'b1;
     $display("cycle %0d: DMA state set to 0 with %0d beats of burst %0d sent, %0d bursts accepted, %0d beats owed",
              cycle, w_beat, w_bursts - record_first_aw + 1, aw_total - record_first_aw, owed);
