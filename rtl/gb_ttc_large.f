@@ -29,6 +29,8 @@ gb_code_search.v
 gb_weak_pmf.v
 gb_weak_acc.v
 gb_weak_job.v
+gb_weak_serial.v
+gb_weak_chan.v
 gb_weak_search.v
 gb_vit_input.v
 gb_viterbi.v

@@ -78,8 +78,6 @@ module gb_weak_search #(
   localparam [9:0] CODE_LEN = 10'd1023;
   localparam [13:0] SCHED_ALL = 14'h007F;
   localparam [3:0] LOG2N = 4'd7;
-  localparam integer LAST_INT = NCH - 1;
-  localparam [CH_W-1:0] LAST_CHAN = LAST_INT[CH_W-1:0];
 
   localparam ST_IDLE = 4'd0;
   localparam ST_CLEAR = 4'd1;
@@ -117,15 +115,12 @@ module gb_weak_search #(
   // search state
   reg [3:0] ws_state;
   reg [CH_W-1:0] ws_cur;
-  reg [CH_W-1:0] ws_last;
-  reg [NCH-1:0] ws_req_q;
-  reg [NCH-1:0] ws_pend;
   wire ws_busy = (ws_state != ST_IDLE);
 
   // legal values
   wire ws_state_known = (ws_state <= ST_END);
   wire ws_cur_known = ({1'b0, ws_cur} < NCH[CH_W:0]);
-  wire ws_last_known = ({1'b0, ws_last} < NCH[CH_W:0]);
+  wire ws_last_known;
   wire acc_bad;
   wire pmf_bad;
   wire ws_hold_bad;
@@ -136,25 +131,9 @@ module gb_weak_search #(
   wire ws_stop_cur = ws_busy && (seq_abort[cur] || !seq_weak_req[cur]);
   wire ws_stop = ws_stop_cur || ws_bad;
 
-  // round-robin pick, channel 0 first after reset
-  reg [CH_W-1:0] pick_chan;
-  reg [CH_W:0] pick_cand;
-  reg pick_any;
-  integer offset;
-
-  always @(*) begin
-    pick_chan = {CH_W{1'b0}};
-    pick_cand = {(CH_W + 1) {1'b0}};
-    pick_any  = 1'b0;
-    for (offset = 1; offset <= NCH; offset = offset + 1) begin
-      pick_cand = {1'b0, ws_last} + offset[CH_W:0];
-      if (pick_cand >= NCH[CH_W:0]) pick_cand = pick_cand - NCH[CH_W:0];
-      if (!pick_any && ws_pend[ch_entry(pick_cand[CH_W-1:0])]) begin
-        pick_any  = 1'b1;
-        pick_chan = pick_cand[CH_W-1:0];
-      end
-    end
-  end
+  // picked channel, from gb_weak_chan below
+  wire [CH_W-1:0] pick_chan;
+  wire pick_pending;
 
   // Only the search-wide fields of the picked channel are read here.
   // verilator lint_off UNUSEDSIGNAL
@@ -201,44 +180,28 @@ module gb_weak_search #(
   wire [8:0] ws_sigma = ws_band[0] ? {2'b00, ws_band_mag} : -{2'b00, ws_band_mag};
 
   // serial multiplier: 9-bit signed multiplier, unsigned multiplicand
-  reg [SER_W-1:0] ser_mcand;
-  reg [8:0] ser_mplier;
-  reg [SER_W-1:0] ser_acc;
-  reg [3:0] ser_step;
-  reg ser_run;
-  wire ser_last = (ser_step == 4'd8);
-  // The sign step subtracts through the carry input instead of a negation.
-  wire ser_sub = ser_last && ser_mplier[0];
-  wire [SER_W-1:0] ser_term = ser_mplier[0] ? (ser_sub ? ~ser_mcand : ser_mcand) : {SER_W{1'b0}};
-  wire [SER_W-1:0] ser_next = ser_acc + ser_term + {{(SER_W - 1) {1'b0}}, ser_sub};
+  // The top bit of the product is never read.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SER_W-1:0] ser_acc;
+  // verilator lint_on UNUSEDSIGNAL
+  wire ser_run;
   reg ser_go;
   reg [SER_W-1:0] ser_go_mcand;
   reg [8:0] ser_go_mplier;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ser_mcand <= {SER_W{1'b0}};
-      ser_mplier <= 9'd0;
-      ser_acc <= {SER_W{1'b0}};
-      ser_step <= 4'd0;
-      ser_run <= 1'b0;
-    end else if (ser_go) begin
-      ser_mcand <= ser_go_mcand;
-      ser_mplier <= ser_go_mplier;
-      ser_acc <= {SER_W{1'b0}};
-      ser_step <= 4'd0;
-      ser_run <= 1'b1;
-    end else if (ser_run) begin
-      ser_acc <= ser_next;
-      ser_mcand <= ser_mcand << 1;
-      ser_mplier <= ser_mplier >> 1;
-      ser_step <= ser_step + 1'b1;
-      if (ser_last) ser_run <= 1'b0;
-    end
-  end
+  gb_weak_serial #(
+      .W(SER_W)
+  ) u_serial (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ser_go(ser_go),
+      .ser_go_mcand(ser_go_mcand),
+      .ser_go_mplier(ser_go_mplier),
+      .ser_acc(ser_acc),
+      .ser_run(ser_run)
+  );
 
   wire ser_busy = ser_run || ser_go;
-
 
   // PMF bank
   wire pmf_pair;
@@ -400,12 +363,6 @@ module gb_weak_search #(
   wire [10:0] dec_chip_sum = {1'b0, ws_base} + {7'd0, dec_hyp[4:1]};
   wire [9:0] dec_chip = (dec_chip_sum >= {1'b0, CODE_LEN}) ? dec_chip_sum[9:0] - CODE_LEN : dec_chip_sum[9:0];
 
-  // status words
-  reg [31:0] stat_result[0:NCH-1];
-  reg [15:0] stat_peak[0:NCH-1];
-  reg [15:0] stat_mean[0:NCH-1];
-  reg [15:0] stat_spread[0:NCH-1];
-
   // handoff
   reg ws_ser_started;
   reg [17:0] ws_fold_val;
@@ -430,8 +387,6 @@ module gb_weak_search #(
 
   // done
   reg ws_done;
-
-  integer stat_index;
 
   always @(*) begin
     ser_go = 1'b0;
@@ -467,9 +422,6 @@ module gb_weak_search #(
     if (!rst_n) begin
       ws_state <= ST_IDLE;
       ws_cur <= {CH_W{1'b0}};
-      ws_last <= LAST_CHAN;
-      ws_req_q <= {NCH{1'b0}};
-      ws_pend <= {NCH{1'b0}};
       ws_blocks <= 7'd0;
       ws_block_start <= 6'd0;
       ws_bands <= 7'd0;
@@ -507,17 +459,7 @@ module gb_weak_search #(
       weak_target_chip <= 10'd0;
       weak_target_frac <= 8'd0;
       weak_dop_word <= 32'd0;
-      for (stat_index = 0; stat_index < NCH; stat_index = stat_index + 1) begin
-        stat_result[stat_index] <= 32'd0;
-        stat_peak[stat_index]   <= 16'd0;
-        stat_mean[stat_index]   <= 16'd0;
-        stat_spread[stat_index] <= 16'd0;
-      end
     end else begin
-      // requests, remembered from the rise until served
-      ws_req_q <= seq_weak_req;
-      ws_pend <= (ws_pend | (seq_weak_req & ~ws_req_q)) & seq_weak_req & ~seq_abort;
-
       pmf_visit_start <= 1'b0;
       acc_clear_go <= 1'b0;
       acc_decide_go <= 1'b0;
@@ -527,20 +469,15 @@ module gb_weak_search #(
       if (ws_stop) begin
         ws_state <= ST_IDLE;
         ws_ser_started <= 1'b0;
-        if (ws_bad) begin
-          ws_cur  <= {CH_W{1'b0}};
-          ws_last <= LAST_CHAN;
-        end
+        if (ws_bad) ws_cur <= {CH_W{1'b0}};
       end else begin
         if (pmf_pair) ws_phase <= ws_phase_next;
 
         case (ws_state)
           ST_IDLE: begin
-            if (|ws_pend) begin
+            if (pick_pending) begin
               ws_state <= ST_CLEAR;
               ws_cur <= pick_chan;
-              ws_last <= pick_chan;
-              ws_pend[pick_chan] <= 1'b0;
               acc_clear_go <= 1'b1;
               ws_blocks <= (pick_blocks == 6'd0) ? 7'd64 : {1'b0, pick_blocks};
               ws_block_start <= pick_block_start;
@@ -595,10 +532,6 @@ module gb_weak_search #(
           end
           ST_DECIDE: begin
             if (acc_decide_end) begin
-              stat_result[cur] <= {dec_pass, dec_bin, dec_hyp[0], 7'd0, 6'd0, dec_chip};
-              stat_peak[cur] <= acc_peak;
-              stat_mean[cur] <= acc_mean;
-              stat_spread[cur] <= acc_spread;
               ws_fin_hyp <= dec_hyp;
               ws_fin_bin <= dec_bin;
               if (dec_pass && !ws_verifying && (ws_verify != 4'd0)) begin
@@ -684,32 +617,47 @@ module gb_weak_search #(
     end
   end
 
-  // outputs per channel
-  reg [NCH-1:0] ws_ack;
+  // requests, status words and outputs per channel
+  wire chan_take = (ws_state == ST_IDLE) && pick_pending && !ws_stop;
+  wire stat_write = (ws_state == ST_DECIDE) && acc_decide_end && !ws_stop;
+  wire [31:0] stat_result_in = {dec_pass, dec_bin, dec_hyp[0], 7'd0, 6'd0, dec_chip};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ws_ack <= {NCH{1'b0}};
-    else ws_ack <= seq_abort;
-  end
+  gb_weak_chan #(
+      .NCH (NCH),
+      .CH_W(CH_W)
+  ) u_chan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_weak_req(seq_weak_req),
+      .seq_abort(seq_abort),
+      .chan_take(chan_take),
+      .chan_reset(ws_bad),
+      .ws_cur(ws_cur),
+      .ws_cur_known(ws_cur_known),
+      .ws_busy(ws_busy),
+      .ws_stop(ws_stop),
+      .ws_bad(ws_bad),
+      .ws_done(ws_done),
+      .pmf_code_req(pmf_code_req),
+      .ws_dop_set(ws_dop_set),
+      .stat_write(stat_write),
+      .stat_chan(cur),
+      .stat_result_in(stat_result_in),
+      .stat_peak_in(acc_peak),
+      .stat_mean_in(acc_mean),
+      .stat_spread_in(acc_spread),
+      .pick_chan(pick_chan),
+      .pick_pending(pick_pending),
+      .ws_last_known(ws_last_known),
+      .weak_grant(weak_grant),
+      .weak_done(weak_done),
+      .weak_code_req(weak_code_req),
+      .weak_dop_set_valid(weak_dop_set_valid),
+      .weak_fault(weak_fault),
+      .weak_stat(weak_stat),
+      .weak_abort_ack(weak_abort_ack)
+  );
 
-  genvar ch;
-  generate
-    for (ch = 0; ch < NCH; ch = ch + 1) begin : g_out
-      localparam integer CH_INT = ch;
-      localparam [CH_W-1:0] CH_ID = CH_INT[CH_W-1:0];
-      wire is_cur = (ws_cur == CH_ID);
-      assign weak_grant[ch] = ws_busy && is_cur;
-      assign weak_done[ch] = ws_done && is_cur;
-      assign weak_code_req[ch] = pmf_code_req && is_cur && ws_busy && !ws_stop;
-      assign weak_dop_set_valid[ch] = ws_dop_set && is_cur && ws_busy && !ws_stop;
-      assign weak_fault[ch] = ws_bad && ((ws_busy && (is_cur || !ws_cur_known)) || (!ws_busy && seq_weak_req[ch]));
-      assign weak_stat[ch*128+:128] = {
-        16'd0, stat_spread[ch], 16'd0, stat_mean[ch], 16'd0, stat_peak[ch], stat_result[ch]
-      };
-    end
-  endgenerate
-
-  assign weak_abort_ack = ws_ack;
-  assign weak_illegal   = ws_bad;
+  assign weak_illegal = ws_bad;
 
 endmodule

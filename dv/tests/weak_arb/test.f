@@ -8,6 +8,8 @@
 ../../../rtl/gb_weak_pmf.v
 ../../../rtl/gb_weak_acc.v
 ../../../rtl/gb_weak_job.v
+../../../rtl/gb_weak_serial.v
+../../../rtl/gb_weak_chan.v
 ../../../rtl/gb_weak_search.v
 ../../checkers/gb_fft_chk.sv
 ../../checkers/gb_weak_search_chk.sv
