@@ -44,8 +44,9 @@ Classes of state
      - the unit returns to idle, the event is counted and raises the
        ``ILLEGAL_STATE`` interrupt, and the channel whose job was lost
        reacquires by itself. The DMA drains its owed AXI beats first
-   * - 48-bit sample counter, code epoch counters, whole cycles of the Doppler
-       phase, return-link held rate word
+   * - 48-bit sample counter, measurement sequence number, drop count and
+       slot pointers, code epoch counters, whole cycles of the Doppler phase,
+       return-link held rate word
      - three copies with a majority vote written back every cycle
      - none visible
    * - code generator LFSRs
@@ -108,8 +109,10 @@ core.
        ``u_outstanding``, ``u_owed``, ``u_w_beat``
      - per pointer and count
      - Decoder, frame sync and DMA
-   * - measurement latch ``meas_time_a``, ``meas_time_b``, ``meas_time_c``
-     - 48 each
+   * - ``u_meas``: ``_a``, ``_b`` and ``_c`` copies of ``meas_time``,
+       ``meas_seq_count``, ``meas_drop_total``, ``meas_queue_head`` and
+       ``meas_last_slot``
+     - 48, 16, 32, 1 and 1
      - Measurement latch, "Upset protection"
    * - return link ``tx_hold_rate_a``, ``tx_hold_rate_b``, ``tx_hold_rate_c``
        and ``tx_hold_valid_a``, ``tx_hold_valid_b``, ``tx_hold_valid_c``
@@ -275,16 +278,18 @@ Viterbi decoder
        flight, with no word left, or with more than 128, or a channel beyond
        the channel count (``vit_tb_bad``)
    * - symbol FIFO of each channel (``fifo_count``, pointers)
-     - a count above 4, or a count whose low bits differ from the pointer
-       distance (``vit_input_bad[c]``)
+     - a count above 4, or a count other than the pointer distance
+       (``vit_input_bad[c]``). The pointers are 3 bits wide for 4 entries,
+       so a full FIFO and an empty one differ in them and the distance
+       ``(fifo_wr_ptr - fifo_rd_ptr) mod 8`` equals the count in every bit
    * - output block count of each channel (``out_count``)
      - above 64 (``g_clear[c].out_bad``)
 
 An illegal engine state puts that engine to idle, and every illegal value
 restarts the affected channel's decoder context as a commit does. That
-channel's ``vit_fault`` bit pulses. A flip of the top bit of an empty FIFO
-count reads as a full FIFO with equal pointers and is not found, so four
-stale symbols are decoded, which the decoder treats as a short error burst.
+channel's ``vit_fault`` bit pulses. Every single flip of a FIFO count or
+pointer is found, including a flip of the top bit of an empty count, which
+would otherwise read as a full FIFO and decode four stale symbols.
 
 Frame sync
 ~~~~~~~~~~
@@ -321,11 +326,15 @@ one code period.
 Frame buffer CRC
 ----------------
 
-The DMA recomputes the CRC-16 of each frame over the slot it reads. When the
-result differs from the CRC that frame sync found, the DMA sets bit 9, the
-buffer-error bit, of the frame status in the record, counts the frame in
-``SEU_BUF_ERR_CNT`` and raises ``BUF_ERROR``. The frame is still delivered,
-so software sees the record and its status.
+The DMA recomputes the CRC-16 of each frame over the words it reads from the
+slot for the record's payload, a single read of each word, so every byte
+written to memory has been checked. When the result differs from the CRC that
+frame sync found, the DMA sets bit 9, the buffer-error bit, of the frame
+status in the record, counts the frame in ``SEU_BUF_ERR_CNT`` and raises
+``BUF_ERROR``. The record's header is written after its payload, so the
+status can carry the result (back-end specification, "Frame check"). The
+frame is still delivered, so software sees the record and its status. A frame
+that the DMA drops without reading it is not checked.
 
 Status, counters and interrupts
 -------------------------------
@@ -409,8 +418,9 @@ pulse, so every run without injection also shows that the checks stay quiet.
        after the restart
    * - ``viterbi``
      - the issue and busy flags, a traceback word count, a symbol FIFO count
-       and an output block count while both channels decode; the pulse, the
-       fault, the idle engine, and a stream decoded bit for bit afterwards
+       (also its top bit while the FIFO is empty), a FIFO read pointer and an
+       output block count while both channels decode; the pulse, the fault,
+       the idle engine, and a stream decoded bit for bit afterwards
    * - ``frame_sync``
      - the state, fill, length and bit count of a locked context in a frame;
        the pulse, the fault, the cleared context, the lock drop count, and
