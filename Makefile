@@ -8,7 +8,7 @@ OUT := build/make
 TEST_TIMEOUT ?= 900
 
 # python checks run with the tests
-PY_CHECKS := dv/model/fft_check.py
+PY_CHECKS := dv/model/fft_check.py dv/regmap_check.py
 
 .PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth clean
 
