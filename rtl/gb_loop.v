@@ -1,9 +1,11 @@
-// Loop processor shared by the channels. Each dump is scaled into a holding
-// register of its channel, and one engine with one multiplier works through
-// the channels round-robin, adding the dump to the channel's discriminator
-// sums and, at the end of a loop interval, running the DLL, the FLL-assisted
-// Costas PLL, carrier aiding and the lock detectors. Outside tracking the
-// engine only refreshes the aided code-rate offset when the Doppler word moves.
+// Loop processor shared by the channels. Each dump waits in the tracking
+// unit's output registers until one shared scaler moves its six sums, one a
+// cycle, into the holding register of its channel. One engine with one
+// multiplier works through the channels round-robin, adding the dump to the
+// channel's discriminator sums and, at the end of a loop interval, running the
+// DLL, the FLL-assisted Costas PLL, carrier aiding and the lock detectors.
+// Outside tracking the engine only refreshes the aided code-rate offset when
+// the Doppler word moves.
 module gb_loop #(
     parameter NCH = 2
 ) (
@@ -46,7 +48,6 @@ module gb_loop #(
   localparam CORR_W = GB_CORR_W;
   localparam DOP_W = GB_DOP_W;
   localparam OP_W = 16;
-  localparam DUMP_W = 6 * OP_W;
   localparam PROD_W = 36;
   localparam SUM_W = 42;
   localparam WIDE_W = 64;
@@ -62,6 +63,9 @@ module gb_loop #(
   localparam SF_W = GB_SF_W;
   localparam DUMP_LEN_W = TRK_DUMP_LEN_W;
   localparam BOOST_W = 4;
+  localparam SHIFT_W = LOOP0_DUMP_SHIFT_W;
+  localparam PART_W = 3;
+  localparam [PART_W-1:0] PART_LAST = 3'd5;
 
   // engine steps
   localparam [STEP_W-1:0] STEP_POWER = 5'd9;
@@ -126,8 +130,8 @@ module gb_loop #(
   reg signed [OP_W-1:0] hold_pq_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_li_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_lq_q[0:NCH-1];
-  reg [NCH-1:0] spare_valid_q;
-  reg [DUMP_W-1:0] spare_word_q[0:NCH-1];
+  reg [NCH-1:0] raw_valid_q;
+  reg [SHIFT_W-1:0] raw_shift_q[0:NCH-1];
   reg signed [OP_W-1:0] prev_pi_q[0:NCH-1];
   reg signed [OP_W-1:0] prev_pq_q[0:NCH-1];
   reg [NCH-1:0] prev_ok_q;
@@ -207,23 +211,6 @@ module gb_loop #(
     end
   endgenerate
 
-  // scaled dumps, early, prompt and late
-  wire [NCH*DUMP_W-1:0] dump_words;
-  genvar gd;
-  generate
-    for (gd = 0; gd < NCH; gd = gd + 1) begin : g_dump
-      wire [LOOP0_DUMP_SHIFT_W-1:0] shift = reg_loop0[gd*REG_W+LOOP0_DUMP_SHIFT_LSB+:LOOP0_DUMP_SHIFT_W];
-      assign dump_words[gd*DUMP_W+:DUMP_W] = {
-        scale_dump(trk_early_i[gd*CORR_W+:CORR_W], shift),
-        scale_dump(trk_early_q[gd*CORR_W+:CORR_W], shift),
-        scale_dump(trk_prompt_i[gd*CORR_W+:CORR_W], shift),
-        scale_dump(trk_prompt_q[gd*CORR_W+:CORR_W], shift),
-        scale_dump(trk_late_i[gd*CORR_W+:CORR_W], shift),
-        scale_dump(trk_late_q[gd*CORR_W+:CORR_W], shift)
-      };
-    end
-  endgenerate
-
   // round-robin pick, the channel after the last one served first
   reg pick_valid;
   reg [CH_W-1:0] pick_ch;
@@ -294,6 +281,74 @@ module gb_loop #(
   )]));
   wire start = ~busy_q & pick_valid & ~loop_state_bad;
   wire start_dump = start & hold_valid_q[ch_entry(pick_ch)] & active_now[ch_entry(pick_ch)];
+
+  // Scaling of a waiting dump into the holding register. A dump stays in the
+  // tracking unit's outputs until the next dump, which is at least a chip away,
+  // so the six sums are scaled one a cycle by one shifter, early first. The
+  // shift is the one in use when the dump was taken.
+  reg fill_busy_q;
+  reg [CH_W-1:0] fill_ch_q;
+  reg [PART_W-1:0] fill_part_q;
+  reg fill_pick_valid;
+  reg [CH_W-1:0] fill_pick_ch;
+  reg [CORR_W-1:0] fill_raw;
+  integer f;
+
+  wire [CH_W-1:0] fill_entry = ch_entry(fill_ch_q);
+  wire fill_done = fill_busy_q && (fill_part_q >= PART_LAST);
+
+  // A fill stops when its channel goes inactive or dumps again, since the
+  // sums it reads then belong to another dump.
+  wire fill_drop = fill_busy_q && (!active_now[fill_entry] || !active_q[fill_entry] ||
+                                   capture[fill_entry]);
+  wire [NCH*CORR_W-1:0] raw_parts[0:5];
+
+  assign raw_parts[0] = trk_early_i;
+  assign raw_parts[1] = trk_early_q;
+  assign raw_parts[2] = trk_prompt_i;
+  assign raw_parts[3] = trk_prompt_q;
+  assign raw_parts[4] = trk_late_i;
+  assign raw_parts[5] = trk_late_q;
+
+  always @(*) begin
+    fill_raw = {CORR_W{1'b0}};
+    for (f = 0; f < 6; f = f + 1) begin
+      if (fill_part_q == f[PART_W-1:0]) fill_raw = raw_parts[f][fill_entry*CORR_W+:CORR_W];
+    end
+  end
+
+  wire signed [OP_W-1:0] fill_value = scale_dump(fill_raw, raw_shift_q[fill_entry]);
+
+  // lowest waiting channel whose holding register is free or freed now
+  always @(*) begin
+    fill_pick_valid = 1'b0;
+    fill_pick_ch = {CH_W{1'b0}};
+    for (f = NCH - 1; f >= 0; f = f - 1) begin
+      if (raw_valid_q[f] && active_now[f] && active_q[f] &&
+          !(fill_busy_q && (fill_ch_q == f[CH_W-1:0])) &&
+          (!hold_valid_q[f] || (start_dump && (pick_ch == f[CH_W-1:0])))) begin
+        fill_pick_valid = 1'b1;
+        fill_pick_ch = f[CH_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_busy_q <= 1'b0;
+      fill_ch_q <= {CH_W{1'b0}};
+      fill_part_q <= {PART_W{1'b0}};
+    end else if (fill_busy_q && !fill_done && !fill_drop) begin
+      fill_part_q <= fill_part_q + 1'b1;
+    end else if (fill_pick_valid) begin
+      fill_busy_q <= 1'b1;
+      fill_ch_q <= fill_pick_ch;
+      fill_part_q <= {PART_W{1'b0}};
+    end else begin
+      fill_busy_q <= 1'b0;
+    end
+  end
+
 
   // multiplier
   gb_loop_mul u_mul (
@@ -467,7 +522,7 @@ module gb_loop #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= {NCH{1'b0}};
-      spare_valid_q <= {NCH{1'b0}};
+      raw_valid_q <= {NCH{1'b0}};
       prev_ok_q <= {NCH{1'b0}};
       power_ok_q <= {NCH{1'b0}};
       active_q <= {NCH{1'b0}};
@@ -483,7 +538,7 @@ module gb_loop #(
         hold_pq_q[c] <= {OP_W{1'b0}};
         hold_li_q[c] <= {OP_W{1'b0}};
         hold_lq_q[c] <= {OP_W{1'b0}};
-        spare_word_q[c] <= {DUMP_W{1'b0}};
+        raw_shift_q[c] <= {SHIFT_W{1'b0}};
         prev_pi_q[c] <= {OP_W{1'b0}};
         prev_pq_q[c] <= {OP_W{1'b0}};
         sum_se_q[c] <= {SUM_W{1'b0}};
@@ -562,20 +617,24 @@ module gb_loop #(
         endcase
       end
 
-      // capture, activation and clear; these win over the engine
+      // capture, fill, activation and clear; these win over the engine
       for (c = 0; c < NCH; c = c + 1) begin
-        if (start_dump && (pick_ch == c[CH_W-1:0]) && spare_valid_q[c]) begin
-          {hold_ei_q[c], hold_eq_q[c], hold_pi_q[c], hold_pq_q[c], hold_li_q[c], hold_lq_q[c]} <= spare_word_q[c];
-          hold_valid_q[c] <= 1'b1;
-          spare_valid_q[c] <= capture[c];
-          if (capture[c]) spare_word_q[c] <= dump_words[c*DUMP_W+:DUMP_W];
-        end else if (capture[c]) begin
-          if (hold_valid_q[c] && !(start_dump && (pick_ch == c[CH_W-1:0]))) begin
-            spare_word_q[c]  <= dump_words[c*DUMP_W+:DUMP_W];
-            spare_valid_q[c] <= 1'b1;
-          end else begin
-            {hold_ei_q[c], hold_eq_q[c], hold_pi_q[c], hold_pq_q[c], hold_li_q[c], hold_lq_q[c]} <= dump_words[c*DUMP_W+:DUMP_W];
+        if (capture[c]) begin
+          raw_valid_q[c] <= 1'b1;
+          raw_shift_q[c] <= reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:SHIFT_W];
+        end
+        if (fill_busy_q && !fill_drop && (fill_ch_q == c[CH_W-1:0])) begin
+          case (fill_part_q)
+            3'd0: hold_ei_q[c] <= fill_value;
+            3'd1: hold_eq_q[c] <= fill_value;
+            3'd2: hold_pi_q[c] <= fill_value;
+            3'd3: hold_pq_q[c] <= fill_value;
+            3'd4: hold_li_q[c] <= fill_value;
+            default: hold_lq_q[c] <= fill_value;
+          endcase
+          if (fill_done) begin
             hold_valid_q[c] <= 1'b1;
+            raw_valid_q[c]  <= 1'b0;
           end
         end
         if (active_now[c] && !active_q[c]) begin
@@ -583,7 +642,7 @@ module gb_loop #(
         end
         if (!active_now[c] || !active_q[c]) begin
           hold_valid_q[c] <= 1'b0;
-          spare_valid_q[c] <= 1'b0;
+          raw_valid_q[c] <= 1'b0;
           prev_ok_q[c] <= 1'b0;
           sum_se_q[c] <= {SUM_W{1'b0}};
           sum_sl_q[c] <= {SUM_W{1'b0}};

@@ -6,8 +6,10 @@ module gb_loop_chk #(
     input logic rst_n,
     input logic [NCH-1:0] seq_abort,
     input logic [NCH-1:0] hold_valid_q,
-    input logic [NCH-1:0] spare_valid_q,
+    input logic [NCH-1:0] raw_valid_q,
     input logic [NCH-1:0] capture,
+    input logic fill_busy_q,
+    input logic [((NCH > 1) ? $clog2(NCH) : 1)-1:0] fill_ch_q,
     input logic start_dump,
     input logic [NCH-1:0] pick_onehot,
     input logic busy_q,
@@ -24,13 +26,15 @@ module gb_loop_chk #(
 );
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
+    // the tracking unit's outputs are the second entry, so a dump must not
+    // arrive while the previous one still waits there
     a_hold_no_overrun :
-    assert property (@(posedge clk) disable iff (!rst_n) capture[c] && hold_valid_q[c] && spare_valid_q[c] |-> start_dump && pick_onehot[c])
-    else $error("loop dump overwritten before its job started, channel %0d", c);
+    assert property (@(posedge clk) disable iff (!rst_n) capture[c] |-> !raw_valid_q[c])
+    else $error("loop dump overwritten before it was scaled into the holding register, channel %0d", c);
 
-    a_spare_behind_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q[c] |-> hold_valid_q[c])
-    else $error("loop spare dump without a waiting dump, channel %0d", c);
+    a_fill_needs_free_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_busy_q && fill_ch_q == c |-> !hold_valid_q[c] && raw_valid_q[c])
+    else $error("loop fill into a holding register in use, channel %0d", c);
 
     a_no_write_in_abort :
     assert property (@(posedge clk) disable iff (!rst_n) seq_abort[c] |-> !loop_dop_wr_valid[c] && !loop_code_valid[c])
@@ -77,8 +81,10 @@ bind gb_loop gb_loop_chk #(
     .rst_n(rst_n),
     .seq_abort(seq_abort),
     .hold_valid_q(hold_valid_q),
-    .spare_valid_q(spare_valid_q),
+    .raw_valid_q(raw_valid_q),
     .capture(capture),
+    .fill_busy_q(fill_busy_q),
+    .fill_ch_q(fill_ch_q),
     .start_dump(start_dump),
     .pick_onehot(pick_onehot),
     .busy_q(busy_q),
