@@ -3,7 +3,9 @@
 // returns the state of its setup cycle. The channel and return-link words sit
 // in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. One
 // write reaches one word, so the parity of the written value is computed here
-// once, from the read data of the addressed word merged with PWDATA.
+// once, from the read data of the addressed word merged with PWDATA. The
+// channel words are checked by a scrub that steps through their word numbers,
+// one a cycle, while the other words are checked every cycle.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -117,6 +119,7 @@ module gb_regs #(
   localparam MEAS_SEQ_W = 16;
   localparam SNAP_LSB = 6;
   localparam SNAP_INDEX_W = 4;
+  localparam SCRUB_W = SEU_PARITY_WORD_W;
 
   // output order of the shadowed and direct words of a channel
   localparam SH_SF = 0;
@@ -296,6 +299,22 @@ module gb_regs #(
     end
   end
 
+  // scrub position, the same word number in every channel group
+  reg [SCRUB_W-1:0] scrub_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_q <= {SCRUB_W{1'b0}};
+    end else if (scrub_q == CH_WORDS - 1) begin
+      scrub_q <= {SCRUB_W{1'b0}};
+    end else begin
+      scrub_q <= scrub_q + 1'b1;
+    end
+  end
+
+  // channel enable view, written through strobe 0
+  wire wr_ch_enable = apb_write && (word_addr == REG_CH_ENABLE) && strobe[0];
+
   assign reg_if_fcw = if_fcw_q;
   assign reg_code_fcw = code_fcw_q;
   assign reg_irq_enable = irq_enable_q;
@@ -368,6 +387,7 @@ module gb_regs #(
   // global read
   reg global_hit;
   reg [DATA_W-1:0] global_rdata;
+  integer enable_ch;
   wire snap_sel = word_addr[ADDR_W-1:SNAP_LSB] == REG_MEAS_SNAP0[ADDR_W-1:SNAP_LSB];
   wire [SNAP_INDEX_W-1:0] snap_index = word_addr[SNAP_LSB-1:2];
 
@@ -385,6 +405,12 @@ module gb_regs #(
       REG_CODE_FCW: global_rdata = code_fcw_q;
       REG_IRQ_STATUS: global_rdata[IRQ_W-1:0] = irq_status;
       REG_IRQ_ENABLE: global_rdata[IRQ_W-1:0] = irq_enable_q;
+      REG_CH_ENABLE: begin
+        for (enable_ch = 0; enable_ch < NCH; enable_ch = enable_ch + 1) begin
+          global_rdata[enable_ch] = reg_ch_ctrl[enable_ch*CTRL_W+CH_CTRL_ENABLE];
+        end
+      end
+      REG_VERSION: global_rdata = REG_VERSION_VALUE;
       REG_DMA_CTRL: begin
         global_rdata[DMA_CTRL_ENABLE] = dma_enable_q;
         global_rdata[DMA_CTRL_STOP]   = dma_stop_q;
@@ -561,6 +587,9 @@ module gb_regs #(
           .pwdata(pwdata),
           .byte_mask(byte_mask),
           .write_parity(write_parity),
+          .enable_write(wr_ch_enable),
+          .enable_value(pwdata[ch]),
+          .scrub_word(scrub_q),
           .seq_state(seq_state[ch*GB_SEQ_W+:GB_SEQ_W]),
           .sym_boundary(sym_boundary[ch]),
           .ro_words(core_ch_ro[ch*RO_N*DATA_W+:RO_N*DATA_W]),

@@ -3,7 +3,9 @@
 // boundary while the channel tracks and at once in any other state. The copy
 // restarts the sync chain only if it changes the SF, frame or AOS word. Every
 // writable word carries a parity bit, taken on a write from write_parity,
-// which the parent computes once for the addressed word.
+// which the parent computes once for the addressed word. One parity tree
+// checks the word that scrub_word names, so each word is checked once a scrub
+// period.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -15,6 +17,9 @@ module gb_regs_ch #(
     input  wire [     31:0] pwdata,
     input  wire [     31:0] byte_mask,
     input  wire             write_parity,
+    input  wire             enable_write,
+    input  wire             enable_value,
+    input  wire [      5:0] scrub_word,
     input  wire [      2:0] seq_state,
     input  wire             sym_boundary,
     input  wire [ 6*32-1:0] ro_words,
@@ -61,6 +66,7 @@ module gb_regs_ch #(
   localparam PAR_WEAK_SHADOW = 28;
   localparam PAR_WEAK_ACTIVE = 31;
   localparam PAR_N = 34;
+  localparam SCRUB_W = 6;
 
   // read-only words in ro_words order
   localparam RO_STATUS = 0;
@@ -269,6 +275,13 @@ module gb_regs_ch #(
         ctrl_q <= ctrl_new;
         ctrl_par_q <= write_parity;
       end
+
+      // A CH_ENABLE write flips the parity bit along with ENABLE, so a word
+      // that already fails keeps failing and its upset is still reported.
+      if (enable_write) begin
+        ctrl_q[CH_CTRL_ENABLE] <= enable_value;
+        ctrl_par_q <= ctrl_par_q ^ (ctrl_q[CH_CTRL_ENABLE] ^ enable_value);
+      end
       for (index = 0; index < SHADOW_N; index = index + 1) begin
         if (shadow_write[index]) begin
           shadow_q[index*DATA_W+:DATA_W] <= shadow_new[index*DATA_W+:DATA_W];
@@ -297,31 +310,60 @@ module gb_regs_ch #(
     end
   end
 
-  // parity checks
-  reg  [ PAR_N-1:0] fail;
-  reg  [ PAR_N-1:0] written;
-  wire [WEAK_N-1:0] weak_shadow_fail;
-  wire [WEAK_N-1:0] weak_active_fail;
-  wire [WEAK_N-1:0] weak_shadow_write;
-  wire [WEAK_N-1:0] weak_active_write;
+  // parity scrub: the word named by scrub_word, with its parity bit
+  reg  [  PAR_N-1:0] fail;
+  reg  [  PAR_N-1:0] written;
+  reg  [   DATA_W:0] scrub_sel;
+  wire [WEAK_N*(DATA_W+1)-1:0] weak_shadow_words;
+  wire [WEAK_N*(DATA_W+1)-1:0] weak_active_words;
+  wire [     WEAK_N-1:0] weak_shadow_write;
+  wire [     WEAK_N-1:0] weak_active_write;
+  wire [         31:0] scrub_at = {{(32 - SCRUB_W) {1'b0}}, scrub_word};
+
+  always @(*) begin
+    scrub_sel = {(DATA_W + 1) {1'b0}};
+    if (scrub_at == PAR_CTRL) begin
+      scrub_sel = {ctrl_par_q, {(DATA_W - CTRL_W) {1'b0}}, ctrl_q};
+    end
+    for (index = 0; index < SHADOW_N; index = index + 1) begin
+      if (scrub_at == PAR_SHADOW + index) begin
+        scrub_sel = {shadow_par_q[index], shadow_q[index*DATA_W+:DATA_W]};
+      end
+      if (scrub_at == PAR_ACTIVE + index) begin
+        scrub_sel = {active_par_q[index], active_q[index*DATA_W+:DATA_W]};
+      end
+    end
+    for (index = 0; index < DIRECT_N; index = index + 1) begin
+      if (scrub_at == PAR_DIRECT + index) begin
+        scrub_sel = {direct_par_q[index], direct_q[index*DATA_W+:DATA_W]};
+      end
+    end
+    for (index = 0; index < WEAK_N; index = index + 1) begin
+      if (scrub_at == PAR_WEAK_SHADOW + index) begin
+        scrub_sel = weak_shadow_words[index*(DATA_W+1)+:DATA_W+1];
+      end
+      if (scrub_at == PAR_WEAK_ACTIVE + index) begin
+        scrub_sel = weak_active_words[index*(DATA_W+1)+:DATA_W+1];
+      end
+    end
+  end
+
+  wire scrub_fail = ^scrub_sel;
 
   always @(*) begin
     fail = {PAR_N{1'b0}};
     written = {PAR_N{1'b0}};
-    fail[PAR_CTRL] = ^{ctrl_q, ctrl_par_q};
+    for (index = 0; index < PAR_N; index = index + 1) begin
+      fail[index] = scrub_fail && (scrub_at == index);
+    end
     written[PAR_CTRL] = wr_ctrl;
     for (index = 0; index < SHADOW_N; index = index + 1) begin
-      fail[PAR_SHADOW+index] = ^{shadow_q[index*DATA_W+:DATA_W], shadow_par_q[index]};
-      fail[PAR_ACTIVE+index] = ^{active_q[index*DATA_W+:DATA_W], active_par_q[index]};
       written[PAR_SHADOW+index] = shadow_write[index];
       written[PAR_ACTIVE+index] = apply_now;
     end
     for (index = 0; index < DIRECT_N; index = index + 1) begin
-      fail[PAR_DIRECT+index] = ^{direct_q[index*DATA_W+:DATA_W], direct_par_q[index]};
       written[PAR_DIRECT+index] = direct_write[index];
     end
-    fail[PAR_WEAK_SHADOW+:WEAK_N] = weak_shadow_fail;
-    fail[PAR_WEAK_ACTIVE+:WEAK_N] = weak_active_fail;
     written[PAR_WEAK_SHADOW+:WEAK_N] = weak_shadow_write;
     written[PAR_WEAK_ACTIVE+:WEAK_N] = weak_active_write;
   end
@@ -338,8 +380,8 @@ module gb_regs_ch #(
       reg [WEAK_N-1:0] weak_active_par_q;
       reg [WEAK_N-1:0] weak_write;
       reg [WEAK_N*DATA_W-1:0] weak_new;
-      reg [WEAK_N-1:0] shadow_fail;
-      reg [WEAK_N-1:0] active_fail;
+      reg [WEAK_N*(DATA_W+1)-1:0] shadow_words;
+      reg [WEAK_N*(DATA_W+1)-1:0] active_words;
       reg stat_hit;
       reg [DATA_W-1:0] stat_rdata;
       integer entry;
@@ -349,8 +391,12 @@ module gb_regs_ch #(
           weak_write[entry] = ch_write && (offset == WEAK_OFFSET[entry*OFFSET_W+:OFFSET_W]);
           weak_new[entry*DATA_W+:DATA_W] = write_merge(weak_shadow_q[entry*DATA_W+:DATA_W], pwdata,
                                                        byte_mask) & WEAK_MASK[entry*DATA_W+:DATA_W];
-          shadow_fail[entry] = ^{weak_shadow_q[entry*DATA_W+:DATA_W], weak_shadow_par_q[entry]};
-          active_fail[entry] = ^{weak_active_q[entry*DATA_W+:DATA_W], weak_active_par_q[entry]};
+          shadow_words[entry*(DATA_W+1)+:DATA_W+1] = {
+            weak_shadow_par_q[entry], weak_shadow_q[entry*DATA_W+:DATA_W]
+          };
+          active_words[entry*(DATA_W+1)+:DATA_W+1] = {
+            weak_active_par_q[entry], weak_active_q[entry*DATA_W+:DATA_W]
+          };
         end
       end
 
@@ -397,8 +443,8 @@ module gb_regs_ch #(
       assign weak_rdata = stat_rdata;
 
       assign weak_cfg = weak_active_q;
-      assign weak_shadow_fail = shadow_fail;
-      assign weak_active_fail = active_fail;
+      assign weak_shadow_words = shadow_words;
+      assign weak_active_words = active_words;
       assign weak_shadow_write = weak_write;
       assign weak_active_write = {WEAK_N{apply_now}};
 
@@ -413,8 +459,8 @@ module gb_regs_ch #(
       assign weak_rdata = {DATA_W{1'b0}};
 
       assign weak_cfg = {(WEAK_N * DATA_W) {1'b0}};
-      assign weak_shadow_fail = {WEAK_N{1'b0}};
-      assign weak_active_fail = {WEAK_N{1'b0}};
+      assign weak_shadow_words = {(WEAK_N * (DATA_W + 1)) {1'b0}};
+      assign weak_active_words = {(WEAK_N * (DATA_W + 1)) {1'b0}};
       assign weak_shadow_write = {WEAK_N{1'b0}};
       assign weak_active_write = {WEAK_N{1'b0}};
     end

@@ -4,6 +4,7 @@ localparam int K_RW = 0;
 localparam int K_RO = 1;
 localparam int K_W1C = 2;
 localparam int K_CTRL = 3;
+localparam int K_ENABLE = 4;
 
 // expected values, all from the register package
 localparam logic [31:0] LOOP0_RST = REG_CH_LOOP0_RST;
@@ -20,6 +21,7 @@ localparam logic [31:0] CTRL_COMMIT = 32'h1 << CH_CTRL_COMMIT;
 localparam logic [31:0] PENDING = 32'h1 << CH_STATUS_COMMIT_PENDING;
 localparam logic [31:0] SRST_ACK = 32'h1 << CH_STATUS_SRST_ACK;
 localparam logic [31:0] SYM_LOCK = 32'h1 << CH_STATUS_SYM_LOCK;
+localparam logic [31:0] ENABLE_ALL = NCH == 2 ? 32'h3 : 32'h1;
 
 // One symbol at SF 12 and the nominal code rate, plus room for the reads.
 localparam int SYMBOL_CYCLES = 321;
@@ -60,6 +62,8 @@ function automatic void build_map();
   add(REG_CODE_FCW, "CODE_FCW", K_RW, REG_CODE_FCW_RST, '1, '1);
   add(REG_IRQ_STATUS, "IRQ_STATUS", K_W1C, 0, IRQ_MASK, '1);
   add(REG_IRQ_ENABLE, "IRQ_ENABLE", K_RW, 0, IRQ_MASK, '1);
+  add(REG_CH_ENABLE, "CH_ENABLE", K_ENABLE, 0, ENABLE_ALL, '1);
+  add(REG_VERSION, "VERSION", K_RO, REG_VERSION_VALUE, '1, '1);
   add(REG_DMA_CTRL, "DMA_CTRL", K_RW, 0, 32'h3, '1);
   add(REG_DMA_STATUS, "DMA_STATUS", K_RO, 0, 32'h7771, 32'h7770);
   add(REG_SEU_PARITY, "SEU_PARITY", K_RO, 0, '1, '1);
@@ -525,12 +529,14 @@ task automatic check_shadow_track(int ch);
   logic [31:0] status;
   logic [31:0] irq_seen;
   wr(REG_IRQ_STATUS, IRQ_MASK);
-  rd(ch_reg(ch, REG_CH_STATUS), status);
-  if (!status[CH_STATUS_SYM_LOCK]) begin
-    repeat (50 * SYMBOL_CYCLES) @(posedge clk);
+  // Symbol sync starts its edge search at carrier lock and needs 64 symbols,
+  // more after a restart, so TRACK can come well before symbol lock.
+  for (int symbol = 0; symbol < 300; symbol++) begin
     rd(ch_reg(ch, REG_CH_STATUS), status);
+    if (status[CH_STATUS_SYM_LOCK]) break;
+    repeat (SYMBOL_CYCLES) @(posedge clk);
   end
-  if (!status[CH_STATUS_SYM_LOCK]) fail($sformatf("channel %0d in TRACK without symbol lock", ch));
+  if (!status[CH_STATUS_SYM_LOCK]) fail($sformatf("channel %0d in TRACK without symbol lock for 300 symbols", ch));
   wr(ch_reg(ch, REG_CH_SF), 32'd37);
   wr(ch_reg(ch, REG_CH_TRK), REG_CH_TRK_RST | (32'd5 << TRK_DUMP_LEN_LSB));
   repeat (60 * SYMBOL_CYCLES) @(posedge clk);
@@ -657,6 +663,109 @@ task automatic hard_reset_in_transfer(logic [31:0] value);
   apb.pwrite <= 1'b0;
 endtask
 
+// The channel granted the FFT engine last since the hard reset, -1 for none
+int last_fll_grant = -1;
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) last_fll_grant <= -1;
+  else if (dut.u_core.u_fft.u_arb.arb_fll_grant === 1'b1) last_fll_grant <= int'(dut.u_core.u_fft.u_arb.arb_grant_chan);
+end
+
+task automatic wait_all_idle();
+  logic [31:0] status;
+  for (int c = 0; c < NCH; c++) begin
+    longint unsigned start = cycle;
+    do rd(ch_reg(c, REG_CH_STATUS), status); while (int'(status[2:0]) != ST_IDLE && cycle - start < 200000);
+    if (int'(status[2:0]) != ST_IDLE) fail($sformatf("channel %0d not back in IDLE after its enable was cleared", c));
+  end
+  // the abort handshakes of the channels end within a few hundred cycles
+  repeat (2000) @(posedge clk);
+endtask
+
+// CH_ENABLE and VERSION: values, the small build's missing bit 1, every
+// channel leaving IDLE in one cycle, and the parity of CH_CTRL
+task automatic check_channel_enable();
+  int leave[2];
+  int request[2];
+  int grant_edge;
+  int grant_chan;
+  int expected_chan;
+  logic [31:0] parity_ch0;
+
+  expect_reg(REG_VERSION, REG_VERSION_VALUE, '1, "VERSION");
+  wr(REG_CH_ENABLE, 32'h2);
+  expect_reg(REG_CH_ENABLE, NCH == 2 ? 32'h2 : 32'h0, '1, "CH_ENABLE after a write of bit 1");
+  expect_reg(ch_reg(0, REG_CH_CTRL), 0, '1, "channel 0 CH_CTRL after a CH_ENABLE write of bit 1");
+  wr(REG_CH_ENABLE, 32'hFFFF_FFFF, 4'hE);
+  expect_reg(REG_CH_ENABLE, NCH == 2 ? 32'h2 : 32'h0, '1, "CH_ENABLE after a write without strobe 0");
+  wr(REG_CH_ENABLE, 32'h0);
+  wait_all_idle();
+
+  // One write sets every ENABLE. The write's access cycle ends on edge 3 of
+  // wr(), so the sequencers leave IDLE and request the FFT engine on edge 4,
+  // and the arbiter grants on edge 5.
+  for (int c = 0; c < 2; c++) begin
+    leave[c] = -1;
+    request[c] = -1;
+  end
+  grant_edge = -1;
+  grant_chan = -1;
+  expected_chan = (last_fll_grant + 1) % NCH;
+  fork
+    wr(REG_CH_ENABLE, ENABLE_ALL | 32'hFFFF_FFFC);
+    for (int edge_count = 1; edge_count <= 12; edge_count++) begin
+      @(posedge clk);
+      #1;
+      for (int c = 0; c < NCH; c++) begin
+        if (leave[c] < 0 && dut.u_core.seq_state[c*3+:3] !== 3'(ST_IDLE)) leave[c] = edge_count;
+        if (request[c] < 0 && dut.u_core.seq_fll_req[c] === 1'b1) request[c] = edge_count;
+      end
+      if (grant_edge < 0 && dut.u_core.u_fft.u_arb.arb_fll_grant === 1'b1) begin
+        grant_edge = edge_count;
+        grant_chan = int'(dut.u_core.u_fft.u_arb.arb_grant_chan);
+      end
+    end
+  join
+  $display("CH_ENABLE write: IDLE left on edges %0d/%0d, FFT requests on %0d/%0d, grant of channel %0d on %0d",
+           leave[0], leave[1], request[0], request[1], grant_chan, grant_edge);
+  for (int c = 0; c < NCH; c++) begin
+    if (leave[c] != 4) fail($sformatf("channel %0d left IDLE on edge %0d of the CH_ENABLE write, 4 expected", c, leave[c]));
+    if (request[c] != 4)
+      fail($sformatf("channel %0d requested the FFT engine on edge %0d of the CH_ENABLE write, 4 expected", c, request[c]));
+  end
+  if (grant_edge != 5 || grant_chan != expected_chan)
+    fail($sformatf("FFT grant of channel %0d on edge %0d, channel %0d on edge 5 expected", grant_chan, grant_edge,
+                   expected_chan));
+  expect_reg(REG_CH_ENABLE, ENABLE_ALL, '1, "CH_ENABLE after a write of all ones");
+  for (int c = 0; c < NCH; c++) expect_reg(ch_reg(c, REG_CH_CTRL), CTRL_ENABLE, '1, "CH_CTRL after CH_ENABLE");
+
+  // the parity bit follows ENABLE, so no error after a whole scrub period
+  repeat (40) @(posedge clk);
+  expect_reg(REG_SEU_PARITY, 0, '1, "SEU_PARITY after CH_ENABLE writes");
+
+  // An upset CH_CTRL parity bit stays visible through a CH_ENABLE write, and
+  // only a CH_CTRL write repairs it.
+  parity_ch0 = (32'h1 << PAR_GROUP_CH0) | (32'(PAR_GROUP_CH0) << SEU_PARITY_FIRST_GROUP_LSB) |
+      (32'h1 << SEU_PARITY_FIRST_VALID);
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+  @(negedge clk);
+  dut.u_core.u_regs.g_ch[0].u_ch.ctrl_par_q = ~dut.u_core.u_regs.g_ch[0].u_ch.ctrl_par_q;
+  wr(REG_CH_ENABLE, 32'h0);
+  repeat (40) @(posedge clk);
+  expect_reg(REG_SEU_PARITY, parity_ch0, '1, "SEU_PARITY after a CH_CTRL parity upset and a CH_ENABLE write");
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_PARITY, 32'h1 << IRQ_PARITY, "PARITY after a CH_CTRL parity upset");
+  wr(REG_CH_ENABLE, ENABLE_ALL);
+  repeat (40) @(posedge clk);
+  expect_reg(REG_SEU_PARITY, parity_ch0, '1, "SEU_PARITY after a second CH_ENABLE write");
+  wr(ch_reg(0, REG_CH_CTRL), 32'h0);
+  expect_reg(REG_SEU_PARITY, 0, '1, "SEU_PARITY after the CH_CTRL rewrite");
+  wr(REG_CH_ENABLE, 32'h0);
+  wait_all_idle();
+  repeat (40) @(posedge clk);
+  expect_reg(REG_SEU_PARITY, 0, '1, "SEU_PARITY at the end of the CH_ENABLE checks");
+  wr(REG_IRQ_STATUS, IRQ_MASK);
+endtask
+
 // frames from the model on every channel, so the DMA has records to write
 localparam int FRAME_LEN = 16;
 int link[2];
@@ -700,6 +809,7 @@ task automatic run_register_test();
   check_w1c_collision();
   check_commit_idle();
   check_reset_values("after the idle checks");
+  check_channel_enable();
 
   // shadow and commit with channel 0 in TRACK
   start_traffic();

@@ -27,7 +27,8 @@ enum {
   KIND_TX_SHADOW = 18,
   KIND_FIFO = 19,
   KIND_TX_CNT = 20,
-  KIND_TX_STATUS = 21
+  KIND_TX_STATUS = 21,
+  KIND_CH_ENABLE = 22
 };
 
 /* sources of the words read from hardware inputs (KIND_HW) */
@@ -151,6 +152,8 @@ int regs_table_build(int nch, int weak_en) {
   add(GB_TTC_CODE_FCW, KIND_RW, GB_TTC_CODE_FCW_RST, 0xFFFFFFFFu, -1, OUT_CODE_FCW);
   add(GB_TTC_IRQ_STATUS, KIND_W1C, 0, GB_TTC_IRQ_ENABLE_MASK, -1, 0);
   add(GB_TTC_IRQ_ENABLE, KIND_RW, 0, GB_TTC_IRQ_ENABLE_MASK, -1, OUT_IRQ_ENABLE);
+  add(GB_TTC_CH_ENABLE, KIND_CH_ENABLE, 0, (1u << nch) - 1u, -1, 0);
+  add(GB_TTC_VERSION, KIND_CONST, GB_TTC_VERSION_VALUE, 0, -1, 0);
   add(GB_TTC_DMA_CTRL, KIND_RW, 0, GB_TTC_DMA_CTRL_MASK, -1, OUT_DMA_CTRL);
   add(GB_TTC_DMA_STATUS, KIND_DMA_STATUS, 0, 0, -1, 0);
   add(GB_TTC_SEU_PARITY, KIND_SEU_PARITY, 0, 0, -1, 0);
@@ -299,6 +302,11 @@ int regs_ofs_srch(void) { return (int)GB_TTC_CH_SRCH; }
 int regs_ofs_agc(void) { return (int)GB_TTC_CH_AGC; }
 int regs_ofs_cnt_frames(void) { return (int)GB_TTC_CH_CNT_FRAMES; }
 int regs_irq_status(void) { return (int)GB_TTC_IRQ_STATUS; }
+int regs_ch_enable(void) { return (int)GB_TTC_CH_ENABLE; }
+int regs_version(void) { return (int)GB_TTC_VERSION; }
+int regs_enable_mask(void) { return (int)GB_TTC_CH_CTRL_ENABLE; }
+int regs_group_ch0(void) { return GB_TTC_PAR_GROUP_CH0; }
+int regs_group_ch1(void) { return GB_TTC_PAR_GROUP_CH1; }
 int regs_irq_enable(void) { return (int)GB_TTC_IRQ_ENABLE; }
 int regs_srst_bit(void) { return (int)GB_TTC_CH_CTRL_SRST; }
 int regs_seq_track(void) { return (int)GB_TTC_SEQ_TRACK; }

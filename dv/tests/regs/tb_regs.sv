@@ -53,6 +53,11 @@ module tb_regs;
   import "DPI-C" function int regs_ofs_agc();
   import "DPI-C" function int regs_ofs_cnt_frames();
   import "DPI-C" function int regs_irq_status();
+  import "DPI-C" function int regs_ch_enable();
+  import "DPI-C" function int regs_version();
+  import "DPI-C" function int regs_enable_mask();
+  import "DPI-C" function int regs_group_ch0();
+  import "DPI-C" function int regs_group_ch1();
   import "DPI-C" function int regs_irq_enable();
   import "DPI-C" function int regs_srst_bit();
   import "DPI-C" function int regs_seq_track();
@@ -90,6 +95,9 @@ module tb_regs;
   localparam int KIND_FIFO = 19;
   localparam int KIND_TX_CNT = 20;
   localparam int KIND_TX_STATUS = 21;
+  localparam int KIND_CH_ENABLE = 22;
+  // channel words are checked by the scrub, one word number a cycle
+  localparam int SCRUB_WORDS = 34;
   localparam int SHADOWS = 14;
   localparam int PARS = 128;
 
@@ -584,6 +592,12 @@ module tb_regs;
       KIND_TX_CTRL, KIND_TX_SHADOW: return exp_val[d][w];
       KIND_TX_CNT: return exp_tx_count[d][index];
       KIND_TX_STATUS: return tx_status[d] | (exp_tx_pending[d] ? 32'(regs_tx_pending_bit()) : 32'h0);
+      KIND_CH_ENABLE: begin
+        bit [31:0] value = 0;
+        for (int c = 0; c < nch_of[d]; c++)
+          value[c] = (exp_val[d][regs_ch_addr(c, regs_ofs_ctrl())/4] & regs_enable_mask()) != 0;
+        return value;
+      end
       default: return 32'h0;
     endcase
   endfunction
@@ -598,6 +612,14 @@ module tb_regs;
       KIND_W1C: exp_irq[d] = exp_irq[d] & ~merge(32'h0, data, strb);
       KIND_ILLEGAL: exp_illegal[d] = exp_illegal[d] & ~13'(merge(32'h0, data, strb));
       KIND_FIFO: if (!tx_wr_ready[d]) exp_tx_count[d][2]++;
+      KIND_CH_ENABLE: begin
+        for (int c = 0; c < nch_of[d]; c++) begin
+          automatic int ctrl = regs_ch_addr(c, regs_ofs_ctrl()) / 4;
+          if (strb[0])
+            exp_val[d][ctrl] = data[c] ? (exp_val[d][ctrl] | regs_enable_mask()) :
+                (exp_val[d][ctrl] & ~regs_enable_mask());
+        end
+      end
       default: ;
     endcase
     if (tab_kind[d][w] == KIND_CTRL && strb[0] && data[$clog2(
@@ -757,6 +779,54 @@ module tb_regs;
   task automatic flip(input int d, input int addr, input int active, input int b);
     if (d == 0) flip_large(addr, active, b);
     else flip_small(addr, active, b);
+  endtask
+
+  // scrub position of a build, and the parity entry of a word
+  function automatic int scrub_at(input int d);
+    return (d == 0) ? int'(u_regs_large.scrub_q) : int'(u_regs_small.scrub_q);
+  endfunction
+
+  function automatic bit scrubbed(input int d, input int i);
+    return par_group[d][i] == regs_group_ch0() || par_group[d][i] == regs_group_ch1();
+  endfunction
+
+  function automatic int par_index(input int d, input int addr, input int active);
+    for (int i = 0; i < par_n[d]; i++) if (par_addr[d][i] == addr && par_active[d][i] == active) return i;
+    return -1;
+  endfunction
+
+  // stored CH_CTRL word and parity bit of a channel, as the scrub sees them
+  function automatic bit ctrl_fails(input int d, input int c);
+    if (d == 1) return ^{u_regs_small.g_ch[0].u_ch.ctrl_q, u_regs_small.g_ch[0].u_ch.ctrl_par_q};
+    if (c == 0) return ^{u_regs_large.g_ch[0].u_ch.ctrl_q, u_regs_large.g_ch[0].u_ch.ctrl_par_q};
+    return ^{u_regs_large.g_ch[1].u_ch.ctrl_q, u_regs_large.g_ch[1].u_ch.ctrl_par_q};
+  endfunction
+
+  task automatic flip_ctrl_parity(input int d, input int c);
+    if (d == 1) u_regs_small.g_ch[0].u_ch.ctrl_par_q = ~u_regs_small.g_ch[0].u_ch.ctrl_par_q;
+    else if (c == 0) u_regs_large.g_ch[0].u_ch.ctrl_par_q = ~u_regs_large.g_ch[0].u_ch.ctrl_par_q;
+    else u_regs_large.g_ch[1].u_ch.ctrl_par_q = ~u_regs_large.g_ch[1].u_ch.ctrl_par_q;
+  endtask
+
+  // wait until the scrub position reads target after an edge
+  task automatic wait_scrub(input int d, input int target);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (scrub_at(d) != target);
+  endtask
+
+  // The parity event of an upset must come exactly delay + 1 edges after the
+  // upset, and only then.
+  task automatic expect_parity_event(input int d, input int delay, input string what);
+    for (int k = 1; k <= delay + 2; k++) begin
+      @(posedge clk);
+      #1;
+      checks++;
+      if (reg_evt_parity[d] !== (k == delay + 1))
+        fail($sformatf("build %0d %s: parity event %0b on edge %0d after the upset, expected on edge %0d only", d,
+                       what, reg_evt_parity[d], k, delay + 1));
+    end
   endtask
 
   // APB transfers
@@ -1366,6 +1436,98 @@ module tb_regs;
       apb_read_check(d, regs_seu_illegal() + 4);
     end
 
+    // CH_ENABLE: both channels change in one cycle, the parity follows
+    $display("channel enable view");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic bit [7:0] ctrl_before = 0;
+      automatic int edges = 0;
+      automatic int ctrl_entry = par_index(d, regs_ch_addr(0, regs_ofs_ctrl()), 0);
+      apb_read_check(d, regs_version());
+      apb_write(d, regs_version(), 32'hFFFF_FFFF);
+      apb_read_check(d, regs_version());
+      for (c = 0; c < nch_of[d]; c++)
+        apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), (c == 0) ? 32'h0000_00F0 : 32'h0000_0050);
+      apb_write(d, regs_ch_enable(), 32'h0);
+      apb_read_check(d, regs_ch_enable());
+
+      // every ENABLE bit that the write sets rises on the same edge
+      fork
+        apb_write(d, regs_ch_enable(), 32'hFFFF_FFFF);
+        begin
+          ctrl_before = reg_ch_ctrl[d][0+:8];
+          while (reg_ch_ctrl[d][0] === 1'b0 && edges < 10) begin
+            @(posedge clk);
+            #1;
+            edges++;
+          end
+          checks++;
+          for (c = 0; c < nch_of[d]; c++)
+            if (reg_ch_ctrl[d][c*8] !== 1'b1)
+              fail($sformatf("build %0d: ENABLE of channel %0d not set on the edge of channel 0", d, c));
+          if (reg_ch_ctrl[d][7:1] !== ctrl_before[7:1])
+            fail($sformatf("build %0d: CH_ENABLE write changed CH_CTRL bits other than ENABLE", d));
+        end
+      join
+      apb_read_check(d, regs_ch_enable());
+      for (c = 0; c < nch_of[d]; c++) apb_read_check(d, regs_ch_addr(c, regs_ofs_ctrl()));
+      check_outputs(d);
+
+      // the stored parity follows ENABLE in both directions and in one lane only
+      apb_write(d, regs_ch_enable(), 32'h0000_0002);
+      apb_write(d, regs_ch_enable(), 32'h0000_0001, 4'hE);
+      apb_write(d, regs_ch_enable(), 32'h0000_0001);
+      for (c = 0; c < nch_of[d]; c++) begin
+        checks++;
+        if (ctrl_fails(d, c)) fail($sformatf("build %0d channel %0d: CH_CTRL fails its parity after CH_ENABLE writes",
+                                             d, c));
+      end
+      repeat (SCRUB_WORDS + 2) @(posedge clk);
+      apb_read_check(d, regs_seu_parity());
+      apb_read_check(d, regs_ch_enable());
+      check_outputs(d);
+
+      // A CH_CTRL parity bit upset just after its check, then a CH_ENABLE
+      // write that moves ENABLE before the scrub comes back: the word still
+      // fails and is reported on time.
+      wait_scrub(d, 1);
+      flip_ctrl_parity(d, 0);
+      apb_write(d, regs_ch_enable(), 32'h0);
+      checks++;
+      if (!ctrl_fails(d, 0)) fail($sformatf("build %0d: CH_ENABLE write hid the CH_CTRL parity upset", d));
+      wait_scrub(d, 1);
+      if (exp_first[d] < 0) exp_first[d] = ctrl_entry;
+      exp_par_err[d][ctrl_entry] = 1'b1;
+      exp_irq[d][regs_irq_parity()] = 1'b1;
+      apb_read_check(d, regs_seu_parity());
+
+      // a CH_ENABLE write after the report keeps the error and sends no new event
+      fork
+        apb_write(d, regs_ch_enable(), 32'h0000_0003);
+        begin
+          for (int k = 0; k < SCRUB_WORDS + 8; k++) begin
+            @(posedge clk);
+            #1;
+            checks++;
+            if (reg_evt_parity[d]) fail($sformatf("build %0d: second parity event for one CH_CTRL upset", d));
+          end
+        end
+      join
+      checks++;
+      if (!ctrl_fails(d, 0)) fail($sformatf("build %0d: CH_ENABLE write repaired a failing CH_CTRL word", d));
+      apb_read_check(d, regs_seu_parity());
+      apb_read_check(d, regs_ch_enable());
+
+      // only a CH_CTRL write repairs it
+      apb_write(d, regs_ch_addr(0, regs_ofs_ctrl()), exp_val[d][regs_ch_addr(0, regs_ofs_ctrl())/4]);
+      apb_read_check(d, regs_seu_parity());
+      repeat (SCRUB_WORDS + 2) @(posedge clk);
+      apb_read_check(d, regs_seu_parity());
+      for (c = 0; c < nch_of[d]; c++) apb_write(d, regs_ch_addr(c, regs_ofs_ctrl()), 32'h0);
+      apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+      apb_read_check(d, regs_irq_status());
+      check_outputs(d);
+    end
+
     // parity: one stored bit of every checked word inverted, then rewritten
     $display("parity");
     for (int d = 0; d < DUTS; d++) begin
@@ -1378,15 +1540,31 @@ module tb_regs;
         automatic bit [31:0] mask = tab_mask[d][word];
         automatic int b;
         automatic bit [31:0] original = exp_val[d][word];
+        automatic int delay = 0;
         do b = $urandom_range(0, 31); while (!mask[b]);
+        // A channel word is upset either just after the scrub has checked it,
+        // so that its error takes the whole period, or in the cycle of its
+        // check. The other words are checked in every cycle.
+        if (scrubbed(d, i)) begin
+          automatic int target = (i % 2 == 0) ? (par_word[d][i] + 1) % SCRUB_WORDS : par_word[d][i];
+          wait_scrub(d, target);
+          delay = (par_word[d][i] - target + SCRUB_WORDS) % SCRUB_WORDS;
+        end else begin
+          @(posedge clk);
+          #1;
+        end
         // The checker's rule that active values move only on a commit is
         // broken on purpose here, for the edge that follows the upset.
-        @(posedge clk);
-        #1;
         if (active) $assertoff;
         flip(d, addr, active, b);
         @(posedge clk);
         #1 $asserton;
+        checks++;
+        if (reg_evt_parity[d] !== (delay == 0))
+          fail($sformatf("build %0d word %0d of group %0d: parity event %0b on edge 1 after the upset", d,
+                         par_word[d][i], par_group[d][i], reg_evt_parity[d]));
+        if (delay > 0) expect_parity_event(d, delay - 1, $sformatf("word %0d of group %0d", par_word[d][i],
+                                                                    par_group[d][i]));
         if (active) begin
           if (tab_kind[d][word] == KIND_TX_SHADOW)
             exp_tx_active[d][tab_index[d][word]][b] ^= 1'b1;

@@ -26,6 +26,26 @@ module tb_top_seu_parity_small;
 
   int link;
 
+  // The scrub checks word w of a channel group in the cycle whose position
+  // is w, so an upset in a cycle at position p sets the error on edge
+  // (w - p) mod 34 + 1 after it. Other words are checked in every cycle.
+  localparam int SCRUB_WORDS = 34;
+
+  function automatic int scrub_delay(int word);
+    return (word - int'(`GB_REGS.scrub_q) + SCRUB_WORDS) % SCRUB_WORDS;
+  endfunction
+
+  // the parity event on exactly the edge the rule gives, and on no other
+  task automatic expect_event(int delay, string what);
+    for (int k = 1; k <= delay + 2; k++) begin
+      @(posedge clk);
+      #1;
+      if (`GB_REGS.reg_evt_parity !== (k == delay + 1))
+        fail($sformatf("%s: parity event %b on edge %0d after the upset, expected on edge %0d only", what,
+                       `GB_REGS.reg_evt_parity, k, delay + 1));
+    end
+  endtask
+
   function automatic logic [31:0] parity_value(int groups, int first_group, int first_word);
     return 32'(groups) | (32'(first_word) << SEU_PARITY_WORD_LSB) | (32'(first_group) << SEU_PARITY_FIRST_GROUP_LSB) |
         (32'h1 << SEU_PARITY_FIRST_VALID);
@@ -73,7 +93,8 @@ module tb_top_seu_parity_small;
       default: `SEU_FLIP(`GB_REGS.g_ring[0].g_on.rptr_q, bit_index);
     endcase
     $display("cycle %0d: bit %0d of ring 0 word %0d flipped", cycle, bit_index, word);
-    repeat (10) @(posedge clk);
+    expect_event(0, $sformatf("ring word %0d", word));
+    repeat (8) @(posedge clk);
     expect_parity(parity_value(1 << PAR_GROUP_RINGS, PAR_GROUP_RINGS, word), $sformatf("ring word %0d", word));
     take_parity_irq($sformatf("ring word %0d", word));
     seu_read(status);
@@ -114,6 +135,7 @@ module tb_top_seu_parity_small;
   initial begin
     logic [31:0] data;
     int index;
+    int delay;
 
     link = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, 9, 191, 0);
     gbm_link_frames(link, 110);
@@ -140,11 +162,14 @@ module tb_top_seu_parity_small;
     ring_case(WORD_RING_SIZE, 10 + int'(seu_rand(6)));
     ring_case(WORD_RING_RPTR, 2 + int'(seu_rand(8)));
 
-    // shadow copy of CH_THETA, repaired by a rewrite
+    // shadow copy of CH_THETA, upset just after the scrub checked it, so
+    // that the error takes the whole scrub period, and repaired by a rewrite
     settle();
+    while (scrub_delay(WORD_SHADOW_THETA) != SCRUB_WORDS - 1) @(negedge clk);
     index = 32 * (WORD_SHADOW_THETA - 1) + int'(seu_rand(16));
     `SEU_FLIP(`GB_REGS_CH0.shadow_q, index);
-    repeat (4) @(posedge clk);
+    expect_event(SCRUB_WORDS - 1, "shadow CH_THETA");
+    repeat (2) @(posedge clk);
     expect_parity(parity_value(1 << PAR_GROUP_CH0, PAR_GROUP_CH0, WORD_SHADOW_THETA), "shadow CH_THETA");
     take_parity_irq("shadow CH_THETA");
     apb.write(ch_reg(0, REG_CH_THETA), REG_CH_THETA_RST);
@@ -154,11 +179,14 @@ module tb_top_seu_parity_small;
     settle();
     index = int'(seu_rand(32));
     `SEU_FLIP(`GB_REGS.meas_period_q, index);
+    expect_event(0, "MEAS_PERIOD");
     repeat (2000) @(posedge clk);
     @(negedge clk);
     index = 32 * (WORD_LIMITS - 23) + 24 + int'(seu_rand(8));
+    delay = scrub_delay(WORD_LIMITS);
     `SEU_FLIP(`GB_REGS_CH0.direct_q, index);
-    repeat (4) @(posedge clk);
+    expect_event(delay, "CH_LIMITS");
+    repeat (2) @(posedge clk);
     expect_parity(parity_value((1 << PAR_GROUP_GLOBAL) | (1 << PAR_GROUP_CH0), PAR_GROUP_GLOBAL, WORD_MEAS_PERIOD),
                   "MEAS_PERIOD and CH_LIMITS");
     take_parity_irq("MEAS_PERIOD and CH_LIMITS");
@@ -176,8 +204,10 @@ module tb_top_seu_parity_small;
     // drop count from here on, and only repeats are checked.
     settle();
     index = 32 * (WORD_ACTIVE_THETA - 12) + int'(seu_rand(16));
+    delay = scrub_delay(WORD_ACTIVE_THETA);
     `SEU_FLIP(`GB_REGS_CH0.active_q, index);
-    repeat (4) @(posedge clk);
+    expect_event(delay, "active CH_THETA");
+    repeat (2) @(posedge clk);
     expect_parity(parity_value(1 << PAR_GROUP_CH0, PAR_GROUP_CH0, WORD_ACTIVE_THETA), "active CH_THETA");
     take_parity_irq("active CH_THETA");
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
