@@ -123,6 +123,13 @@ cat >> "$script" <<EOF
 synthesize -effort high
 report_results
 write_netlist {$out/$top.v}
+puts "==== timing report ===="
+report_wns
+report_tns
+report_estimate -path_count 4
+report_checks -path_count 200 -format end
+report_checks -path_count 25
+puts "==== end of timing report ===="
 EOF
 
 start=$(date +%s)
@@ -134,6 +141,11 @@ if [ $status -ne 0 ]; then
   echo "synthesis of $top failed after $seconds s"
   exit 1
 fi
+
+# worst paths, with the worst and total negative slack, for timing work
+sed -n '/^==== timing report ====$/,/^==== end of timing report ====$/p' \
+  "$out/$top.log" > "$out/timing.txt"
+test -s "$out/timing.txt" || { echo "no timing report in $out/$top.log"; exit 1; }
 
 # summary for the area report
 slack=$(sed -n 's/.*FLOW-040.* met with \([-0-9.]*\) ns to spare.*/\1/p; s/.*FLOW-040.* missed by \([-0-9.]*\) ns.*/-\1/p' "$out/$top.log" | head -1)
