@@ -128,13 +128,17 @@ report_wns
 report_tns
 report_estimate -path_count 4
 report_checks -path_count 200 -format end
+puts "==== failing endpoints ===="
+report_checks -path_count 100000 -slack_max 0 -format end
+puts "==== end of failing endpoints ===="
 report_checks -path_count 25
 puts "==== end of timing report ===="
 EOF
 
 start=$(date +%s)
 status=0
-gatesyn "$script" > "$out/$top.log" 2>&1 || status=$?
+rm -f "$out/run.json"
+gatesyn --run-record "$out/run.json" "$script" > "$out/$top.log" 2>&1 || status=$?
 seconds=$(( $(date +%s) - start ))
 if [ $status -ne 0 ]; then
   grep -E "ERROR|Error|keep list" "$out/$top.log" | tail -20
@@ -146,12 +150,15 @@ fi
 sed -n '/^==== timing report ====$/,/^==== end of timing report ====$/p' \
   "$out/$top.log" > "$out/timing.txt"
 test -s "$out/timing.txt" || { echo "no timing report in $out/$top.log"; exit 1; }
+failing=$(sed -n '/^==== failing endpoints ====$/,/^==== end of failing endpoints ====$/p' \
+  "$out/$top.log" | grep -c '^Endpoint' || true)
 
 # summary for the area report
 slack=$(sed -n 's/.*FLOW-040.* met with \([-0-9.]*\) ns to spare.*/\1/p; s/.*FLOW-040.* missed by \([-0-9.]*\) ns.*/-\1/p' "$out/$top.log" | head -1)
 {
   echo "seconds $seconds"
   echo "slack_ns ${slack:-unknown}"
+  echo "failing_endpoints_before_repair $failing"
 } > "$out/summary.txt"
 grep "FLOW-040" "$out/$top.log" || true
 echo "synthesis of $top: $seconds s, slack ${slack:-unknown} ns"
