@@ -119,7 +119,10 @@ awk -v build="$build" '
 
 # At the default effort the large build missed the clock by 0.45 ns on the
 # symbol-sync path; high effort met it, in about four times the run time.
+# Synthesis aims at 90 % of the period, so that the netlist leaves about
+# 1.2 ns of the slow corner to the wires and buffers of the layout.
 cat >> "$script" <<EOF
+set_layout_estimate -figures {aim 0.9}
 synthesize -effort high
 report_results
 write_netlist {$out/$top.v}
