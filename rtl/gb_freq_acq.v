@@ -109,15 +109,22 @@ module gb_freq_acq #(
   wire signed [FQ_W-1:0] cap_i = ddc_fq_i[ch_entry(fqa_chan)*FQ_W+:FQ_W];
   wire signed [FQ_W-1:0] cap_q = ddc_fq_q[ch_entry(fqa_chan)*FQ_W+:FQ_W];
 
+  // The sample is registered ahead of the squares to keep the channel
+  // choice off the multiplier paths.
+  reg cap_valid_s0;
+  reg signed [FQ_W-1:0] cap_i_s0;
+  reg signed [FQ_W-1:0] cap_q_s0;
   reg cap_valid_s1;
   reg signed [2*FQ_W-1:0] cap_ii_s1;
   reg signed [2*FQ_W-1:0] cap_qq_s1;
   reg signed [2*FQ_W-1:0] cap_iq_s1;
 
   always @(posedge clk) begin
-    cap_ii_s1 <= cap_i * cap_i;
-    cap_qq_s1 <= cap_q * cap_q;
-    cap_iq_s1 <= cap_i * cap_q;
+    cap_i_s0  <= cap_i;
+    cap_q_s0  <= cap_q;
+    cap_ii_s1 <= cap_i_s0 * cap_i_s0;
+    cap_qq_s1 <= cap_q_s0 * cap_q_s0;
+    cap_iq_s1 <= cap_i_s0 * cap_q_s0;
   end
 
   function automatic [FQ_W-1:0] round_clamp;
@@ -170,7 +177,14 @@ module gb_freq_acq #(
     pow_bin_s1 <= rd_returned[ADDR_W-1:0];
   end
 
-  wire [POW_W-1:0] pow_s1 = pow_re2_s1 + pow_im2_s1;
+  reg pow_valid_s2;
+  reg [ADDR_W-1:0] pow_bin_s2;
+  reg [POW_W-1:0] pow_s2;
+
+  always @(posedge clk) begin
+    pow_s2 <= pow_re2_s1 + pow_im2_s1;
+    pow_bin_s2 <= pow_bin_s1;
+  end
 
   // peak tracking
   reg [POW_W-1:0] pk_max;
@@ -183,8 +197,8 @@ module gb_freq_acq #(
   reg pk_final;
   reg [SUM_W-1:0] pk_sum;
 
-  wire pk_first_bin = (pow_bin_s1 == {ADDR_W{1'b0}});
-  wire pk_new = pk_first_bin || (pow_s1 > pk_max);
+  wire pk_first_bin = (pow_bin_s2 == {ADDR_W{1'b0}});
+  wire pk_new = pk_first_bin || (pow_s2 > pk_max);
 
   // fraction search
   reg [M_W-1:0] it_m;
@@ -195,10 +209,15 @@ module gb_freq_acq #(
   reg [11:0] it_lsq_s1;
   reg [13:0] it_rsq_s1;
   reg it_valid_s2;
-  reg [LHS_W-1:0] it_lhs_s2;
-  reg [RHS_W-1:0] it_rhs_s2;
+  reg [27:0] it_lhs_low_s2;
+  reg [27:0] it_lhs_high_s2;
+  reg [29:0] it_rhs_low_s2;
+  reg [29:0] it_rhs_high_s2;
+  reg it_valid_s3;
+  reg [LHS_W-1:0] it_lhs_s3;
+  reg [RHS_W-1:0] it_rhs_s3;
   reg [M_W-1:0] it_j;
-  reg [1:0] it_drain;
+  reg [2:0] it_drain;
 
   // 2m - 1 and 129 - 2m for m = 1..32 fit in 6 and 7 bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -206,11 +225,17 @@ module gb_freq_acq #(
   wire [M_W+1:0] it_rest = 8'd129 - {1'b0, it_m, 1'b0};
   // verilator lint_on UNUSEDSIGNAL
 
+  // The 32-bit powers are multiplied in two 16-bit halves, and the halves are
+  // added in the next cycle.
   always @(posedge clk) begin
     it_lsq_s1 <= it_odd[M_W-1:0] * it_odd[M_W-1:0];
     it_rsq_s1 <= it_rest[M_W:0] * it_rest[M_W:0];
-    it_lhs_s2 <= it_lsq_s1 * pk_max;
-    it_rhs_s2 <= it_rsq_s1 * it_near;
+    it_lhs_low_s2 <= it_lsq_s1 * pk_max[15:0];
+    it_lhs_high_s2 <= it_lsq_s1 * pk_max[31:16];
+    it_rhs_low_s2 <= it_rsq_s1 * it_near[15:0];
+    it_rhs_high_s2 <= it_rsq_s1 * it_near[31:16];
+    it_lhs_s3 <= {it_lhs_high_s2, 16'd0} + {16'd0, it_lhs_low_s2};
+    it_rhs_s3 <= {it_rhs_high_s2, 16'd0} + {16'd0, it_rhs_low_s2};
   end
 
   // update arithmetic
@@ -238,7 +263,11 @@ module gb_freq_acq #(
   // the check holds the state against a job flag and the job counters
   // instead: a state entered by an upset would wait for a capture, transform
   // or read that was never started, and the FFT engine would stay owned.
+  // The states after the search also need every bin returned, and REPORT
+  // needs the flag that UPDATE sets, so that a flip into them cannot report
+  // the results of the last job.
   reg fqa_job;
+  reg fqa_updated;
   wire fqa_chan_known = ({1'b0, fqa_chan} < NCH[CHAN_W:0]);
   wire fqa_job_bad = (fqa_state != ST_IDLE) != fqa_job;
   wire fqa_capture_bad = (fqa_state == ST_CAPTURE) && cap_taken[ADDR_W] &&
@@ -246,9 +275,12 @@ module gb_freq_acq #(
   wire fqa_xform_bad = ((fqa_state == ST_START) || (fqa_state == ST_XFORM)) &&
                        (!cap_taken[ADDR_W] || (rd_issued != {(ADDR_W + 1) {1'b0}}));
   wire fqa_search_bad = (fqa_state == ST_SEARCH) && (!cap_taken[ADDR_W] ||
-                        (rd_returned[ADDR_W] && !pow_valid_s1 && !pk_final));
+                        (rd_returned[ADDR_W] && !pow_valid_s1 && !pow_valid_s2 && !pk_final));
+  wire fqa_late_bad = ((fqa_state == ST_INTERP) || (fqa_state == ST_UPDATE) ||
+                       (fqa_state == ST_REPORT)) && !rd_returned[ADDR_W];
+  wire fqa_report_bad = (fqa_state == ST_REPORT) != fqa_updated;
   assign fqa_state_bad = fqa_job_bad || fqa_capture_bad || fqa_xform_bad || fqa_search_bad ||
-                       !fqa_chan_known;
+                       fqa_late_bad || fqa_report_bad || !fqa_chan_known;
   wire fqa_stop = fqa_kill || fqa_state_bad;
 
   // control
@@ -256,17 +288,20 @@ module gb_freq_acq #(
     if (!rst_n) begin
       fqa_state <= ST_IDLE;
       fqa_job <= 1'b0;
+      fqa_updated <= 1'b0;
       fqa_chan <= 1'b0;
       fqa_weight <= {WEIGHT_W{1'b0}};
       fqa_bound <= {BOUND_W{1'b0}};
       fqa_peak_log2 <= {PEAK_LOG2_W{1'b0}};
       cap_taken <= {(ADDR_W + 1) {1'b0}};
       cap_written <= {ADDR_W{1'b0}};
+      cap_valid_s0 <= 1'b0;
       cap_valid_s1 <= 1'b0;
       cap_valid_s2 <= 1'b0;
       rd_issued <= {(ADDR_W + 1) {1'b0}};
       rd_returned <= {(ADDR_W + 1) {1'b0}};
       pow_valid_s1 <= 1'b0;
+      pow_valid_s2 <= 1'b0;
       pk_max <= {POW_W{1'b0}};
       pk_bin <= {ADDR_W{1'b0}};
       pk_left <= {POW_W{1'b0}};
@@ -282,8 +317,9 @@ module gb_freq_acq #(
       it_near <= {POW_W{1'b0}};
       it_valid_s1 <= 1'b0;
       it_valid_s2 <= 1'b0;
+      it_valid_s3 <= 1'b0;
       it_j <= {M_W{1'b0}};
-      it_drain <= 2'd0;
+      it_drain <= 3'd0;
       up_offset_q <= {OFFS_W{1'b0}};
       up_delta <= 32'd0;
       up_estimate <= 32'd0;
@@ -292,11 +328,14 @@ module gb_freq_acq #(
       up_dop_pulse <= 1'b0;
       up_upd_pulse <= 1'b0;
     end else begin
-      cap_valid_s1 <= cap_in_valid && !fqa_kill;
+      cap_valid_s0 <= cap_in_valid && !fqa_kill;
+      cap_valid_s1 <= cap_valid_s0 && !fqa_kill;
       cap_valid_s2 <= cap_valid_s1 && !fqa_kill;
       pow_valid_s1 <= fft_rd_data_valid && (fqa_state == ST_SEARCH) && !fqa_kill;
+      pow_valid_s2 <= pow_valid_s1 && !fqa_kill;
       it_valid_s1  <= 1'b0;
       it_valid_s2  <= it_valid_s1 && !fqa_kill;
+      it_valid_s3  <= it_valid_s2 && !fqa_kill;
       up_dop_pulse <= 1'b0;
       up_upd_pulse <= 1'b0;
 
@@ -314,35 +353,36 @@ module gb_freq_acq #(
       end
 
       // peak, neighbours and wrap-around
-      if (pow_valid_s1) begin
-        pk_prev <= pow_s1;
+      if (pow_valid_s2) begin
+        pk_prev <= pow_s2;
         if (pk_first_bin) begin
-          pk_first <= pow_s1;
-          pk_sum   <= {{(SUM_W - POW_W) {1'b0}}, pow_s1};
+          pk_first <= pow_s2;
+          pk_sum   <= {{(SUM_W - POW_W) {1'b0}}, pow_s2};
         end else begin
-          pk_sum <= pk_sum + {{(SUM_W - POW_W) {1'b0}}, pow_s1};
+          pk_sum <= pk_sum + {{(SUM_W - POW_W) {1'b0}}, pow_s2};
         end
         if (pk_new) begin
-          pk_max <= pow_s1;
-          pk_bin <= pow_bin_s1;
+          pk_max <= pow_s2;
+          pk_bin <= pow_bin_s2;
           pk_left <= pk_prev;
           pk_need_right <= 1'b1;
         end else if (pk_need_right) begin
-          pk_right <= pow_s1;
+          pk_right <= pow_s2;
           pk_need_right <= 1'b0;
         end
-        pk_final <= (pow_bin_s1 == LAST_POINT);
+        pk_final <= (pow_bin_s2 == LAST_POINT);
       end else begin
         pk_final <= 1'b0;
       end
 
-      if (it_valid_s2 && ({{(RHS_W - LHS_W) {1'b0}}, it_lhs_s2} <= it_rhs_s2)) begin
+      if (it_valid_s3 && ({{(RHS_W - LHS_W) {1'b0}}, it_lhs_s3} <= it_rhs_s3)) begin
         it_j <= it_j + 1'b1;
       end
 
       if (fqa_stop) begin
         fqa_state <= ST_IDLE;
         fqa_job   <= 1'b0;
+        fqa_updated <= 1'b0;
         if (!fqa_chan_known) fqa_chan <= 1'b0;
       end else begin
         case (fqa_state)
@@ -378,7 +418,7 @@ module gb_freq_acq #(
               fqa_state <= ST_INTERP;
               it_m <= 6'd1;
               it_j <= {M_W{1'b0}};
-              it_drain <= 2'd0;
+              it_drain <= 3'd0;
               if (pk_bin == {ADDR_W{1'b0}}) begin
                 pk_left <= pk_prev;
               end
@@ -389,15 +429,15 @@ module gb_freq_acq #(
             end
           end
           ST_INTERP: begin
-            if (it_m == 6'd1 && it_drain == 2'd0) begin
+            if (it_m == 6'd1 && it_drain == 3'd0) begin
               it_side  <= (pk_right < pk_left);
               it_equal <= (pk_right == pk_left);
               it_near  <= (pk_right < pk_left) ? pk_left : pk_right;
-              it_drain <= 2'd1;
+              it_drain <= 3'd1;
             end else if (it_m != {M_W{1'b0}}) begin
               it_valid_s1 <= !it_equal;
               it_m <= (it_m == 6'd32) ? {M_W{1'b0}} : it_m + 1'b1;
-            end else if (it_drain != 2'd3) begin
+            end else if (it_drain != 3'd4) begin
               it_drain <= it_drain + 1'b1;
             end else begin
               up_offset_q <= up_offset;
@@ -411,15 +451,18 @@ module gb_freq_acq #(
             up_in_bound <= up_accept && (up_abs < up_limit);
             up_dop_pulse <= up_accept;
             fqa_state <= ST_REPORT;
+            fqa_updated <= 1'b1;
           end
           ST_REPORT: begin
             up_upd_pulse <= 1'b1;
             fqa_state <= ST_IDLE;
             fqa_job <= 1'b0;
+            fqa_updated <= 1'b0;
           end
           default: begin
             fqa_state <= ST_IDLE;
             fqa_job   <= 1'b0;
+            fqa_updated <= 1'b0;
           end
         endcase
       end

@@ -508,6 +508,19 @@ An FLL job takes the capture (16,384 samples, one every 16 cycles, so
 (16,384 cycles plus a pipeline of a few cycles), and about 40 cycles for the
 interpolation and the update, about 500,000 cycles or 6.1 ms in all.
 
+Upset check
+~~~~~~~~~~~
+
+Every code of the state register names a state, so frequency acquisition
+checks its state against a job flag, an update flag and its sample and bin
+counters every cycle (``fqa_state_bad``). A state after the search needs every
+bin returned, and REPORT, the one state that sends results, needs the update
+flag that UPDATE sets. So a flip from XFORM to REPORT, which would send the
+Doppler update of the last job, raises ``fqa_illegal`` (bit 3 of
+``SEU_ILLEGAL``) and ``fqa_fault`` for the channel instead, and the unit
+returns to IDLE without an update. The full list of illegal values is in
+Single-event upsets, "Frequency acquisition".
+
 Resources
 ---------
 
@@ -522,5 +535,5 @@ Resources
      - 4 of 16x18 for the butterfly, 4 of 17x11 or 17x5 for the twiddle
    * - ``gb_freq_acq``
      - none
-     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 7x7 and 2
-       of 32x14 for the interpolation, 1 of 21x10 for the update
+     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 7x7 and 4
+       of 16x14 for the interpolation, 1 of 21x10 for the update

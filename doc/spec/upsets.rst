@@ -235,15 +235,30 @@ IDLE, and must agree with the state. The counters must fit the state:
    * - SEARCH
      - the capture is not complete, or every bin has returned with no peak
        result on its way
+   * - INTERP, UPDATE
+     - not every bin has returned
+   * - REPORT
+     - not every bin has returned, or the update flag is clear
+
+A second flag, ``fqa_updated``, is set as UPDATE hands over to REPORT and
+cleared as REPORT ends, and it must be set in REPORT and clear in every other
+state. REPORT is the only state that sends results, so a flip into it from
+XFORM, INTERP or UPDATE, which would send the Doppler update of the last job,
+is caught, and so is a flip out of it.
 
 An upset into a waiting state would otherwise wait for a capture, transform
 or read that was never started, with the FFT engine owned. In the cycle of an
 illegal value no write, start or read reaches the engine, and the state goes
 to IDLE. ``fqa_fault`` names the channel of the last job, because the unit
 cannot tell an upset of an idle unit from one that lost a job. The
-sequencer's abort then releases the engine. A flip between two states that
-both fit the counters is not found (XFORM to REPORT, for example, gives one
-Doppler update from stale results).
+sequencer's abort then releases the engine.
+
+A few single flips still fit the flags and counters. START to XFORM, and
+CAPTURE to XFORM after the last sample is taken but before it is written,
+leave a transform that never starts, and the job waits until the sequencer's
+limit ends it. XFORM to START starts nothing, because the engine refuses a
+start while it runs. SEARCH to INTERP or UPDATE while the last bins are in
+the pipeline (three cycles) finds the peak without those bins.
 
 Loop processor
 ~~~~~~~~~~~~~~
@@ -398,10 +413,11 @@ pulse, so every run without injection also shows that the checks stay quiet.
        unit; the pulse, the fault of the served channel only (none when
        idle), the return to idle, and a correct handoff on the next job
    * - ``freq_acq``
-     - IDLE to SEARCH and to START after a job, and CAPTURE to XFORM in a
-       capture; the pulse, the fault, no FFT request in the illegal cycle,
-       the engine free after the abort, and an exact update against the
-       model on the next job
+     - IDLE to SEARCH and to START after a job, CAPTURE to XFORM in a
+       capture and XFORM to REPORT in a transform; the pulse, the fault, no
+       FFT request in the illegal cycle, the engine free after the abort, no
+       update from the upset job, and an exact update against the model on
+       the next job
    * - ``loop``
      - a step bit in an interval-end job, a job inside an interval and an
        aiding job; the pulse, the fault of the job's channel, the other

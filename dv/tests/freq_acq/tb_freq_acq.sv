@@ -36,7 +36,7 @@ module tb_freq_acq;
   import "DPI-C" function int fqa_exp_peak();
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 6_500_000;
+  localparam int WATCHDOG = 8_000_000;
   localparam real BIN_HZ = 156.25;
   localparam real LSB_PER_BIN = 8192.0;
 
@@ -313,23 +313,31 @@ module tb_freq_acq;
     upset_window = 0;
   endtask
 
-  // an upset in the middle of a capture: the channel's sequencer then aborts,
-  // which frees the FFT engine
-  task automatic upset_capture(input int chan, input int wait_writes);
+  // an upset in the middle of a capture or a transform: the channel's
+  // sequencer then aborts, which frees the FFT engine
+  task automatic upset_job(input string name, input int bit_index, input int chan, input int wait_for,
+                           input bit in_transform);
     int ups;
+    int dops;
     int waited;
-    ups = upd_count[chan];
+    ups  = upd_count[chan];
+    dops = dop_count[chan];
     fqa_set_tone(chan, 1000.0, 8000.0, 0.0, 5);
     @(posedge clk);
     seq_fll_req[chan] <= 1'b1;
     while (!(fft_fll_grant && fft_grant_chan == chan)) @(posedge clk);
     seq_fll_req[chan] <= 1'b0;
-    waited = 0;
-    while (waited < wait_writes) begin
-      @(posedge clk);
-      if (fqa_wr_valid) waited++;
+    if (in_transform) begin
+      while (!fqa_start) @(posedge clk);
+      repeat (wait_for) @(posedge clk);
+    end else begin
+      waited = 0;
+      while (waited < wait_for) begin
+        @(posedge clk);
+        if (fqa_wr_valid) waited++;
+      end
     end
-    flip_state("capture to transform", 1);
+    flip_state(name, bit_index);
     seq_abort[chan] <= 1'b1;
     repeat (20) @(posedge clk);
     if (fft_busy) begin
@@ -338,7 +346,7 @@ module tb_freq_acq;
     end
     seq_abort[chan] <= 1'b0;
     repeat (1000) @(posedge clk);
-    if (upd_count[chan] != ups) begin
+    if (upd_count[chan] != ups || dop_count[chan] != dops) begin
       $error("channel %0d: update after the upset", chan);
       errors++;
     end
@@ -452,10 +460,12 @@ module tb_freq_acq;
     run_update(1, 5.25 * BIN_HZ, 8000.0, 0.0, 192, 8);
     flip_state("idle to start", 1);
     run_update(0, -7.5 * BIN_HZ, 8000.0, 0.0, 192, 8);
-    upset_capture(1, 3000 + $urandom_range(0, 9000));
+    upset_job("capture to transform", 1, 1, 3000 + $urandom_range(0, 9000), 1'b0);
     run_update(1, 12.0 * BIN_HZ, 8000.0, 0.0, 192, 8);
-    if (illegal_seen != 3) begin
-      $error("%0d illegal states reported, 3 upsets injected", illegal_seen);
+    upset_job("transform to report", 2, 0, 1000 + $urandom_range(0, 200000), 1'b1);
+    run_update(0, 2.25 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    if (illegal_seen != 4) begin
+      $error("%0d illegal states reported, 4 upsets injected", illegal_seen);
       errors++;
     end
 
