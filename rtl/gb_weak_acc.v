@@ -38,6 +38,8 @@ module gb_weak_acc (
   localparam CELL_W = 16;
   localparam CELLS_W = 12;
   localparam DRIFT_W = 47;
+  localparam DRIFT_LOW_W = 30;
+  localparam DRIFT_HIGH_W = DRIFT_W - DRIFT_LOW_W;
   localparam SUM_W = 28;
   localparam [CELL_W-1:0] CELL_MAX = 16'hFFFF;
   localparam signed [DRIFT_W-1:0] DRIFT_HALF = 47'sd536870912;
@@ -70,7 +72,15 @@ module gb_weak_acc (
   wire acc_rd_go = acc_rd_valid && fft_rd_ready;
 
   // returned bins: drift shift and the two halves of the power
-  reg signed [DRIFT_W-1:0] acc_drift_sum;
+  // The drift sum is added in two halves over two cycles, which the bin rate
+  // of one every two cycles allows: the low half in the cycle of a bin, and
+  // the high half with the carry in the next. The high half is the shift
+  // that the next bin reads.
+  reg [DRIFT_LOW_W-1:0] acc_drift_low;
+  reg [DRIFT_HIGH_W-1:0] acc_drift_high;
+  reg acc_drift_carry;
+  reg acc_drift_owed;
+  reg [DRIFT_W-1:0] acc_drift_reload;
   reg [6:0] acc_bin;
   reg acc_v1;
   reg acc_v2;
@@ -90,7 +100,7 @@ module gb_weak_acc (
 
   // The shift keeps 17 bits. Values beyond +-65,535 half chips are out of
   // the block anyway, and those bits are only read through the range test.
-  wire signed [16:0] acc_s = acc_drift_sum[DRIFT_W-1:30];
+  wire signed [16:0] acc_s = acc_drift_high;
   wire signed [17:0] acc_target = {13'd0, acc_hyp} + {acc_s[16], acc_s};
   wire acc_target_in = (acc_target >= 18'sd0) && (acc_target <= 18'sd31);
 
@@ -142,6 +152,8 @@ module gb_weak_acc (
   reg [CELLS_W-1:0] acc_sum_cell;
   wire [CELL_W-1:0] acc_mean_now = acc_total[SUM_W-1:CELLS_W];
   reg [CELL_W-1:0] acc_dev_term;
+  reg acc_abs_v;
+  reg [CELL_W-1:0] acc_dev_abs;
   wire [CELL_W:0] acc_diff = {1'b0, acc_dev_term} - {1'b0, acc_mean_r};
   wire [CELL_W-1:0] acc_absdiff = acc_diff[CELL_W] ? acc_mean_r - acc_dev_term : acc_diff[CELL_W-1:0];
 
@@ -211,13 +223,19 @@ module gb_weak_acc (
       acc_last2 <= 1'b0;
       acc_last3 <= 1'b0;
       acc_bin <= 7'd0;
-      acc_drift_sum <= DRIFT_HALF;
+      acc_drift_low <= DRIFT_HALF[DRIFT_LOW_W-1:0];
+      acc_drift_high <= DRIFT_HALF[DRIFT_W-1:DRIFT_LOW_W];
+      acc_drift_carry <= 1'b0;
+      acc_drift_owed <= 1'b0;
     end else if (acc_stop || (acc_state != ST_READ)) begin
       acc_v1 <= 1'b0;
       acc_v2 <= 1'b0;
       acc_v3 <= 1'b0;
       acc_bin <= 7'd0;
-      acc_drift_sum <= DRIFT_HALF;
+      acc_drift_low <= DRIFT_HALF[DRIFT_LOW_W-1:0];
+      acc_drift_high <= DRIFT_HALF[DRIFT_W-1:DRIFT_LOW_W];
+      acc_drift_carry <= 1'b0;
+      acc_drift_owed <= 1'b0;
     end else begin
       acc_v1 <= fft_rd_data_valid;
       acc_v2 <= acc_v1;
@@ -226,16 +244,32 @@ module gb_weak_acc (
       acc_in3 <= acc_in2;
       acc_last2 <= acc_last1;
       acc_last3 <= acc_last2;
+      acc_drift_owed <= 1'b0;
+      if (acc_drift_owed) begin
+        acc_drift_high <= acc_drift_high + {{(DRIFT_HIGH_W - 9) {1'b0}}, acc_dstep[38:DRIFT_LOW_W]} +
+            {{(DRIFT_HIGH_W - 1) {1'b0}}, acc_drift_carry};
+      end
       if (fft_rd_data_valid) begin
         acc_in1   <= acc_target_in;
         acc_last1 <= (acc_bin == 7'd127);
         acc_bin   <= acc_bin + 1'b1;
         if (acc_bin == 7'd63) begin
-          acc_drift_sum <= DRIFT_HALF - $signed({2'b00, acc_dstep, 6'd0});
+          acc_drift_low  <= acc_drift_reload[DRIFT_LOW_W-1:0];
+          acc_drift_high <= acc_drift_reload[DRIFT_W-1:DRIFT_LOW_W];
         end else begin
-          acc_drift_sum <= acc_drift_sum + $signed({8'd0, acc_dstep});
+          {acc_drift_carry, acc_drift_low} <= {1'b0, acc_drift_low} + {1'b0, acc_dstep[DRIFT_LOW_W-1:0]};
+          acc_drift_owed <= 1'b1;
         end
       end
+    end
+  end
+
+  // second half of the drift at bin 64, from the step of the bit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_drift_reload <= DRIFT_HALF;
+    end else begin
+      acc_drift_reload <= DRIFT_HALF - {2'b00, acc_dstep, 6'd0};
     end
   end
 
@@ -279,6 +313,8 @@ module gb_weak_acc (
       acc_dev <= {SUM_W{1'b0}};
       acc_dev_term <= {CELL_W{1'b0}};
       acc_dev_v <= 1'b0;
+      acc_abs_v <= 1'b0;
+      acc_dev_abs <= {CELL_W{1'b0}};
       acc_rv <= 1'b0;
       acc_raddr <= {CELLS_W{1'b0}};
       acc_sum_v <= 1'b0;
@@ -296,17 +332,21 @@ module gb_weak_acc (
       acc_rv <= 1'b0;
       acc_sum_v <= 1'b0;
       acc_dev_v <= 1'b0;
+      acc_abs_v <= 1'b0;
       acc_test_step <= 5'd0;
     end else begin
       acc_bit_end <= 1'b0;
       acc_clear_end <= 1'b0;
       acc_decide_end <= 1'b0;
 
-      // The deviation of a cell is added a cycle after the read data, to keep
-      // the RAM output off the adder path.
+      // The deviation of a cell is formed a cycle after the read data and
+      // added a cycle later, to keep the RAM output and the difference off
+      // the adder path.
       acc_dev_v <= (acc_state == ST_DEV) && acc_gap;
       acc_dev_term <= ram_rdata;
-      if (acc_dev_v) acc_dev <= acc_dev + {{(SUM_W - CELL_W) {1'b0}}, acc_absdiff};
+      acc_abs_v <= acc_dev_v;
+      acc_dev_abs <= acc_absdiff;
+      if (acc_abs_v) acc_dev <= acc_dev + {{(SUM_W - CELL_W) {1'b0}}, acc_dev_abs};
 
       case (acc_state)
         ST_IDLE: begin
@@ -392,12 +432,12 @@ module gb_weak_acc (
         end
         ST_TEST: begin
           acc_test_step <= acc_test_step + 1'b1;
-          // step 0 adds the last deviation
-          if (acc_test_step == 5'd1) begin
+          // steps 0 and 1 finish the last deviation
+          if (acc_test_step == 5'd2) begin
             acc_spread_r <= acc_dev[SUM_W-1:CELLS_W];
-          end else if (acc_test_step == 5'd2) begin
-            acc_rhs <= {10'd0, acc_mean_r, 8'd0} + mul_p;
           end else if (acc_test_step == 5'd3) begin
+            acc_rhs <= {10'd0, acc_mean_r, 8'd0} + mul_p;
+          end else if (acc_test_step == 5'd4) begin
             acc_pass <= ({10'd0, acc_peak, 8'd0} > acc_rhs);
             acc_decide_end <= 1'b1;
             acc_state <= ST_IDLE;
@@ -414,7 +454,7 @@ module gb_weak_acc (
 
   // legal values
   assign acc_bad = ((acc_state == ST_READ) && (acc_issued > 8'd128)) ||
-                   ((acc_state == ST_TEST) && (acc_test_step > 5'd3)) ||
+                   ((acc_state == ST_TEST) && (acc_test_step > 5'd4)) ||
                    ((acc_state == ST_DEV) && acc_count[CELLS_W]);
 
 endmodule
