@@ -218,14 +218,19 @@ module gb_ddc_freq #(
     endcase
   end
 
+  // The term of a step is registered, and the sum takes it a cycle later.
+  // The sum starts each rail at the rounding constant, so that the last
+  // term gives the rounded output without another adder.
+  reg ddc_hb_term_valid;
+  reg [2:0] ddc_hb_term_step;
+  reg [HB_ACC_W-1:0] ddc_hb_term_q;
   reg [HB_ACC_W-1:0] ddc_hb_acc;
   reg signed [GB_FQ_W-1:0] ddc_hb_i_hold;
   reg signed [GB_FQ_W-1:0] ddc_fq_i_out;
   reg signed [GB_FQ_W-1:0] ddc_fq_q_out;
   reg ddc_fq_valid_out;
-  wire [HB_ACC_W-1:0] ddc_hb_sum = ddc_hb_acc + ddc_hb_term;
   // verilator lint_off UNUSEDSIGNAL
-  wire [HB_ACC_W-1:0] ddc_hb_rounded = ddc_hb_sum + HB_ROUND;  // low bits are rounded away
+  wire [HB_ACC_W-1:0] ddc_hb_rounded = ddc_hb_acc + ddc_hb_term_q;  // low bits are rounded away
   // verilator lint_on UNUSEDSIGNAL
   wire signed [HB_ACC_W-HB_SHIFT-1:0] ddc_hb_scaled = ddc_hb_rounded[HB_ACC_W-1:HB_SHIFT];
   wire signed [GB_FQ_W-1:0] ddc_hb_out = (ddc_hb_scaled > FQ_MAX) ? FQ_MAX[GB_FQ_W-1:0] :
@@ -235,14 +240,20 @@ module gb_ddc_freq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ddc_hb_run <= 1'b0;
-      ddc_hb_acc <= {HB_ACC_W{1'b0}};
+      ddc_hb_term_valid <= 1'b0;
+      ddc_hb_term_step <= 3'd0;
+      ddc_hb_term_q <= {HB_ACC_W{1'b0}};
+      ddc_hb_acc <= HB_ROUND;
       ddc_hb_i_hold <= {GB_FQ_W{1'b0}};
       ddc_fq_i_out <= {GB_FQ_W{1'b0}};
       ddc_fq_q_out <= {GB_FQ_W{1'b0}};
       ddc_fq_valid_out <= 1'b0;
     end else if (reg_srst) begin
       ddc_hb_run <= 1'b0;
-      ddc_hb_acc <= {HB_ACC_W{1'b0}};
+      ddc_hb_term_valid <= 1'b0;
+      ddc_hb_term_step <= 3'd0;
+      ddc_hb_term_q <= {HB_ACC_W{1'b0}};
+      ddc_hb_acc <= HB_ROUND;
       ddc_hb_i_hold <= {GB_FQ_W{1'b0}};
       ddc_fq_i_out <= {GB_FQ_W{1'b0}};
       ddc_fq_q_out <= {GB_FQ_W{1'b0}};
@@ -250,10 +261,13 @@ module gb_ddc_freq #(
     end else begin
       ddc_fq_valid_out <= 1'b0;
       if (ddc_hb_start) ddc_hb_run <= 1'b1;
-      if (ddc_hb_active) begin
-        ddc_hb_acc <= (ddc_hb_tap == 2'd3) ? {HB_ACC_W{1'b0}} : ddc_hb_sum;
-        if (ddc_hb_step == 3'd3) ddc_hb_i_hold <= ddc_hb_out;
-        if (ddc_hb_step == 3'd7) begin
+      ddc_hb_term_valid <= ddc_hb_active;
+      ddc_hb_term_step <= ddc_hb_step;
+      ddc_hb_term_q <= ddc_hb_term;
+      if (ddc_hb_term_valid) begin
+        ddc_hb_acc <= (ddc_hb_term_step[1:0] == 2'd3) ? HB_ROUND : ddc_hb_rounded;
+        if (ddc_hb_term_step == 3'd3) ddc_hb_i_hold <= ddc_hb_out;
+        if (ddc_hb_term_step == 3'd7) begin
           ddc_fq_i_out <= ddc_hb_i_hold;
           ddc_fq_q_out <= ddc_hb_out;
           ddc_fq_valid_out <= 1'b1;
