@@ -173,6 +173,28 @@ module gb_agc (
   wire [SUM_W-1:0] agc_sum_next = agc_sum + {{(SUM_W - MAG_W) {1'b0}}, agc_mag_s1};
   wire [CMP_W-1:0] agc_target =
       {{(CMP_W - 5) {1'b0}}, {1'b0, reg_agc_target} + TARGET_BASE} << reg_agc_window;
+
+  // The target and its multiples are registered every cycle, so the rule of
+  // a window end reads the settings of the window's last chip from registers.
+  reg [CMP_W-1:0] agc_target_q;
+  reg [CMP_W-1:0] agc_target_x2_q;
+  reg [CMP_W-1:0] agc_target_x7_q;
+  reg [CMP_W-1:0] agc_target_x9_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_target_q <= {CMP_W{1'b0}};
+      agc_target_x2_q <= {CMP_W{1'b0}};
+      agc_target_x7_q <= {CMP_W{1'b0}};
+      agc_target_x9_q <= {CMP_W{1'b0}};
+    end else begin
+      agc_target_q <= agc_target;
+      agc_target_x2_q <= agc_target << 1;
+      agc_target_x7_q <= (agc_target << 3) - agc_target;
+      agc_target_x9_q <= (agc_target << 3) + agc_target;
+    end
+  end
+
   wire [CMP_W-1:0] agc_measure = {{(CMP_W - SUM_W) {1'b0}}, agc_sum_next};
   wire [GAIN_W:0] agc_step_wide = {1'b0, agc_step};
   wire [GAIN_W:0] agc_nudge = (agc_step < 12'd16) ? 13'd1 : {5'd0, agc_step[GAIN_W-1:4]};
@@ -180,12 +202,10 @@ module gb_agc (
   reg [GAIN_W-1:0] agc_step_new;
 
   always @(*) begin
-    if (agc_measure >= (agc_target << 1)) agc_step_rule = agc_step_wide << 1;
-    else if ((agc_measure << 1) < agc_target) agc_step_rule = agc_step_wide >> 1;
-    else if ((agc_measure << 3) > ((agc_target << 3) + agc_target))
-      agc_step_rule = agc_step_wide + agc_nudge;
-    else if ((agc_measure << 3) < ((agc_target << 3) - agc_target))
-      agc_step_rule = agc_step_wide - agc_nudge;
+    if (agc_measure >= agc_target_x2_q) agc_step_rule = agc_step_wide << 1;
+    else if ((agc_measure << 1) < agc_target_q) agc_step_rule = agc_step_wide >> 1;
+    else if ((agc_measure << 3) > agc_target_x9_q) agc_step_rule = agc_step_wide + agc_nudge;
+    else if ((agc_measure << 3) < agc_target_x7_q) agc_step_rule = agc_step_wide - agc_nudge;
     else agc_step_rule = agc_step_wide;
     if (agc_step_rule > GAIN_MAX) agc_step_new = GAIN_MAX[GAIN_W-1:0];
     else if (agc_step_rule == {(GAIN_W + 1) {1'b0}}) agc_step_new = {{(GAIN_W - 1) {1'b0}}, 1'b1};

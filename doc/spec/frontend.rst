@@ -241,8 +241,10 @@ of about σ/3). At the end of a window, and only then, G changes:
      - G
 
 The result is clamped to 1 .. 4,095. A window ends with the prompt chip that
-brings the chip count to N or beyond (the count is compared with the value of
-``reg_agc_window`` at that chip), and the count and sum then restart from 0.
+brings the chip count to N or beyond, and the count and sum then restart
+from 0. The count is compared with the value of ``reg_agc_window`` at that
+chip, and T is formed from the values of ``reg_agc_window`` and
+``reg_agc_target`` at that chip too.
 The new gain applies to dumps that arrive at the AGC two or more cycles after
 the window's last prompt dump, so a dump of another grid arriving in the
 cycle after it is still quantized with the old gain.

@@ -71,6 +71,8 @@ module tb_agc;
   int sum = 0;
   bit window_end = 0;
   int window_sum = 0;
+  int window_log2 = 0;
+  int window_target = 0;
   bit [2:0] due = '0;
   int due_i[3];
   int due_q[3];
@@ -134,7 +136,7 @@ module tb_agc;
     last_gain = gain;
     if (reg_agc_manual) gain = int'(reg_agc_gain);
     else if (window_end && !reg_agc_freeze)
-      gain = agc_model_next_gain(gain, window_sum, int'(reg_agc_window), int'(reg_agc_target));
+      gain = agc_model_next_gain(gain, window_sum, window_log2, window_target);
     if (gain != last_gain) gain_changes++;
     window_end = 0;
     if (dump_valid[1]) begin
@@ -143,6 +145,8 @@ module tb_agc;
       if (count >= (1 << reg_agc_window)) begin
         window_end = 1;
         window_sum = sum;
+        window_log2 = int'(reg_agc_window);
+        window_target = int'(reg_agc_target);
         count = 0;
         sum = 0;
       end
