@@ -71,6 +71,18 @@ module gb_trk_code (
     end
   endfunction
 
+  // slew less one chip, modulo the code length
+  function [GB_CHIP_W-1:0] slew_offset;
+    input [SLEW_W-1:0] chips;
+    reg [SLEW_W:0] less;
+    begin
+      less = {chips[SLEW_W-1], chips} - 12'd1;
+      if (!less[SLEW_W]) slew_offset = less[GB_CHIP_W-1:0];
+      else if ($signed(less) >= -12'sd1023) slew_offset = less[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
+      else slew_offset = less[GB_CHIP_W-1:0] + CODE_LEN2[GB_CHIP_W-1:0];
+    end
+  endfunction
+
   function [GB_CHIP_W-1:0] chip_add;
     input [GB_CHIP_W-1:0] index;
     input [GB_CHIP_W-1:0] offset;
@@ -89,20 +101,24 @@ module gb_trk_code (
   // verilator lint_off UNUSEDSIGNAL
   reg trk_delta_over;
   // verilator lint_on UNUSEDSIGNAL
-  wire [DELTA_W-1:0] trk_delta_full = reg_spacing * reg_code_fcw;
+  // The spacing product has a register of its own ahead of the choice.
+  reg [DELTA_W-1:0] trk_delta_full;
   wire [GB_NCO_W-1:0] trk_rate = reg_code_fcw + trk_offset;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_offset <= {GB_NCO_W{1'b0}};
+      trk_delta_full <= {DELTA_W{1'b0}};
       trk_delta <= {GB_CODE_FRAC_W{1'b0}};
       trk_delta_over <= 1'b0;
     end else if (reg_srst) begin
       trk_offset <= {GB_NCO_W{1'b0}};
+      trk_delta_full <= {DELTA_W{1'b0}};
       trk_delta <= {GB_CODE_FRAC_W{1'b0}};
       trk_delta_over <= 1'b0;
     end else begin
       if (loop_code_valid) trk_offset <= loop_code_offset;
+      trk_delta_full <= reg_spacing * reg_code_fcw;
       trk_delta <= seq_half_chip ? HALF_CHIP : trk_delta_full[GB_CODE_FRAC_W-1:0];
       trk_delta_over <= ~seq_half_chip & (|trk_delta_full[DELTA_W-1:GB_CODE_FRAC_W]);
     end
@@ -114,6 +130,7 @@ module gb_trk_code (
   // takes SLEW_DELAY cycles from the start of the alignment.
   reg trk_slew_pend;
   reg [SLEW_W-1:0] trk_slew_chips_q;
+  reg [GB_CHIP_W-1:0] trk_slew_offset_q;
   reg [GB_SLEW_FRAC_W-1:0] trk_slew_frac_q;
   reg trk_align;
   reg [LOAD_W-1:0] trk_load_left;
@@ -385,18 +402,9 @@ module gb_trk_code (
     end
   end
 
-  // Alignment goal, one chip behind the slewed prompt index
-  wire [SLEW_W:0] trk_slew_less = {trk_slew_chips_q[SLEW_W-1], trk_slew_chips_q} - 12'd1;
-  reg [GB_CHIP_W-1:0] trk_slew_offset;
-
-  always @(*) begin
-    if (!trk_slew_less[SLEW_W]) trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0];
-    else if ($signed(trk_slew_less) >= -12'sd1023)
-      trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
-    else trk_slew_offset = trk_slew_less[GB_CHIP_W-1:0] + CODE_LEN2[GB_CHIP_W-1:0];
-  end
-
-  wire [GB_CHIP_W-1:0] trk_align_goal = chip_add(trk_chip, trk_slew_offset);
+  // Alignment goal, one chip behind the slewed prompt index. The offset is
+  // registered with the slew request.
+  wire [GB_CHIP_W-1:0] trk_align_goal = chip_add(trk_chip, trk_slew_offset_q);
   wire [GB_CHIP_W-1:0] trk_align_gap = chip_add(
       trk_align_goal, CODE_LEN[GB_CHIP_W-1:0] - trk_load_index
   );
@@ -534,17 +542,21 @@ module gb_trk_code (
     if (!rst_n) begin
       trk_slew_pend <= 1'b1;
       trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_offset_q <= LAST_CHIP;
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (reg_srst) begin
       trk_slew_pend <= 1'b1;
       trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_offset_q <= LAST_CHIP;
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (trk_slew_cancel) begin
       trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_offset_q <= LAST_CHIP;
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (trk_slew_hold) begin
       trk_slew_pend <= 1'b1;
       trk_slew_chips_q <= seq_slew_chips;
+      trk_slew_offset_q <= slew_offset(seq_slew_chips);
       trk_slew_frac_q <= seq_slew_frac;
     end else if (trk_swap) trk_slew_pend <= 1'b0;
   end

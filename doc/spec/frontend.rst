@@ -320,11 +320,12 @@ which is ``reg_spacing`` samples at the nominal chip rate. While
 a chip (0x8000_0000) whatever ``reg_spacing`` holds, so the early and prompt
 grids give the weak search its hypotheses at half-chip spacing. δ must be less than
 one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
-reset value 13 gives 0.487 chip. δ is registered, so it follows a change of
-either register one cycle later. The early and late strobes of the first
-three cycles after a reset, and of the three cycles after a change of δ, are
-not defined (one extra strobe can appear), so the model should not predict
-them.
+reset value 13 gives 0.487 chip. The product and δ are registered one after
+the other, so δ follows a change of ``reg_spacing`` or ``reg_code_fcw`` two
+cycles later and a change of ``seq_half_chip`` one cycle later. The early and
+late strobes of the first four cycles after a reset, and of the three cycles
+after a change of δ, are not defined (one extra strobe can appear), so the
+model should not predict them.
 
 Take the code phase as one extended number ``Φ = (1023E + n) + f/2^32``
 (without the modulo of E). The grids' chip numbers are ``floor(Φ + δ)``

@@ -719,7 +719,7 @@ module tb_trk_chan;
     repeat (2) @(negedge clk);
     reg_srst = 1'b0;
     clear_model();
-    strobe_skip = 3;
+    strobe_skip = 4;
     while (trk_model_pending()) step(0);
     quiet = 0;
     if (last_effect != SLEW_ALIGN - 1 || trk_model_last_chips() != 0 || trk_model_last_frac() != 0) begin
@@ -752,8 +752,8 @@ module tb_trk_chan;
     clear_model();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    // the grid spacing reaches the crossing logic one cycle after reset
-    strobe_skip = 3;
+    // the grid spacing reaches the crossing logic two cycles after reset
+    strobe_skip = 4;
 
     // A fractional slew inside the alignment after the reset waits like a
     // whole-chip one, because the reset's slew is pending.
@@ -811,12 +811,12 @@ module tb_trk_chan;
     // narrow and wide spacing
     reg_dump_len  = 10'd0;
     reg_spacing   = 5'd0;
-    strobe_skip   = 3;
+    strobe_skip   = 4;
     unknown_until = cycle + SETTLE;
     trk_model_set_spacing(0);
     run(15000, 0);
     reg_spacing   = 5'd26;
-    strobe_skip   = 3;
+    strobe_skip   = 4;
     unknown_until = cycle + SETTLE;
     trk_model_set_spacing(26);
     run(15000, 1);
@@ -860,7 +860,7 @@ module tb_trk_chan;
     reg_srst = 1'b0;
     trk_model_code(int'(reg_g1_taps), int'(reg_g2_taps), int'(reg_g1_init), int'(reg_g2_init));
     clear_model();
-    strobe_skip = 3;
+    strobe_skip = 4;
     sf = 12;
 
     // a slew inside the alignment after the reset replaces the reset's own
