@@ -22,8 +22,7 @@ module gb_fft_bfly (
   localparam FRAC = 16;
   localparam signed [SUM_W-1:0] MAX_OUT = 37'sd32767;
   localparam signed [SUM_W-1:0] MIN_OUT = -37'sd32768;
-  localparam signed [HALF_W-1:0] BIG_HI = 16'sd8191;
-  localparam signed [HALF_W-1:0] BIG_LO = -16'sd8192;
+  localparam SMALL_W = 14;
 
   wire signed [HALF_W-1:0] bfly_ar = bfly_a[31:16];
   wire signed [HALF_W-1:0] bfly_ai = bfly_a[15:0];
@@ -80,10 +79,16 @@ module gb_fft_bfly (
     end
   endfunction
 
-  function automatic is_big;
-    input signed [HALF_W-1:0] part;
+  // A part is big when it leaves -8192..8191, that is when the sum bits
+  // above its 14 low bits after the shift are not all equal. Saturation
+  // keeps a part big, so the flag is taken from the sum, ahead of the clamp.
+  function automatic out_big;
+    input signed [SUM_W-1:0] sum;
+    input sc;
+    reg [SUM_W-FRAC-SMALL_W:0] top;
     begin
-      is_big = (part > BIG_HI) || (part < BIG_LO);
+      top = sc ? {sum[SUM_W-1], sum[SUM_W-1:FRAC+SMALL_W]} : sum[SUM_W-1:FRAC+SMALL_W-1];
+      out_big = !((&top) || (~|top));
     end
   endfunction
 
@@ -95,7 +100,8 @@ module gb_fft_bfly (
   always @(posedge clk) begin
     bfly_x0  <= {bfly_r0, bfly_i0};
     bfly_x1  <= {bfly_r1, bfly_i1};
-    bfly_big <= is_big(bfly_r0) | is_big(bfly_i0) | is_big(bfly_r1) | is_big(bfly_i1);
+    bfly_big <= out_big(bfly_sum_r0, bfly_sc_s1) | out_big(bfly_sum_i0, bfly_sc_s1) |
+        out_big(bfly_sum_r1, bfly_sc_s1) | out_big(bfly_sum_i1, bfly_sc_s1);
   end
 
 endmodule
