@@ -392,19 +392,16 @@ module gb_fft #(
       mem_we[bank] = 1'b0;
       mem_addr[bank] = {WADDR_W{1'b0}};
       mem_wdata[bank] = {WORD_W{1'b0}};
-      mem_wmask[bank] = {WORD_W{1'b0}};
       if (eng_wr5 && bank_of(wr5_p0) == bank[BANK_W-1:0]) begin
         mem_cs[bank] = 1'b1;
         mem_we[bank] = 1'b1;
         mem_addr[bank] = word_of(wr5_p0);
         mem_wdata[bank] = wr5_data0;
-        mem_wmask[bank] = wr5_mask0;
       end else if (eng_wr5 && bank_of(wr5_p1) == bank[BANK_W-1:0]) begin
         mem_cs[bank] = 1'b1;
         mem_we[bank] = 1'b1;
         mem_addr[bank] = word_of(wr5_p1);
         mem_wdata[bank] = wr5_data1;
-        mem_wmask[bank] = wr5_mask1;
       end else if (pipe_valid[0] && bank_of(pipe_p0[0]) == bank[BANK_W-1:0]) begin
         mem_cs[bank]   = 1'b1;
         mem_addr[bank] = word_of(pipe_p0[0]);
@@ -416,10 +413,27 @@ module gb_fft #(
         mem_we[bank] = 1'b1;
         mem_addr[bank] = word_of(cl_wr_point);
         mem_wdata[bank] = {cl_wr_data, cl_wr_data};
-        mem_wmask[bank] = cl_wr_mask_word;
       end else if (cl_rd_go && bank_of(cl_rd_addr) == bank[BANK_W-1:0]) begin
         mem_cs[bank]   = 1'b1;
         mem_addr[bank] = word_of(cl_rd_addr);
+      end
+    end
+  end
+
+  // The masks count only where a bank writes, so they are chosen without the
+  // abort and the client's handshake, which keeps those off the mask pins. A
+  // bank of the engine's writes never takes a client write in the same cycle,
+  // because a weak bit is stored in the other half, which is in other banks.
+  integer mask_bank;
+
+  always @(*) begin
+    for (mask_bank = 0; mask_bank < BANKS; mask_bank = mask_bank + 1) begin
+      if (pipe_valid[5] && bank_of(wr5_p0) == mask_bank[BANK_W-1:0]) begin
+        mem_wmask[mask_bank] = wr5_mask0;
+      end else if (pipe_valid[5] && bank_of(wr5_p1) == mask_bank[BANK_W-1:0]) begin
+        mem_wmask[mask_bank] = wr5_mask1;
+      end else begin
+        mem_wmask[mask_bank] = cl_wr_mask_word;
       end
     end
   end
