@@ -201,8 +201,14 @@ module gb_ddc_freq #(
     ddc_hb_pre = {ddc_hb_first[CIC_W-1], ddc_hb_first} + {ddc_hb_last[CIC_W-1], ddc_hb_last};
   end
 
+  // The pre-adder sum and the term of a step are registered in turn, and the
+  // sum takes the term a cycle later.
+  reg ddc_hb_pre_valid;
+  reg [2:0] ddc_hb_pre_step;
+  reg [HB_SUM_W-1:0] ddc_hb_pre_q;
+  wire [1:0] ddc_hb_pre_tap = ddc_hb_pre_step[1:0];
   wire [HB_ACC_W-1:0] ddc_hb_pre_wide = {
-    {(HB_ACC_W - HB_SUM_W) {ddc_hb_pre[HB_SUM_W-1]}}, ddc_hb_pre
+    {(HB_ACC_W - HB_SUM_W) {ddc_hb_pre_q[HB_SUM_W-1]}}, ddc_hb_pre_q
   };
   wire [HB_ACC_W-1:0] ddc_hb_times3 = (ddc_hb_pre_wide << 1) + ddc_hb_pre_wide;
   wire [HB_ACC_W-1:0] ddc_hb_times25 = (ddc_hb_pre_wide << 4) + (ddc_hb_pre_wide << 3) + ddc_hb_pre_wide;
@@ -210,7 +216,7 @@ module gb_ddc_freq #(
   reg [HB_ACC_W-1:0] ddc_hb_term;
 
   always @(*) begin
-    case (ddc_hb_tap)
+    case (ddc_hb_pre_tap)
       2'd1: ddc_hb_term = ddc_hb_times150;
       2'd2: ddc_hb_term = -ddc_hb_times25;
       2'd3: ddc_hb_term = ddc_hb_times3;
@@ -218,9 +224,8 @@ module gb_ddc_freq #(
     endcase
   end
 
-  // The term of a step is registered, and the sum takes it a cycle later.
-  // The sum starts each rail at the rounding constant, so that the last
-  // term gives the rounded output without another adder.
+  // The sum starts each rail at the rounding constant, so that the last term
+  // gives the rounded output without another adder.
   reg ddc_hb_term_valid;
   reg [2:0] ddc_hb_term_step;
   reg [HB_ACC_W-1:0] ddc_hb_term_q;
@@ -240,6 +245,9 @@ module gb_ddc_freq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ddc_hb_run <= 1'b0;
+      ddc_hb_pre_valid <= 1'b0;
+      ddc_hb_pre_step <= 3'd0;
+      ddc_hb_pre_q <= {HB_SUM_W{1'b0}};
       ddc_hb_term_valid <= 1'b0;
       ddc_hb_term_step <= 3'd0;
       ddc_hb_term_q <= {HB_ACC_W{1'b0}};
@@ -250,6 +258,9 @@ module gb_ddc_freq #(
       ddc_fq_valid_out <= 1'b0;
     end else if (reg_srst) begin
       ddc_hb_run <= 1'b0;
+      ddc_hb_pre_valid <= 1'b0;
+      ddc_hb_pre_step <= 3'd0;
+      ddc_hb_pre_q <= {HB_SUM_W{1'b0}};
       ddc_hb_term_valid <= 1'b0;
       ddc_hb_term_step <= 3'd0;
       ddc_hb_term_q <= {HB_ACC_W{1'b0}};
@@ -261,8 +272,11 @@ module gb_ddc_freq #(
     end else begin
       ddc_fq_valid_out <= 1'b0;
       if (ddc_hb_start) ddc_hb_run <= 1'b1;
-      ddc_hb_term_valid <= ddc_hb_active;
-      ddc_hb_term_step <= ddc_hb_step;
+      ddc_hb_pre_valid <= ddc_hb_active;
+      ddc_hb_pre_step <= ddc_hb_step;
+      ddc_hb_pre_q <= ddc_hb_pre;
+      ddc_hb_term_valid <= ddc_hb_pre_valid;
+      ddc_hb_term_step <= ddc_hb_pre_step;
       ddc_hb_term_q <= ddc_hb_term;
       if (ddc_hb_term_valid) begin
         ddc_hb_acc <= (ddc_hb_term_step[1:0] == 2'd3) ? HB_ROUND : ddc_hb_rounded;

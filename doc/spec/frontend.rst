@@ -134,7 +134,7 @@ overshoot, which is why the last step saturates.
 
 ``ddc_fq_valid`` is high for one cycle every 16 cycles (5.12 Msps), with
 ``ddc_fq_i`` and ``ddc_fq_q`` of the same output. Output *n* is valid in
-cycle ``16n + 31``. The two halves of a pair are always taken from the same
+cycle ``16n + 32``. The two halves of a pair are always taken from the same
 output.
 
 Doppler word

@@ -246,8 +246,14 @@ module tb_ddc;
     reg_srst = 1'b0;
     restart();
     run(CYCLES / 2);
-    if (dumps.size() > 1 || fq_i_exp.size() > 1) begin
+    // The model gives output n in cycle 16n + 15 and the DDC in 16n + 32, so
+    // two outputs can be on their way.
+    if (dumps.size() > 1 || fq_i_exp.size() > 2) begin
       $error("outputs still expected at the end: %0d dumps, %0d fq", dumps.size(), fq_i_exp.size());
+      errors++;
+    end
+    if (first_fq_cycle != 32) begin
+      $error("first frequency path output in cycle %0d, specified in cycle 32", first_fq_cycle);
       errors++;
     end
     $display("dumps checked %0d (saturated %0d), fq outputs checked %0d, first fq in cycle %0d",
