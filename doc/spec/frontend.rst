@@ -134,7 +134,7 @@ overshoot, which is why the last step saturates.
 
 ``ddc_fq_valid`` is high for one cycle every 16 cycles (5.12 Msps), with
 ``ddc_fq_i`` and ``ddc_fq_q`` of the same output. Output *n* is valid in
-cycle ``16n + 30``. The two halves of a pair are always taken from the same
+cycle ``16n + 32``. The two halves of a pair are always taken from the same
 output.
 
 Doppler word
@@ -241,8 +241,10 @@ of about σ/3). At the end of a window, and only then, G changes:
      - G
 
 The result is clamped to 1 .. 4,095. A window ends with the prompt chip that
-brings the chip count to N or beyond (the count is compared with the value of
-``reg_agc_window`` at that chip), and the count and sum then restart from 0.
+brings the chip count to N or beyond, and the count and sum then restart
+from 0. The count is compared with the value of ``reg_agc_window`` at that
+chip, and T is formed from the values of ``reg_agc_window`` and
+``reg_agc_target`` at that chip too.
 The new gain applies to dumps that arrive at the AGC two or more cycles after
 the window's last prompt dump, so a dump of another grid arriving in the
 cycle after it is still quantized with the old gain.
@@ -318,11 +320,12 @@ which is ``reg_spacing`` samples at the nominal chip rate. While
 a chip (0x8000_0000) whatever ``reg_spacing`` holds, so the early and prompt
 grids give the weak search its hypotheses at half-chip spacing. δ must be less than
 one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
-reset value 13 gives 0.487 chip. δ is registered, so it follows a change of
-either register one cycle later. The early and late strobes of the first
-three cycles after a reset, and of the three cycles after a change of δ, are
-not defined (one extra strobe can appear), so the model should not predict
-them.
+reset value 13 gives 0.487 chip. The product and δ are registered one after
+the other, so δ follows a change of ``reg_spacing`` or ``reg_code_fcw`` two
+cycles later and a change of ``seq_half_chip`` one cycle later. The early and
+late strobes of the first four cycles after a reset, and of the three cycles
+after a change of δ, are not defined (one extra strobe can appear), so the
+model should not predict them.
 
 Take the code phase as one extended number ``Φ = (1023E + n) + f/2^32``
 (without the modulo of E). The grids' chip numbers are ``floor(Φ + δ)``
