@@ -256,10 +256,10 @@ So ``sym_resync`` follows the ``R * P``-th symbol of an unbroken run of
 counted symbols, one cycle after that symbol's ``sym_valid`` and three cycles
 after the chip that ended it. At the reset values that is 131,584 symbols,
 0.51 s at SF 12 and 88 s at SF 2,046, so at high SF software may want a
-smaller ``RESYNC``. The tests ``s >= P - 1`` and ``n >= R - 1`` are made as "at
-or past the limit", so an upset of the active ``CH_FRAME`` word that lowers
-``L`` or ``R`` without a commit ends the period at the next symbol instead of
-letting the counters run on.
+smaller ``RESYNC``. The tests ``s = P - 1`` and ``n = R - 1`` are made as
+``s >= P - 1`` and ``n >= R - 1``. They differ only after an upset of the
+active ``CH_FRAME`` word lowers ``L`` or ``R`` without a commit, and then the
+counters stop at the new limit instead of running on and wrapping.
 
 In the cycle of ``sym_resync`` symbol sync drops its edge exactly as the
 PULL_IN hold does (see Restart and chip position). The edge returns to 0, the
