@@ -4,8 +4,9 @@
 // in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. One
 // write reaches one word, so the parity of the written value is computed here
 // once, from the read data of the addressed word merged with PWDATA. The
-// channel words are checked by a scrub that steps through their word numbers,
-// one a cycle, while the other words are checked every cycle.
+// channel words are checked by a scrub that steps through their word numbers
+// and borrows the read mux in every cycle the bus leaves it free, while the
+// other words are checked every cycle.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -299,16 +300,17 @@ module gb_regs #(
     end
   end
 
-  // scrub position, the same word number in every channel group
+  // Scrub position, the same word number in every channel group. The read
+  // mux belongs to the bus in the setup cycle of a read and the access cycle
+  // of a write, and to the scrub in every other cycle.
   reg [SCRUB_W-1:0] scrub_q;
+  wire scrub_turn = !(psel && !(penable && ready_q) && !pwrite) && !apb_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_q <= {SCRUB_W{1'b0}};
-    end else if (scrub_q == CH_WORDS - 1) begin
-      scrub_q <= {SCRUB_W{1'b0}};
-    end else begin
-      scrub_q <= scrub_q + 1'b1;
+    end else if (scrub_turn) begin
+      scrub_q <= (scrub_q == CH_WORDS - 1) ? {SCRUB_W{1'b0}} : scrub_q + 1'b1;
     end
   end
 
@@ -590,6 +592,7 @@ module gb_regs #(
           .enable_write(wr_ch_enable),
           .enable_value(pwdata[ch]),
           .scrub_word(scrub_q),
+          .scrub_turn(scrub_turn),
           .seq_state(seq_state[ch*GB_SEQ_W+:GB_SEQ_W]),
           .sym_boundary(sym_boundary[ch]),
           .ro_words(core_ch_ro[ch*RO_N*DATA_W+:RO_N*DATA_W]),

@@ -4,8 +4,8 @@
 // restarts the sync chain only if it changes the SF, frame or AOS word. Every
 // writable word carries a parity bit, taken on a write from write_parity,
 // which the parent computes once for the addressed word. One parity tree
-// checks the word that scrub_word names, so each word is checked once a scrub
-// period.
+// checks the word that scrub_word names, through the read mux whenever the
+// parent gives the scrub its turn.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -20,6 +20,7 @@ module gb_regs_ch #(
     input  wire             enable_write,
     input  wire             enable_value,
     input  wire [      5:0] scrub_word,
+    input  wire             scrub_turn,
     input  wire [      2:0] seq_state,
     input  wire             sym_boundary,
     input  wire [ 6*32-1:0] ro_words,
@@ -183,6 +184,7 @@ module gb_regs_ch #(
   reg [DATA_W-1:0] mask_sel;
   reg ch_hit;
   reg [DATA_W-1:0] ch_rdata;
+  reg [OFFSET_W-1:0] read_offset;
 
   wire wr_ctrl = ch_write && (offset == REG_CH_CTRL);
   wire [DATA_W-1:0] ctrl_merged = write_merge(
@@ -310,7 +312,13 @@ module gb_regs_ch #(
     end
   end
 
-  // parity scrub: the word named by scrub_word, with its parity bit
+  // Parity scrub of the word named by scrub_word. In a scrub turn the read
+  // mux serves the scrub, so a word that software can read is taken from it
+  // and only the active copies need a mux of their own.
+  reg [OFFSET_W-1:0] scrub_offset;
+  reg scrub_active;
+  reg [DATA_W-1:0] active_sel;
+  reg parity_sel;
   reg  [  PAR_N-1:0] fail;
   reg  [  PAR_N-1:0] written;
   reg  [   DATA_W:0] scrub_sel;
@@ -321,31 +329,43 @@ module gb_regs_ch #(
   wire [         31:0] scrub_at = {{(32 - SCRUB_W) {1'b0}}, scrub_word};
 
   always @(*) begin
-    scrub_sel = {(DATA_W + 1) {1'b0}};
-    if (scrub_at == PAR_CTRL) begin
-      scrub_sel = {ctrl_par_q, {(DATA_W - CTRL_W) {1'b0}}, ctrl_q};
-    end
+    scrub_offset = REG_CH_CTRL;
+    scrub_active = 1'b0;
+    active_sel = {DATA_W{1'b0}};
+    parity_sel = ctrl_par_q;
     for (index = 0; index < SHADOW_N; index = index + 1) begin
       if (scrub_at == PAR_SHADOW + index) begin
-        scrub_sel = {shadow_par_q[index], shadow_q[index*DATA_W+:DATA_W]};
+        scrub_offset = SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W];
+        parity_sel = shadow_par_q[index];
       end
       if (scrub_at == PAR_ACTIVE + index) begin
-        scrub_sel = {active_par_q[index], active_q[index*DATA_W+:DATA_W]};
+        scrub_active = 1'b1;
+        active_sel = active_q[index*DATA_W+:DATA_W];
+        parity_sel = active_par_q[index];
       end
     end
     for (index = 0; index < DIRECT_N; index = index + 1) begin
       if (scrub_at == PAR_DIRECT + index) begin
-        scrub_sel = {direct_par_q[index], direct_q[index*DATA_W+:DATA_W]};
+        scrub_offset = DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W];
+        parity_sel = direct_par_q[index];
       end
     end
     for (index = 0; index < WEAK_N; index = index + 1) begin
       if (scrub_at == PAR_WEAK_SHADOW + index) begin
-        scrub_sel = weak_shadow_words[index*(DATA_W+1)+:DATA_W+1];
+        scrub_offset = WEAK_OFFSET[index*OFFSET_W+:OFFSET_W];
+        parity_sel = weak_shadow_words[index*(DATA_W+1)+DATA_W];
       end
       if (scrub_at == PAR_WEAK_ACTIVE + index) begin
-        scrub_sel = weak_active_words[index*(DATA_W+1)+:DATA_W+1];
+        scrub_active = 1'b1;
+        active_sel = weak_active_words[index*(DATA_W+1)+:DATA_W];
+        parity_sel = weak_active_words[index*(DATA_W+1)+DATA_W];
       end
     end
+    read_offset = scrub_turn ? scrub_offset : offset;
+  end
+
+  always @(*) begin
+    scrub_sel = {parity_sel, scrub_active ? active_sel : ch_rdata};
   end
 
   wire scrub_fail = ^scrub_sel;
@@ -354,7 +374,7 @@ module gb_regs_ch #(
     fail = {PAR_N{1'b0}};
     written = {PAR_N{1'b0}};
     for (index = 0; index < PAR_N; index = index + 1) begin
-      fail[index] = scrub_fail && (scrub_at == index);
+      fail[index] = scrub_turn && scrub_fail && (scrub_at == index);
     end
     written[PAR_CTRL] = wr_ctrl;
     for (index = 0; index < SHADOW_N; index = index + 1) begin
@@ -369,7 +389,6 @@ module gb_regs_ch #(
   end
 
   // entry-search words, large build only
-  wire weak_hit;
   wire [DATA_W-1:0] weak_rdata;
 
   generate
@@ -382,7 +401,6 @@ module gb_regs_ch #(
       reg [WEAK_N*DATA_W-1:0] weak_new;
       reg [WEAK_N*(DATA_W+1)-1:0] shadow_words;
       reg [WEAK_N*(DATA_W+1)-1:0] active_words;
-      reg stat_hit;
       reg [DATA_W-1:0] stat_rdata;
       integer entry;
 
@@ -423,23 +441,19 @@ module gb_regs_ch #(
       end
 
       always @(*) begin
-        stat_hit   = 1'b0;
         stat_rdata = {DATA_W{1'b0}};
         for (entry = 0; entry < WEAK_N; entry = entry + 1) begin
-          if (offset == WEAK_OFFSET[entry*OFFSET_W+:OFFSET_W]) begin
-            stat_hit   = 1'b1;
+          if (read_offset == WEAK_OFFSET[entry*OFFSET_W+:OFFSET_W]) begin
             stat_rdata = weak_shadow_q[entry*DATA_W+:DATA_W];
           end
         end
         for (entry = 0; entry < STAT_N; entry = entry + 1) begin
-          if (offset == STAT_OFFSET[entry*OFFSET_W+:OFFSET_W]) begin
-            stat_hit   = 1'b1;
+          if (read_offset == STAT_OFFSET[entry*OFFSET_W+:OFFSET_W]) begin
             stat_rdata = weak_stat[entry*DATA_W+:DATA_W];
           end
         end
       end
 
-      assign weak_hit = stat_hit;
       assign weak_rdata = stat_rdata;
 
       assign weak_cfg = weak_active_q;
@@ -455,7 +469,6 @@ module gb_regs_ch #(
       wire stat_unused = &{1'b0, weak_stat};
       // verilator lint_on UNUSEDSIGNAL
 
-      assign weak_hit = 1'b0;
       assign weak_rdata = {DATA_W{1'b0}};
 
       assign weak_cfg = {(WEAK_N * DATA_W) {1'b0}};
@@ -466,60 +479,75 @@ module gb_regs_ch #(
     end
   endgenerate
 
-  // channel read
+  // Bus decode, kept apart from the read mux, which the scrub borrows in the
+  // setup cycle of a write.
   always @(*) begin
-    ch_hit   = 1'b0;
-    ch_rdata = {DATA_W{1'b0}};
+    ch_hit = 1'b0;
     case (offset)
+      REG_CH_CTRL, REG_CH_STATUS, REG_CH_DOPPLER, REG_CH_CODE_RATE, REG_CH_CODE_PHASE,
+          REG_CH_SRCH_RESULT, REG_CH_AGC_GAIN:
+      ch_hit = 1'b1;
+      default: ;
+    endcase
+    for (index = 0; index < SHADOW_N; index = index + 1) begin
+      if (offset == SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W]) ch_hit = 1'b1;
+    end
+    for (index = 0; index < DIRECT_N; index = index + 1) begin
+      if (offset == DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W]) ch_hit = 1'b1;
+    end
+    for (index = 0; index < CNT_N; index = index + 1) begin
+      if (offset == CNT_OFFSET[index*OFFSET_W+:OFFSET_W]) ch_hit = 1'b1;
+    end
+    for (index = 0; index < WEAK_N; index = index + 1) begin
+      if (WEAK_EN != 0 && offset == WEAK_OFFSET[index*OFFSET_W+:OFFSET_W]) ch_hit = 1'b1;
+    end
+    for (index = 0; index < STAT_N; index = index + 1) begin
+      if (WEAK_EN != 0 && offset == STAT_OFFSET[index*OFFSET_W+:OFFSET_W]) ch_hit = 1'b1;
+    end
+  end
+
+  // channel read, also used by the scrub when the bus leaves it free
+  always @(*) begin
+    ch_rdata = {DATA_W{1'b0}};
+    case (read_offset)
       REG_CH_CTRL: begin
-        ch_hit   = 1'b1;
         ch_rdata = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_q};
       end
       REG_CH_STATUS: begin
-        ch_hit = 1'b1;
         ch_rdata = ro_status;
         ch_rdata[CH_STATUS_COMMIT_PENDING] = ro_status[CH_STATUS_COMMIT_PENDING] | pending_q;
       end
       REG_CH_DOPPLER: begin
-        ch_hit   = 1'b1;
         ch_rdata = ro_words[RO_DOPPLER*DATA_W+:DATA_W];
       end
       REG_CH_CODE_RATE: begin
-        ch_hit   = 1'b1;
         ch_rdata = ro_words[RO_CODE_RATE*DATA_W+:DATA_W];
       end
       REG_CH_CODE_PHASE: begin
-        ch_hit   = 1'b1;
         ch_rdata = ro_words[RO_CODE_PHASE*DATA_W+:DATA_W];
       end
       REG_CH_SRCH_RESULT: begin
-        ch_hit   = 1'b1;
         ch_rdata = ro_words[RO_SRCH_RESULT*DATA_W+:DATA_W];
       end
       REG_CH_AGC_GAIN: begin
-        ch_hit   = 1'b1;
         ch_rdata = ro_words[RO_AGC_GAIN*DATA_W+:DATA_W];
       end
       default: begin
-        ch_hit   = weak_hit;
         ch_rdata = weak_rdata;
       end
     endcase
     for (index = 0; index < SHADOW_N; index = index + 1) begin
-      if (offset == SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
-        ch_hit   = 1'b1;
+      if (read_offset == SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
         ch_rdata = shadow_q[index*DATA_W+:DATA_W];
       end
     end
     for (index = 0; index < DIRECT_N; index = index + 1) begin
-      if (offset == DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
-        ch_hit   = 1'b1;
+      if (read_offset == DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
         ch_rdata = direct_q[index*DATA_W+:DATA_W];
       end
     end
     for (index = 0; index < CNT_N; index = index + 1) begin
-      if (offset == CNT_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
-        ch_hit   = 1'b1;
+      if (read_offset == CNT_OFFSET[index*OFFSET_W+:OFFSET_W]) begin
         ch_rdata = count_q[index*DATA_W+:DATA_W];
       end
     end

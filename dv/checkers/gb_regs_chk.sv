@@ -23,7 +23,8 @@ module gb_regs_chk #(
     input logic [      23:0] reg_irq_clear,
     input logic              reg_tx_wr_valid,
     input logic              tx_wr_ready,
-    input logic              reg_meas_trig
+    input logic              reg_meas_trig,
+    input logic [       5:0] scrub_q
 );
 
   localparam logic [2:0] SEQ_TRACK = 3'd5;
@@ -81,6 +82,28 @@ module gb_regs_chk #(
 
   a_error_reads_zero :
   assert property (@(posedge clk) pslverr |-> prdata == 32'h0);
+
+  // The scrub has the read mux except in the setup cycle of a read and the
+  // access cycle of a write, and moves on after each turn.
+  wire scrub_turn = !(psel && !penable && !pwrite) && !(access && pwrite);
+
+  a_scrub_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      pready
+  ) |-> scrub_q == ($past(
+      scrub_turn
+  ) ? ($past(
+      scrub_q
+  ) == 6'd33 ? 6'd0 : $past(
+      scrub_q
+  ) + 6'd1) : $past(
+      scrub_q
+  )));
+
+  a_scrub_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_q < 6'd34);
 
   a_clear_from_write :
   assert property (@(posedge clk) (reg_irq_clear != 24'h0) |-> access && pwrite);
@@ -150,7 +173,8 @@ bind gb_regs gb_regs_chk #(
     .reg_irq_clear(reg_irq_clear),
     .reg_tx_wr_valid(reg_tx_wr_valid),
     .tx_wr_ready(tx_wr_ready),
-    .reg_meas_trig(reg_meas_trig)
+    .reg_meas_trig(reg_meas_trig),
+    .scrub_q(scrub_q)
 );
 
 // Inside one channel's block: every active word moves only at a copy, which

@@ -808,6 +808,39 @@ module tb_regs;
     else u_regs_large.g_ch[1].u_ch.ctrl_par_q = ~u_regs_large.g_ch[1].u_ch.ctrl_par_q;
   endtask
 
+  function automatic bit scrub_turn_of(input int d);
+    return (d == 0) ? u_regs_large.scrub_turn : u_regs_small.scrub_turn;
+  endfunction
+
+  // Back-to-back pairs of a write of IF_FCW with its own value and a read of
+  // ID, the heaviest load the bus can put on the read mux.
+  task automatic bus_pairs(input int d, input int pairs);
+    for (int k = 0; k < pairs; k++) begin
+      @(posedge clk);
+      #1;
+      psel[d] = 1'b1;
+      penable[d] = 1'b0;
+      pwrite[d] = 1'b1;
+      paddr[d] = 12'h008;
+      pwdata[d] = exp_val[d]['h008/4];
+      pstrb[d] = 4'hF;
+      @(posedge clk);
+      #1 penable[d] = 1'b1;
+      @(posedge clk);
+      #1;
+      penable[d] = 1'b0;
+      pwrite[d] = 1'b0;
+      paddr[d] = 12'h000;
+      pstrb[d] = 4'h0;
+      @(posedge clk);
+      #1 penable[d] = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    psel[d] = 1'b0;
+    penable[d] = 1'b0;
+  endtask
+
   // wait until the scrub position reads target after an edge
   task automatic wait_scrub(input int d, input int target);
     do begin
@@ -1619,6 +1652,44 @@ module tb_regs;
         apb_read_check(d, status_addr);
       end
       read_all(d);
+    end
+
+    // Under the heaviest bus load the scrub gets every other cycle, so a
+    // channel word upset just after its check is found in the first turn at
+    // its number, within the bound of 69 cycles.
+    $display("parity under bus load");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int i = par_index(d, regs_ch_addr(0, regs_ofs_agc()), 0);
+      automatic int word = par_word[d][i];
+      automatic int first_turn = -1;
+      automatic int event_cycle = -1;
+      automatic bit [31:0] original = exp_val[d][par_addr[d][i]/4];
+      apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+      wait_scrub(d, (word + 1) % SCRUB_WORDS);
+      flip(d, par_addr[d][i], 0, 0);
+      exp_val[d][par_addr[d][i]/4][0] ^= 1'b1;
+      fork
+        bus_pairs(d, 20);
+        for (int k = 0; k < 80; k++) begin
+          @(negedge clk);
+          if (event_cycle < 0 && reg_evt_parity[d]) event_cycle = k;
+          if (first_turn < 0 && scrub_turn_of(d) && scrub_at(d) == word) first_turn = k;
+        end
+      join
+      checks++;
+      $display("build %0d: CH_AGC upset found in the turn of cycle %0d, event in cycle %0d", d, first_turn,
+               event_cycle);
+      if (first_turn < SCRUB_WORDS || event_cycle != first_turn + 1 || event_cycle > 69)
+        fail($sformatf("build %0d under bus load: first turn at the word in cycle %0d, event in cycle %0d", d,
+                       first_turn, event_cycle));
+      if (exp_first[d] < 0) exp_first[d] = i;
+      exp_par_err[d][i] = 1'b1;
+      exp_irq[d][regs_irq_parity()] = 1'b1;
+      apb_read_check(d, regs_seu_parity());
+      apb_write(d, par_addr[d][i], original);
+      apb_read_check(d, regs_seu_parity());
+      apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+      apb_read_check(d, regs_irq_status());
     end
 
     // every word once more, and the unmapped ones answer with PSLVERR
