@@ -336,13 +336,13 @@ module gb_loop #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_busy_q <= 1'b0;
-      fill_ch_q <= {CH_W{1'b0}};
+      fill_ch_q   <= {CH_W{1'b0}};
       fill_part_q <= {PART_W{1'b0}};
     end else if (fill_busy_q && !fill_done && !fill_drop) begin
       fill_part_q <= fill_part_q + 1'b1;
     end else if (fill_pick_valid) begin
       fill_busy_q <= 1'b1;
-      fill_ch_q <= fill_pick_ch;
+      fill_ch_q   <= fill_pick_ch;
       fill_part_q <= {PART_W{1'b0}};
     end else begin
       fill_busy_q <= 1'b0;

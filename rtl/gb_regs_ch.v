@@ -315,50 +315,50 @@ module gb_regs_ch #(
   // Parity scrub of the word named by scrub_word. In a scrub turn the read
   // mux serves the scrub, so a word that software can read is taken from it
   // and only the active copies need a mux of their own.
-  reg [OFFSET_W-1:0] scrub_offset;
-  reg scrub_active;
-  reg [DATA_W-1:0] active_sel;
-  reg parity_sel;
-  reg  [  PAR_N-1:0] fail;
-  reg  [  PAR_N-1:0] written;
-  reg  [   DATA_W:0] scrub_sel;
+  reg  [         OFFSET_W-1:0] scrub_offset;
+  reg                          scrub_active;
+  reg  [           DATA_W-1:0] active_sel;
+  reg                          parity_sel;
+  reg  [            PAR_N-1:0] fail;
+  reg  [            PAR_N-1:0] written;
+  reg  [             DATA_W:0] scrub_sel;
   wire [WEAK_N*(DATA_W+1)-1:0] weak_shadow_words;
   wire [WEAK_N*(DATA_W+1)-1:0] weak_active_words;
-  wire [     WEAK_N-1:0] weak_shadow_write;
-  wire [     WEAK_N-1:0] weak_active_write;
-  wire [         31:0] scrub_at = {{(32 - SCRUB_W) {1'b0}}, scrub_word};
+  wire [           WEAK_N-1:0] weak_shadow_write;
+  wire [           WEAK_N-1:0] weak_active_write;
+  wire [                 31:0] scrub_at = {{(32 - SCRUB_W) {1'b0}}, scrub_word};
 
   always @(*) begin
     scrub_offset = REG_CH_CTRL;
     scrub_active = 1'b0;
-    active_sel = {DATA_W{1'b0}};
-    parity_sel = ctrl_par_q;
+    active_sel   = {DATA_W{1'b0}};
+    parity_sel   = ctrl_par_q;
     for (index = 0; index < SHADOW_N; index = index + 1) begin
       if (scrub_at == PAR_SHADOW + index) begin
         scrub_offset = SHADOW_OFFSET[index*OFFSET_W+:OFFSET_W];
-        parity_sel = shadow_par_q[index];
+        parity_sel   = shadow_par_q[index];
       end
       if (scrub_at == PAR_ACTIVE + index) begin
         scrub_active = 1'b1;
-        active_sel = active_q[index*DATA_W+:DATA_W];
-        parity_sel = active_par_q[index];
+        active_sel   = active_q[index*DATA_W+:DATA_W];
+        parity_sel   = active_par_q[index];
       end
     end
     for (index = 0; index < DIRECT_N; index = index + 1) begin
       if (scrub_at == PAR_DIRECT + index) begin
         scrub_offset = DIRECT_OFFSET[index*OFFSET_W+:OFFSET_W];
-        parity_sel = direct_par_q[index];
+        parity_sel   = direct_par_q[index];
       end
     end
     for (index = 0; index < WEAK_N; index = index + 1) begin
       if (scrub_at == PAR_WEAK_SHADOW + index) begin
         scrub_offset = WEAK_OFFSET[index*OFFSET_W+:OFFSET_W];
-        parity_sel = weak_shadow_words[index*(DATA_W+1)+DATA_W];
+        parity_sel   = weak_shadow_words[index*(DATA_W+1)+DATA_W];
       end
       if (scrub_at == PAR_WEAK_ACTIVE + index) begin
         scrub_active = 1'b1;
-        active_sel = weak_active_words[index*(DATA_W+1)+:DATA_W];
-        parity_sel = weak_active_words[index*(DATA_W+1)+DATA_W];
+        active_sel   = weak_active_words[index*(DATA_W+1)+:DATA_W];
+        parity_sel   = weak_active_words[index*(DATA_W+1)+DATA_W];
       end
     end
     read_offset = scrub_turn ? scrub_offset : offset;

@@ -9,6 +9,13 @@ module gb_loop_chk #(
     input logic [NCH-1:0] raw_valid_q,
     input logic [NCH-1:0] capture,
     input logic fill_busy_q,
+    input logic [NCH-1:0] trk_dump_valid,
+    input logic [NCH*24-1:0] trk_early_i,
+    input logic [NCH*24-1:0] trk_early_q,
+    input logic [NCH*24-1:0] trk_prompt_i,
+    input logic [NCH*24-1:0] trk_prompt_q,
+    input logic [NCH*24-1:0] trk_late_i,
+    input logic [NCH*24-1:0] trk_late_q,
     input logic [((NCH > 1) ? $clog2(NCH) : 1)-1:0] fill_ch_q,
     input logic start_dump,
     input logic [NCH-1:0] pick_onehot,
@@ -31,6 +38,23 @@ module gb_loop_chk #(
     a_hold_no_overrun :
     assert property (@(posedge clk) disable iff (!rst_n) capture[c] |-> !raw_valid_q[c])
     else $error("loop dump overwritten before it was scaled into the holding register, channel %0d", c);
+
+    // a waiting dump is read from the tracking unit's outputs, which must
+    // hold it until the next dump
+    a_waiting_dump_held :
+    assert property (@(posedge clk) disable iff (!rst_n) raw_valid_q[c] && $past(
+        raw_valid_q[c]
+    ) && !trk_dump_valid[c] |-> $stable(
+        {
+          trk_early_i[c*24+:24],
+          trk_early_q[c*24+:24],
+          trk_prompt_i[c*24+:24],
+          trk_prompt_q[c*24+:24],
+          trk_late_i[c*24+:24],
+          trk_late_q[c*24+:24]
+        }
+    ))
+    else $error("loop dump sums changed while the dump waited, channel %0d", c);
 
     a_fill_needs_free_hold :
     assert property (@(posedge clk) disable iff (!rst_n) fill_busy_q && fill_ch_q == c |-> !hold_valid_q[c] && raw_valid_q[c])
@@ -84,6 +108,13 @@ bind gb_loop gb_loop_chk #(
     .raw_valid_q(raw_valid_q),
     .capture(capture),
     .fill_busy_q(fill_busy_q),
+    .trk_dump_valid(trk_dump_valid),
+    .trk_early_i(trk_early_i),
+    .trk_early_q(trk_early_q),
+    .trk_prompt_i(trk_prompt_i),
+    .trk_prompt_q(trk_prompt_q),
+    .trk_late_i(trk_late_i),
+    .trk_late_q(trk_late_q),
     .fill_ch_q(fill_ch_q),
     .start_dump(start_dump),
     .pick_onehot(pick_onehot),

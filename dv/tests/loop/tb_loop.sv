@@ -113,7 +113,18 @@ module tb_loop;
   int aids[NCH];
   int expect_aid[NCH];
   int dump_cycle[NCH];
+
+  // Results of the model at each interval end, in order. A dump can arrive
+  // before the result of the one before it is written, so each result is
+  // kept until the design writes its own.
+  int exp_word[NCH][$];
+  int exp_offset[NCH][$];
+  int exp_code_lock[NCH][$];
+  int exp_carr_lock[NCH][$];
+  int exp_cycle[NCH][$];
   int latency_max = 0;
+  int pair_latency_max = 0;
+  bit in_pairs = 1'b0;
   logic checking = 1'b1;
   int power_avg_cases[3] = '{0, 3, 7};
 
@@ -161,10 +172,20 @@ module tb_loop;
     upset_window = 1'b0;
   endtask
 
+  // no result of the channel is owed any more
+  function automatic void forget(int c);
+    pending[c] = 0;
+    exp_word[c].delete();
+    exp_offset[c].delete();
+    exp_code_lock[c].delete();
+    exp_carr_lock[c].delete();
+    exp_cycle[c].delete();
+  endfunction
+
   // the channel's sequencer aborts and starts again
   task automatic reacquire(int c);
     seq_abort[c] = 1'b1;
-    pending[c]   = 0;
+    forget(c);
     repeat (2) @(negedge clk);
     seq_state[c*3+:3] = FREQ_ACQ;
     seq_abort[c] = 1'b0;
@@ -182,48 +203,42 @@ module tb_loop;
       if (loop_dop_wr_valid[c]) begin
         if (pending[c] == 0) fail($sformatf("ch%0d update without a pending interval", c));
         else begin
+          automatic int want_word = exp_word[c].pop_front();
+          automatic int want_offset = exp_offset[c].pop_front();
+          automatic int want_code_lock = exp_code_lock[c].pop_front();
+          automatic int want_carr_lock = exp_carr_lock[c].pop_front();
+          automatic int from_cycle = exp_cycle[c].pop_front();
           pending[c]--;
           updates[c]++;
-          if ($signed(loop_dop_word[c*32+:32]) != tb_loop_word(c))
+          if ($signed(loop_dop_word[c*32+:32]) != want_word)
             fail($sformatf(
                  "ch%0d Doppler word %0d, model %0d",
                  c,
                  $signed(
                      loop_dop_word[c*32+:32]
                  ),
-                 tb_loop_word(
-                     c
-                 )
+                 want_word
                  ));
-          if ($signed(loop_code_offset[c*32+:32]) != tb_loop_offset(c))
+          if ($signed(loop_code_offset[c*32+:32]) != want_offset)
             fail($sformatf(
                  "ch%0d code offset %0d, model %0d",
                  c,
                  $signed(
                      loop_code_offset[c*32+:32]
                  ),
-                 tb_loop_offset(
-                     c
-                 )
+                 want_offset
                  ));
-          if (loop_code_lock[c] != tb_loop_code_lock(
-                  c
-              ) || loop_carr_lock[c] != tb_loop_carr_lock(
-                  c
-              ))
+          if (loop_code_lock[c] != want_code_lock || loop_carr_lock[c] != want_carr_lock)
             fail($sformatf(
                  "ch%0d locks %0d%0d, model %0d%0d",
                  c,
                  loop_code_lock[c],
                  loop_carr_lock[c],
-                 tb_loop_code_lock(
-                     c
-                 ),
-                 tb_loop_carr_lock(
-                     c
-                 )
+                 want_code_lock,
+                 want_carr_lock
                  ));
-          if (cycle - dump_cycle[c] > latency_max) latency_max = cycle - dump_cycle[c];
+          if (in_pairs && cycle - from_cycle > pair_latency_max) pair_latency_max = cycle - from_cycle;
+          if (!in_pairs && cycle - from_cycle > latency_max) latency_max = cycle - from_cycle;
           if (!loop_code_valid[c]) fail("code offset not written with the Doppler word");
         end
       end else if (loop_code_valid[c]) begin
@@ -275,7 +290,7 @@ module tb_loop;
     seq_state[c*3+:3] = state;
     tb_loop_start(c, reg_loop0[c*32+:32], reg_loop1[c*32+:32], reg_loop2[c*32+:32], int'(reg_sf[c*15+:15]),
                   int'(reg_dump_len[c*10+:10]), ddc_doppler_fcw[c*32+:32]);
-    pending[c] = 0;
+    forget(c);
   endtask
 
   // bit length of the model's scaling power at each interval end
@@ -298,6 +313,11 @@ module tb_loop;
     if (!(seq_state[c*3+:3] inside {PULL_IN, TRACK}) || seq_abort[c]) return;
     if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0) begin
       pending[c]++;
+      exp_word[c].push_back(tb_loop_word(c));
+      exp_offset[c].push_back(tb_loop_offset(c));
+      exp_code_lock[c].push_back(tb_loop_code_lock(c));
+      exp_carr_lock[c].push_back(tb_loop_carr_lock(c));
+      exp_cycle[c].push_back(cycle);
       power_bits[c].push_back(tb_loop_power_bits(c));
     end
   endtask
@@ -417,6 +437,22 @@ module tb_loop;
                      power_avg, prior - at, drop_min, drop_max));
   endtask
 
+  // both channels dump twice, gap cycles apart, once every period cycles
+  task automatic run_pairs(int gap, int period, int count, int amp);
+    in_pairs = 1'b1;
+    for (int k = 0; k < count; k++) begin
+      for (int t = 0; t < period; t++) begin
+        @(negedge clk);
+        trk_dump_valid = '0;
+        if (t == 0 || t == gap) for (int c = 0; c < NCH; c++) dump(c, amp);
+      end
+    end
+    @(negedge clk);
+    trk_dump_valid = '0;
+    repeat (120) @(negedge clk);
+    in_pairs = 1'b0;
+  endtask
+
   // both channels dump with the given spacing; the phase offset between them
   // is random and can be zero
   task automatic run_dumps(int spacing, int count, int amp, int skew = -1);
@@ -457,7 +493,7 @@ module tb_loop;
     trk_late_i = '0;
     trk_late_q = '0;
     for (int c = 0; c < NCH; c++) begin
-      pending[c] = 0;
+      forget(c);
       updates[c] = 0;
       aids[c] = 0;
       expect_aid[c] = 0;
@@ -504,6 +540,11 @@ module tb_loop;
     run_dumps(80, 100, 1 << 16);
     run_dumps(80, 50, 1 << 16, 0);
     run_dumps(80, 50, 1 << 16, 1);
+
+    // pairs one chip apart, and at the closest spacing the loop keeps up with,
+    // which leaves the second dump in the tracking unit's outputs
+    run_pairs(27, 160, 30, 1 << 16);
+    run_pairs(14, 160, 30, 1 << 16);
 
     // longer intervals, PULL_IN then TRACK without a restart
     for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
@@ -717,8 +758,8 @@ module tb_loop;
     end
 
     total = updates[0] + updates[1];
-    $display("loop updates %0d and %0d, worst dump to update latency %0d cycles", updates[0],
-             updates[1], latency_max);
+    $display("loop updates %0d and %0d, worst dump to update latency %0d cycles, %0d in the pairs", updates[0],
+             updates[1], latency_max, pair_latency_max);
     for (int c = 0; c < NCH; c++)
     if (pending[c] != 0) fail($sformatf("ch%0d %0d updates missing", c, pending[c]));
     if (total < 300) fail("too few updates");
