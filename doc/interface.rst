@@ -178,9 +178,13 @@ and the revision (1) in bits [15:8]. It reads 0x00000112 in the large build and
 ``CH_ENABLE`` is a second view of the ``ENABLE`` bits of every channel's
 ``CH_CTRL``, so one write starts or stops several channels in the same cycle.
 A write changes only ``ENABLE`` in each ``CH_CTRL`` word (and its parity bit)
-and leaves the other bits of the word as they are. Bit 1 exists in the large
-build only and reads zero in the small build. A read returns the stored
-``ENABLE`` bits. ``VERSION`` gives the release of the design, major number in
+and leaves the other bits of the word as they are. It takes effect at the end
+of the access cycle, like a ``CH_CTRL`` write, and only if strobe 0 is set.
+Bit 1 exists in the large build only and reads zero in the small build. A
+read returns the stored ``ENABLE`` bits. The parity bit is inverted whenever
+``ENABLE`` changes, so a ``CH_CTRL`` word that fails its parity check keeps
+failing, and its error is neither cleared nor raised by a ``CH_ENABLE``
+write. ``VERSION`` gives the release of the design, major number in
 bits [15:8] and minor number in bits [7:0].
 
 A write of 1 to ``MEAS_TRIG`` bit 0 (with strobe 0 set) sends one register
@@ -481,12 +485,20 @@ c+4    31:0    Doppler word
 Upset status
 ------------
 
-Every writable register word carries one parity bit, written with the word
-and checked in every cycle. Both copies of a shadowed word are checked, and
-the active copy takes its parity bit from the shadow at a commit, so a
-shadow word that is already upset stays visible after the copy. The block
-keeps running on a failing word as it is. The on-board software holds the
-configuration and repairs a word by writing it again.
+Every writable register word carries one parity bit, written with the word.
+Both copies of a shadowed word are checked, and the active copy takes its
+parity bit from the shadow at a commit, so a shadow word that is already
+upset stays visible after the copy. The block keeps running on a failing word
+as it is. The on-board software holds the configuration and repairs a word by
+writing it again.
+
+The global, ring and return-link words are checked in every cycle. The words
+of the channel groups are checked by a scrub, which borrows the register read
+mux. The mux belongs to the bus in the setup cycle of a read and in the access
+cycle of a write, and each of the remaining cycles is a turn of the scrub.
+The scrub has a position that runs from 0 to 33 and wraps, the same for both
+channels and both builds, and moves on after each turn. In a turn it checks
+the word of each channel group whose number equals the position.
 
 ``SEU_PARITY`` reports the failures:
 
@@ -501,9 +513,16 @@ Bits   Content
 31     Bits 13:8 and 18:16 are valid
 ====== ====================================================================
 
-A word's error is set two cycles after the upset and is cleared by a write of
-the word, whatever the strobes, or for an active copy by the commit that
-copies its shadow. ``SEU_PARITY`` bits [4:0] clear once every failing word of
+An upset shows in the cycle after the clock edge that stores it. A word
+checked in every cycle has its error set at the end of that cycle. A channel
+word has its error set at the end of the first turn at its number, from that
+cycle on. With the bus idle every cycle is a turn, so this is at most 34
+cycles after the upset (on the 34th clock edge, when the position had just
+passed the word). The bus takes at most one cycle of each transfer and never
+more than two cycles in a row, so under any traffic the error is set at most
+69 cycles after the upset. An upset that is rewritten before the scrub reaches
+it is never reported. The error is cleared by a write of the word, whatever
+the strobes, or for an active copy by the commit that copies its shadow. ``SEU_PARITY`` bits [4:0] clear once every failing word of
 the group has been rewritten. The first word is taken when an error appears
 while no group bit is set, and it is held, with bit 31, until every group bit
 has cleared again. The ``PARITY`` interrupt is raised once for each word when
@@ -551,7 +570,9 @@ next commit of channel 1 clears it if the shadow ``CH_LOOP1`` is intact.
 
 A failing ``RING_BASE``, ``RING_SIZE`` or ``RING_RPTR`` also halts its ring in
 the DMA, in the cycle the upset shows, so that no record is written with a
-wrong address. The ring's ``HALT`` and ``PARITY`` bits of ``DMA_STATUS`` are
+wrong address. The DMA forms its AXI addresses from these words, so they are
+not left to the scrub, whose delay would let a burst go out to a wrong
+address first. The ring's ``HALT`` and ``PARITY`` bits of ``DMA_STATUS`` are
 set and its ``RING_ERROR`` (or ``MEAS_RING_ERROR``) interrupt is raised, as
 for an error response. Software rewrites the word and then initializes the
 ring by writing its base or size, which the halt allows even with an unchanged
@@ -565,7 +586,8 @@ measurement latch, 11 the return link and 12 the register block. A bit is
 set by its unit's detection and cleared by writing 1, and a detection in the
 cycle of the clear wins. ``SEU_ILLEGAL_CNT`` counts every detection, so two
 units in one cycle add 2. The register block has no state machine (its only
-control flops are the ready flag and the commit flags), so bit 12 stays 0.
+control flops are the ready flag, the commit flags and the scrub position,
+which passes 33 and wraps by itself), so bit 12 stays 0.
 ``SEU_BUF_ERR_CNT`` counts the frames whose slot failed the CRC recomputed by
 the DMA. The three counters are 32 bits wide, wrap, and are cleared only by a
 hard reset.
@@ -585,10 +607,12 @@ the outcome.
 =========================================== =====================================
 Case                                        Outcome
 =========================================== =====================================
-Both channels request the FFT engine in the Round robin, channel 0 first after
-same cycle                                  reset. After any FLL job, a waiting
-                                            weak-search job gets one whole bit
-                                            first.
+Both channels request the FFT engine in the Round robin: the channel after the
+same cycle                                  one granted last gets the engine,
+                                            channel 0 if none has been granted
+                                            since reset. After any FLL job, a
+                                            waiting weak-search job gets one
+                                            whole bit first.
 Both channels request the code search       Round robin over whole searches.
 A measurement trigger and an FFT request    Independent. The trigger latches
 in the same cycle                           every channel in one cycle, whatever
@@ -602,10 +626,21 @@ interrupt bit in one cycle
 A counter read and a counter event in       The read returns the count before the
 the access cycle                            event.
 A write to a read-only register or counter  Ignored, the hardware update goes on.
-A ``CH_ENABLE`` write that sets the enable  Both channels leave IDLE in the same
-of both channels                            cycle and request the FFT engine in
-                                            the same cycle, with channel 0 first
-                                            after reset.
+A ``CH_ENABLE`` write that sets the enable  Both sequencers enter FREQ_ACQ and
+of both channels while both are in IDLE     raise their FFT requests in the second
+                                            cycle after the access cycle. If no
+                                            weak-search job holds or waits for
+                                            the engine, the arbiter grants it in
+                                            the next cycle to the channel after
+                                            the one it granted last (channel 0
+                                            if it has granted none since reset),
+                                            and the other channel waits for the
+                                            release.
+A measurement epoch in the cycle of those   The record is taken in the next cycle
+two FFT requests                            and holds FREQ_ACQ as the state of
+                                            both channels, with their code and
+                                            Doppler values of that cycle. The
+                                            grant has no effect on the record.
 A shadow write and a commit copy in one     The copy takes the old shadow value.
 cycle
 A ``COMMIT`` write and a commit copy in     The flag stays set and a second copy

@@ -376,7 +376,8 @@ discarded dump adds nothing to the sums, does not count towards the interval
 and is not kept as the previous prompt.
 
 Each of the six sums of a used dump is scaled first,
-``x' = sat_16(x >>> DUMP_SHIFT)``, giving ``EI``, ``EQ``, ``PI``, ``PQ``,
+``x' = sat_16(x >>> DUMP_SHIFT)`` with the ``DUMP_SHIFT`` in force in the
+cycle the dump arrives, giving ``EI``, ``EQ``, ``PI``, ``PQ``,
 ``LI`` and ``LQ``. ``PI0`` and ``PQ0`` are the scaled prompt of the previous
 used dump. The dump adds to six interval sums, each 42 bits signed:
 
@@ -740,9 +741,14 @@ Schedule and cycle load
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The loop has one 18 by 18 signed multiplier with a two-cycle latency. A dump
-is captured, after its scaling, into a two-entry holding register of its
-channel, and waits there for the engine. The engine runs one job at a time
-and picks the next channel round-robin. A job is one of these:
+waits in the tracking unit's output registers, which hold it until the
+channel's next dump. From there one shared scaler moves it into the holding
+register of its channel, one sum a cycle in the order ``EI``, ``EQ``, ``PI``,
+``PQ``, ``LI``, ``LQ``, so the move takes seven cycles with the cycle that
+picks it. The scaler serves the lowest channel first when both have a dump
+waiting, and moves a dump only into a free holding register. The engine runs
+one job at a time from the holding registers and picks the next channel
+round-robin. A job is one of these:
 
 .. list-table::
    :header-rows: 1
@@ -761,22 +767,27 @@ and picks the next channel round-robin. A job is one of these:
      - 5
 
 The cycle counts include the one cycle in which the engine picks the next
-job. The first entry is freed when its job starts, and a dump that arrives
-while the first entry waits goes into the second, which moves up when the
-first job starts. A lone dump waits at most one job of the other channel (26
-cycles) to start, and its Doppler word and code offset are written at most
-53 cycles after the dump. The second entry is there because the tracking
-unit dumps on every symbol boundary and also every ``TRK_DUMP_LEN`` chips,
-so a boundary one or two chips after a count dump gives two dumps close
-together. The loop keeps up if no channel has three dumps within three
-chips (80 cycles). That holds whenever ``TRK_DUMP_LEN`` is 0 or at least 3,
-because the count restarts at each dump and boundaries are at least 12 chips
-apart. A third dump would
-overwrite the second entry, and the checker flags it. The worst
+job. The holding register is freed when its job starts, and a dump that
+arrives while it is taken stays in the tracking unit's outputs, which so
+serve as a second entry, and moves up when the job starts. A lone dump is in
+its holding register eight cycles after the cycle it arrives in, or 14 when
+the other channel's dump arrived in the same cycle, and then waits at most
+one job of the other channel (26 cycles). Its Doppler word and code offset are
+written at most 60 cycles after the dump. The second entry is there because the
+tracking unit dumps on every symbol boundary and also every ``TRK_DUMP_LEN``
+chips, so a boundary one or two chips after a count dump gives two dumps
+close together. The loop keeps up if no channel has three dumps within three
+chips (80 cycles) and no two within 14 cycles, so that a dump is never
+replaced in the tracking unit's outputs before it is moved. That holds
+whenever ``TRK_DUMP_LEN`` is 0 or at least 3, because the count restarts at
+each dump, a chip lasts about 27 cycles and boundaries are at least 12 chips
+apart. A dump that arrives while the one before it still waits in the
+outputs replaces it, and the checker flags it. The worst
 load in use is both channels at SF 12 with an interval of one dump. Dumps
 then come every 12 chips, about 320 cycles, and need 2*26 = 52 cycles, 16% of
-the engine. The unit test runs this case and the 80-cycle spacing with both
-channels dumping in the same cycle.
+the engine. The unit test runs this case, the 80-cycle spacing with both
+channels dumping in the same cycle, and pairs of dumps 27 and 14 cycles apart
+on both channels at once.
 
 Channel sequencer
 -----------------

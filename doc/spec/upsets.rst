@@ -25,11 +25,15 @@ Classes of state
      - effect of one upset
    * - every writable register word, both copies of shadowed words, ring
        bases, sizes and read pointers
-     - one parity bit per word, written with the word and checked every cycle
+     - one parity bit per word, written with the word. The channel words
+       are checked by a scrub, one word number a turn, and the others every
+       cycle
      - a sticky error bit of the word group, the index of the first failing
-       word and the ``PARITY`` interrupt. The unit keeps running on the word
-       as it is, and a rewrite clears the error. A parity error on a ring's
-       base, size or read pointer also halts the ring as an AXI error does
+       word and the ``PARITY`` interrupt, within one scrub period for a
+       channel word. The unit keeps running on the word as it is, and a
+       rewrite clears the error. A parity error on a ring's base,
+       size or read pointer halts the ring in the cycle it shows, as an AXI
+       error does
    * - DMA write pointers, in-record burst addresses, owed-beat and
        outstanding-burst counts
      - three copies with a majority vote written back every cycle, and every
@@ -68,12 +72,27 @@ Classes of state
 Register parity
 ---------------
 
-Every writable word of the register block carries one parity bit. The bit is
-written with the word and compared with the word every cycle, also on both
-copies of a shadowed word (the active copy takes the parity of the shadow at
-a commit) and on the ring bases, sizes and read pointers. The status layout
-is given under "Upset status" in the interface document, and the numbering
-of the words in each group, the halt of a ring and the restart of a halted
+Every writable word of the register block carries one parity bit, written
+with the word. Both copies of a shadowed word are covered (the active copy
+takes the parity of the shadow at a commit), and so are the ring bases, sizes
+and read pointers.
+
+Upsets arrive a few times a day, so a word need not be checked in every
+cycle. The 34 words of each channel group are checked by a scrub that borrows
+the register read mux whenever the bus leaves it free, and only the active
+copies, which software cannot read, need a mux of their own. One parity tree
+then serves a channel in place of 34. Against a check of every word in every
+cycle this saved about 9,400 µm² of the register block in the large build and
+1,800 µm² in the small one, whose channel has 28 words (``make synth``). The
+scrub finds an upset within one scrub period, which the bus can stretch to
+about twice its idle length. The global and return-link
+words are few and narrow and keep a check in every cycle. The ring words
+keep one too, because the DMA forms its AXI addresses from them and must halt
+the ring in the cycle the upset shows, before a burst can use the wrong word.
+
+The exact rules, the status layout and the numbering
+of the words in each group are given under "Upset status" in the interface
+document, and the halt of a ring and the restart of a halted
 ring in the back-end specification.
 
 Triplicated registers
