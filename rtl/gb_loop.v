@@ -349,7 +349,6 @@ module gb_loop #(
     end
   end
 
-
   // multiplier
   gb_loop_mul u_mul (
       .clk(clk),
