@@ -81,7 +81,6 @@ module gb_dma #(
   localparam RING_W = 2;
   localparam WORDS_W = 9;
   localparam SEQ_W = 8;
-  localparam BURST_MAX = 16;
   localparam LEN_W = 5;
   localparam OUTSTANDING_MAX = 4;
   localparam OUT_W = 3;
@@ -94,8 +93,6 @@ module gb_dma #(
   localparam [1:0] AXI_BURST_INCR = 2'd1;
   localparam [ADDR_W-1:0] WORD_MASK = 32'hFFFF_FFFC;
   localparam STATUS_CRC_OK = 0;
-
-  localparam [WORDS_W-1:0] HEADER_WORDS = 9'd2;
 
   // One-hot record states, so that any single upset gives an illegal value.
   localparam ST_W = 4;
@@ -334,13 +331,10 @@ module gb_dma #(
   reg aw_valid;
   reg [LEN_W-1:0] aw_len;
   reg aw_last;
-  wire [ADDR_W-1:0] aw_offset;
-  wire [ADDR_W-1:0] aw_next_addr;
-  wire [10:0] aw_to_page;
-  wire [ADDR_W-1:0] aw_to_end;
-  reg [LEN_W-1:0] aw_pick;
-  wire [ADDR_W:0] aw_burst_end;
+  wire [LEN_W-1:0] aw_pick;
   wire aw_in_range;
+  wire [PTR_W-1:0] aw_addr_words;
+  wire [PTR_W-1:0] aw_offset_step;
   wire aw_par_err;
   wire aw_want;
   wire aw_issue;
@@ -360,13 +354,7 @@ module gb_dma #(
 
   assign b_id_unused = bid;
   assign b_resp_low_unused = bresp[0];
-  wire [ADDR_W-1:0] aw_offset_after;
   wire aw_room;
-  wire aw_payload;
-  wire [WORDS_W-1:0] aw_span;
-  wire [ADDR_W:0] aw_head_diff;
-  wire [ADDR_W-1:0] aw_head_offset;
-  wire aw_to_head;
   wire [ADDR_W:0] chk_payload_sum;
   wire [ADDR_W-1:0] chk_payload_offset;
 
@@ -401,41 +389,25 @@ module gb_dma #(
   wire [ADDR_W-1:0] aw_size = ring_word(aw_ring, ring_size[0], ring_size[1], ring_size[2]);
   wire [ADDR_W-1:0] aw_record_end = ring_word(aw_ring, ring_iptr[0], ring_iptr[1], ring_iptr[2]);
 
-  // A frame's payload bursts come first, from 8 bytes past the record start,
-  // and its two header words last, so that the status word can carry the
-  // check of the one read of the slot.
-  assign aw_payload = rec_is_frame && aw_words_left > HEADER_WORDS;
-  assign aw_span = aw_payload ? aw_words_left - HEADER_WORDS : aw_words_left;
-  assign aw_head_diff = {1'b0, aw_record_end} - {1'b0, rec_record_bytes};
-  assign aw_head_offset = aw_head_diff[ADDR_W] ? aw_head_diff[ADDR_W-1:0] + aw_size :
-      aw_head_diff[ADDR_W-1:0];
-  assign aw_to_head = aw_payload && (aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick} == HEADER_WORDS);
+  // A frame's payload run starts 8 bytes past the record start.
   assign chk_payload_sum = {1'b0, chk_iptr} + 33'd8;
   assign chk_payload_offset = (chk_payload_sum >= {1'b0, chk_size}) ?
       chk_payload_sum[ADDR_W-1:0] - chk_size : chk_payload_sum[ADDR_W-1:0];
 
-  assign aw_offset = {aw_offset_q, 2'b00};
-  assign aw_next_addr = aw_base + aw_offset;
-  assign aw_to_page = 11'd1024 - {1'b0, aw_next_addr[11:2]};
-  assign aw_to_end = (aw_size - aw_offset) >> 2;
+  gb_dma_cut u_cut (
+      .aw_offset_q(aw_offset_q),
+      .aw_words_left(aw_words_left),
+      .rec_is_frame(rec_is_frame),
+      .rec_record_bytes(rec_record_bytes),
+      .aw_base(aw_base),
+      .aw_size(aw_size),
+      .aw_record_end(aw_record_end),
+      .aw_pick(aw_pick),
+      .aw_in_range(aw_in_range),
+      .aw_addr_words(aw_addr_words),
+      .aw_offset_step(aw_offset_step)
+  );
 
-  always @(*) begin
-    aw_pick = BURST_MAX[LEN_W-1:0];
-    if ({{(ADDR_W - WORDS_W) {1'b0}}, aw_span} < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
-      aw_pick = aw_span[LEN_W-1:0];
-    end
-    if ({21'd0, aw_to_page} < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
-      aw_pick = aw_to_page[LEN_W-1:0];
-    end
-    if (aw_to_end < {{(ADDR_W - LEN_W) {1'b0}}, aw_pick}) begin
-      aw_pick = aw_to_end[LEN_W-1:0];
-    end
-  end
-
-  // range check of the burst against its ring, before AW
-  assign aw_burst_end = {1'b0, aw_offset} + {{(ADDR_W - LEN_W - 1) {1'b0}}, aw_pick, 2'b00};
-  assign aw_in_range = aw_pick != {LEN_W{1'b0}} && aw_offset < aw_size &&
-      aw_burst_end <= {1'b0, aw_size};
   assign aw_par_err = ring_bit(aw_ring, reg_ring_par_err);
 
   assign aw_room = (outstanding + {2'd0, aw_valid}) < OUTSTANDING_MAX[OUT_W-1:0];
@@ -452,7 +424,6 @@ module gb_dma #(
       aw_words_left != {WORDS_W{1'b0}} && aw_init;
   assign rec_abort = aw_range_fail || aw_abort_par || aw_abort_init;
   assign aw_fire = aw_valid && awready;
-  assign aw_offset_after = aw_offset + {{(ADDR_W - LEN_W - 2) {1'b0}}, aw_pick, 2'b00};
 
   always @(*) begin
     aw_offset_next = aw_offset_q;
@@ -462,13 +433,9 @@ module gb_dma #(
       aw_offset_next = rec_is_frame ? chk_payload_offset[ADDR_W-1:2] : chk_iptr[ADDR_W-1:2];
       aw_words_left_next = rec_record_bytes[WORDS_W+1:2];
     end else if (aw_issue) begin
-      aw_addr_next = aw_next_addr[ADDR_W-1:2];
+      aw_addr_next = aw_addr_words;
       aw_words_left_next = aw_words_left - {{(WORDS_W - LEN_W) {1'b0}}, aw_pick};
-      if (aw_to_head) begin
-        aw_offset_next = aw_head_offset[ADDR_W-1:2];
-      end else begin
-        aw_offset_next = (aw_offset_after == aw_size) ? {PTR_W{1'b0}} : aw_offset_after[ADDR_W-1:2];
-      end
+      aw_offset_next = aw_offset_step;
     end
     if (rec_abort || state_illegal) begin
       aw_words_left_next = {WORDS_W{1'b0}};
@@ -673,13 +640,7 @@ module gb_dma #(
 
   // Pointers and burst addresses are word aligned, so their two low bits are dropped.
   // verilator lint_off UNUSEDSIGNAL
-  wire [9:0] word_low_unused = {
-    ring_iptr_next[1:0],
-    aw_next_addr[1:0],
-    aw_record_end[1:0],
-    aw_head_offset[1:0],
-    chk_payload_offset[1:0]
-  };
+  wire [5:0] word_low_unused = {ring_iptr_next[1:0], aw_record_end[1:0], chk_payload_offset[1:0]};
   // verilator lint_on UNUSEDSIGNAL
 
   assign dma_idle = rec_state == ST_IDLE && outstanding == {OUT_W{1'b0}} && !aw_valid &&

@@ -34,6 +34,7 @@ gb_dma_tmr.v
 gb_dma_ring.v
 gb_dma_fetch.v
 gb_dma_queue.v
+gb_dma_cut.v
 gb_meas.v
 gb_tx_code.v
 gb_tx_mod.v

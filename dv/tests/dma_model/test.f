@@ -4,6 +4,7 @@
 ../../../rtl/gb_dma_fetch.v
 ../../../rtl/gb_dma_ring.v
 ../../../rtl/gb_dma_queue.v
+../../../rtl/gb_dma_cut.v
 ../../../rtl/gb_dma.v
 ../../checkers/gb_dma_chk.sv
 ../../checkers/gb_dma_fetch_chk.sv
