@@ -322,8 +322,9 @@ illegal value), the mark is gone after cycle *a*. A channel whose
 *a + 1* if the memory is free, and its ``fft_fll_grant`` pulses in cycle
 *a + 2*. If a job holds the memory in cycle *a*, the grant pulses two cycles
 after that job's release, as for any FLL request. In operation the mark
-lasts at most until the weak search's next bit start, because a search that
-was refused keeps requesting until the bits of its dwell are stored.
+lasts at most until the weak search's first bit start after the memory is
+freed, because a search that was refused keeps requesting until the bits of
+its dwell are stored.
 
 ``fft_busy`` is high from the grant cycle up to and including the cycle of the
 release. Because ``weak_req`` wins against FLL requests that arrive in the same
