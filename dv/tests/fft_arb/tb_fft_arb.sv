@@ -226,8 +226,21 @@ module tb_fft_arb;
     end
   end
 
+  // A stopped weak search releases without a job, which clears its mark.
+  reg weak_stop = 1'b0;
+  longint stop_release_cycle = -1;
+  longint grant_after_stop = -1;
+
   always @(posedge clk) begin
-    weak_release <= 1'b0;
+    if (weak_release && !weak_owns) begin
+      stop_release_cycle = cycle;
+      grant_after_stop = -1;
+    end
+    if (fft_fll_grant && stop_release_cycle >= 0 && grant_after_stop < 0) grant_after_stop = cycle;
+  end
+
+  always @(posedge clk) begin
+    weak_release <= weak_stop && !weak_owns;
     if (!weak_on && weak_owns && !weak_busy_job && !weak_req) begin
       weak_release <= 1'b1;
       weak_owns <= 1'b0;
@@ -279,6 +292,8 @@ module tb_fft_arb;
       weak_waiting <= 1'b0;
     end else if (weak_req && fll_held) begin
       weak_waiting <= 1'b1;
+    end else if (weak_release) begin
+      weak_waiting <= 1'b0;
     end
     if (weak_waiting && !fft_busy) wait_free_cycles <= wait_free_cycles + 1;
     else if (!weak_waiting) wait_free_cycles <= 0;
@@ -403,6 +418,35 @@ module tb_fft_arb;
     $display("FLL grant after %0d cycles of a silent waiting weak search", cycle - t0);
     if (cycle - t0 < WAIT_LIMIT || cycle - t0 > WAIT_LIMIT + 10) begin
       $error("wait limit: %0d cycles", cycle - t0);
+      errors++;
+    end
+    while (fll_active) @(posedge clk);
+
+    // weak search refused once and then stopped: the release it sends without
+    // a job clears the mark, and the waiting FLL request is granted two
+    // cycles after it
+    start_grants = weak_refused;
+    weak_on <= 1'b1;
+    seq_fll_req <= 2'b01;
+    while (weak_refused == start_grants || !weak_waiting) @(posedge clk);
+    weak_on <= 1'b0;
+    while (fll_active) @(posedge clk);
+    repeat (20) @(posedge clk);
+    start_grants = grant_log.size();
+    if (!weak_waiting || fll_held) begin
+      $error("no waiting mark on a free memory before the stop");
+      errors++;
+    end
+    t0 = cycle;
+    weak_stop <= 1'b1;
+    @(posedge clk);
+    weak_stop <= 1'b0;
+    while (grant_log.size() == start_grants && cycle - t0 < 64'd4000000) @(posedge clk);
+    @(posedge clk);
+    seq_fll_req <= 2'b00;
+    $display("FLL grant %0d cycles after the release of a stopped weak search", grant_after_stop - stop_release_cycle);
+    if (grant_after_stop < 0 || grant_after_stop - stop_release_cycle != 2) begin
+      $error("FLL grant not two cycles after the stopped weak search's release");
       errors++;
     end
     while (fll_active) @(posedge clk);
