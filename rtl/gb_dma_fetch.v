@@ -1,10 +1,9 @@
 // Record words of the DMA. A frame's slot is read once, and each word goes
-// to the W channel as the CRC runs over it; the two header words follow, so
-// that the status word carries the result. A measurement record sends its
-// header first. Words pass through a small FIFO. After an abandoned record
-// the FIFO keeps only the words owed to bursts already on AW, a drain keeps
-// none but a beat already shown, and any other owed beat goes out with WSTRB
-// zero.
+// to the W channel as the CRC runs over it. The two header words follow, so
+// that the status word carries the result, while a measurement record sends
+// its header first. After an abandoned record the word FIFO keeps only the
+// words owed to bursts already on AW, a drain keeps none but a beat already
+// shown, and any other owed beat goes out with WSTRB zero.
 module gb_dma_fetch (
     input  wire         clk,
     input  wire         rst_n,
