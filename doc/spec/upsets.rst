@@ -425,6 +425,11 @@ pulse, so every run without injection also shows that the checks stay quiet.
      - the state, fill, length and bit count of a locked context in a frame;
        the pulse, the fault, the cleared context, the lock drop count, and
        every later frame and event against the model
+   * - ``meas_latch``
+     - one bit of one copy of the sequence number, drop count or a slot
+       pointer, 300 times while records are taken, dropped and read; every
+       record, snapshot, count and event against the model, and the copies
+       agreeing again a cycle later
    * - ``chan_seq``, ``rx_upset``
      - sequencer registers, epoch and Doppler copies, generator reloads
        (Tracking and Receive front end)
