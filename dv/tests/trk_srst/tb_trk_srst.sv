@@ -515,7 +515,7 @@ module tb_trk_srst;
     repeat ($urandom_range(1, 3)) @(negedge clk);
     reg_srst = 1'b0;
     clear_model();
-    strobe_skip = 3;
+    strobe_skip = 4;
   endtask
 
   // run until the first dump after the reset has been checked
@@ -538,7 +538,7 @@ module tb_trk_srst;
     first_pending = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    strobe_skip = 3;
+    strobe_skip = 4;
 
     // Six-chip symbols and 26.7 samples a chip put the first dump after a
     // reset inside the 352 cycles in which every chip takes code bit 0.
