@@ -119,10 +119,12 @@ awk -v build="$build" '
 
 # At the default effort the large build missed the clock by 0.45 ns on the
 # symbol-sync path; high effort met it, in about four times the run time.
-# Synthesis aims at 90 % of the period, so that the netlist leaves about
-# 1.2 ns of the slow corner to the wires and buffers of the layout.
+# Synthesis aims at 80 % of the period. At 90 % the estimate left 1.2 ns of
+# the slow corner to the layout, but gatesyn still built slow adders that only
+# cell sizing in the layout would rescue: about 600 endpoints of each build
+# failed before repair by up to 2.1 ns.
 cat >> "$script" <<EOF
-set_layout_estimate -figures {aim 0.9}
+set_layout_estimate -figures {aim 0.8}
 synthesize -effort high
 report_results
 write_netlist {$out/$top.v}
