@@ -158,20 +158,18 @@ module gb_fft_twiddle (
   end
 
   // coarse times fine
-  reg [PROD_W-1:0] tw_cos_drop_s2;
-  reg [PROD_W-1:0] tw_sin_fsin_s2;
-  reg [PROD_W-1:0] tw_sin_drop_s2;
-  reg [PROD_W-1:0] tw_cos_fsin_s2;
+  // The two products of each part are added in the cycle of the products, so
+  // that the last stage adds only two words before the unfolding.
+  reg [PROD_W-1:0] tw_cos_less_s2;
+  reg [PROD_W-1:0] tw_sin_more_s2;
   reg [COARSE_W-1:0] tw_ccos_s2;
   reg [COARSE_W-1:0] tw_csin_s2;
   reg tw_swap_s2;
   reg tw_quad_s2;
 
   always @(posedge clk) begin
-    tw_cos_drop_s2 <= tw_ccos_s1 * tw_fdrop_s1;
-    tw_sin_fsin_s2 <= tw_csin_s1 * tw_fsin_s1;
-    tw_sin_drop_s2 <= tw_csin_s1 * tw_fdrop_s1;
-    tw_cos_fsin_s2 <= tw_ccos_s1 * tw_fsin_s1;
+    tw_cos_less_s2 <= tw_ccos_s1 * tw_fdrop_s1 + tw_csin_s1 * tw_fsin_s1;
+    tw_sin_more_s2 <= tw_ccos_s1 * tw_fsin_s1 - tw_csin_s1 * tw_fdrop_s1;
     tw_ccos_s2 <= tw_ccos_s1;
     tw_csin_s2 <= tw_csin_s1;
     tw_swap_s2 <= tw_swap_s1;
@@ -181,8 +179,8 @@ module gb_fft_twiddle (
   // round and unfold
   // The sums are 0 to 2^32 + 2^15, so bit 33 and the rounded-off bits stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] tw_cos_sum = {tw_ccos_s2, 16'd0} - tw_cos_drop_s2 - tw_sin_fsin_s2 + HALF;
-  wire [PROD_W-1:0] tw_sin_sum = {tw_csin_s2, 16'd0} - tw_sin_drop_s2 + tw_cos_fsin_s2 + HALF;
+  wire [PROD_W-1:0] tw_cos_sum = {tw_ccos_s2, 16'd0} - tw_cos_less_s2 + HALF;
+  wire [PROD_W-1:0] tw_sin_sum = {tw_csin_s2, 16'd0} + tw_sin_more_s2 + HALF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [TW_W-1:0] tw_cos_oct = {1'b0, tw_cos_sum[FRAC+COARSE_W-1:FRAC]};
   wire signed [TW_W-1:0] tw_sin_oct = {1'b0, tw_sin_sum[FRAC+COARSE_W-1:FRAC]};
