@@ -101,24 +101,30 @@ module gb_trk_code (
   // verilator lint_off UNUSEDSIGNAL
   reg trk_delta_over;
   // verilator lint_on UNUSEDSIGNAL
-  // The spacing product has a register of its own ahead of the choice.
-  reg [DELTA_W-1:0] trk_delta_full;
+  // The spacing product is made in two halves of the rate, each with a
+  // register of its own, and the halves are added ahead of the choice.
+  reg [DELTA_W-17:0] trk_delta_low;
+  reg [DELTA_W-17:0] trk_delta_high;
+  wire [DELTA_W-1:0] trk_delta_full = {trk_delta_high, 16'd0} + {16'd0, trk_delta_low};
   wire [GB_NCO_W-1:0] trk_rate = reg_code_fcw + trk_offset;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_offset <= {GB_NCO_W{1'b0}};
-      trk_delta_full <= {DELTA_W{1'b0}};
+      trk_delta_low <= {(DELTA_W - 16) {1'b0}};
+      trk_delta_high <= {(DELTA_W - 16) {1'b0}};
       trk_delta <= {GB_CODE_FRAC_W{1'b0}};
       trk_delta_over <= 1'b0;
     end else if (reg_srst) begin
       trk_offset <= {GB_NCO_W{1'b0}};
-      trk_delta_full <= {DELTA_W{1'b0}};
+      trk_delta_low <= {(DELTA_W - 16) {1'b0}};
+      trk_delta_high <= {(DELTA_W - 16) {1'b0}};
       trk_delta <= {GB_CODE_FRAC_W{1'b0}};
       trk_delta_over <= 1'b0;
     end else begin
       if (loop_code_valid) trk_offset <= loop_code_offset;
-      trk_delta_full <= reg_spacing * reg_code_fcw;
+      trk_delta_low <= reg_spacing * reg_code_fcw[15:0];
+      trk_delta_high <= reg_spacing * reg_code_fcw[31:16];
       trk_delta <= seq_half_chip ? HALF_CHIP : trk_delta_full[GB_CODE_FRAC_W-1:0];
       trk_delta_over <= ~seq_half_chip & (|trk_delta_full[DELTA_W-1:GB_CODE_FRAC_W]);
     end
