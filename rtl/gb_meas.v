@@ -92,18 +92,20 @@ module gb_meas #(
   end
 
   // Periodic epoch
-  reg [PERIOD_W-1:0] meas_period_count;
+  // The register holds the cycle count plus one, so that the compare does not
+  // wait for the increment.
+  reg [PERIOD_W:0] meas_period_step;
   wire meas_periodic_en = reg_meas_ctrl[MEAS_CTRL_PERIODIC];
-  wire [PERIOD_W:0] meas_period_step = {1'b0, meas_period_count} + {{PERIOD_W{1'b0}}, 1'b1};
   wire meas_epoch = meas_periodic_en && (meas_period_step >= {1'b0, reg_meas_period});
+  localparam [PERIOD_W:0] PERIOD_FIRST = {{PERIOD_W{1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meas_period_count <= {PERIOD_W{1'b0}};
+      meas_period_step <= PERIOD_FIRST;
     end else if (!meas_periodic_en || meas_epoch) begin
-      meas_period_count <= {PERIOD_W{1'b0}};
+      meas_period_step <= PERIOD_FIRST;
     end else begin
-      meas_period_count <= meas_period_step[PERIOD_W-1:0];
+      meas_period_step <= {1'b0, meas_period_step[PERIOD_W-1:0]} + PERIOD_FIRST;
     end
   end
 
