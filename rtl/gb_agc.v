@@ -195,11 +195,11 @@ module gb_agc (
     end
   end
 
-  wire [CMP_W-1:0] agc_measure = {{(CMP_W - SUM_W) {1'b0}}, agc_sum_next};
-  wire [GAIN_W:0] agc_step_wide = {1'b0, agc_step};
-  wire [GAIN_W:0] agc_nudge = (agc_step < 12'd16) ? 13'd1 : {5'd0, agc_step[GAIN_W-1:4]};
-  reg [GAIN_W:0] agc_step_rule;
-  reg [GAIN_W-1:0] agc_step_new;
+  wire [ CMP_W-1:0] agc_measure = {{(CMP_W - SUM_W) {1'b0}}, agc_sum_next};
+  wire [  GAIN_W:0] agc_step_wide = {1'b0, agc_step};
+  wire [  GAIN_W:0] agc_nudge = (agc_step < 12'd16) ? 13'd1 : {5'd0, agc_step[GAIN_W-1:4]};
+  reg  [  GAIN_W:0] agc_step_rule;
+  reg  [GAIN_W-1:0] agc_step_new;
 
   always @(*) begin
     if (agc_measure >= agc_target_x2_q) agc_step_rule = agc_step_wide << 1;

@@ -97,11 +97,15 @@ module gb_fft_bfly (
   wire [HALF_W-1:0] bfly_r1 = scale_sat(bfly_sum_r1, bfly_sc_s1);
   wire [HALF_W-1:0] bfly_i1 = scale_sat(bfly_sum_i1, bfly_sc_s1);
 
+  wire bfly_big_r0 = out_big(bfly_sum_r0, bfly_sc_s1);
+  wire bfly_big_i0 = out_big(bfly_sum_i0, bfly_sc_s1);
+  wire bfly_big_r1 = out_big(bfly_sum_r1, bfly_sc_s1);
+  wire bfly_big_i1 = out_big(bfly_sum_i1, bfly_sc_s1);
+
   always @(posedge clk) begin
     bfly_x0  <= {bfly_r0, bfly_i0};
     bfly_x1  <= {bfly_r1, bfly_i1};
-    bfly_big <= out_big(bfly_sum_r0, bfly_sc_s1) | out_big(bfly_sum_i0, bfly_sc_s1) |
-        out_big(bfly_sum_r1, bfly_sc_s1) | out_big(bfly_sum_i1, bfly_sc_s1);
+    bfly_big <= bfly_big_r0 | bfly_big_i0 | bfly_big_r1 | bfly_big_i1;
   end
 
 endmodule

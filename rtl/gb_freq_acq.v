@@ -381,7 +381,7 @@ module gb_freq_acq #(
 
       if (fqa_stop) begin
         fqa_state <= ST_IDLE;
-        fqa_job   <= 1'b0;
+        fqa_job <= 1'b0;
         fqa_updated <= 1'b0;
         if (!fqa_chan_known) fqa_chan <= 1'b0;
       end else begin
@@ -461,7 +461,7 @@ module gb_freq_acq #(
           end
           default: begin
             fqa_state <= ST_IDLE;
-            fqa_job   <= 1'b0;
+            fqa_job <= 1'b0;
             fqa_updated <= 1'b0;
           end
         endcase

@@ -78,7 +78,8 @@ module gb_trk_code (
     begin
       less = {chips[SLEW_W-1], chips} - 12'd1;
       if (!less[SLEW_W]) slew_offset = less[GB_CHIP_W-1:0];
-      else if ($signed(less) >= -12'sd1023) slew_offset = less[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
+      else if ($signed(less) >= -12'sd1023)
+        slew_offset = less[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
       else slew_offset = less[GB_CHIP_W-1:0] + CODE_LEN2[GB_CHIP_W-1:0];
     end
   endfunction
@@ -556,9 +557,9 @@ module gb_trk_code (
       trk_slew_offset_q <= LAST_CHIP;
       trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (trk_slew_cancel) begin
-      trk_slew_chips_q <= {SLEW_W{1'b0}};
+      trk_slew_chips_q  <= {SLEW_W{1'b0}};
       trk_slew_offset_q <= LAST_CHIP;
-      trk_slew_frac_q <= {GB_SLEW_FRAC_W{1'b0}};
+      trk_slew_frac_q   <= {GB_SLEW_FRAC_W{1'b0}};
     end else if (trk_slew_hold) begin
       trk_slew_pend <= 1'b1;
       trk_slew_chips_q <= seq_slew_chips;
