@@ -80,7 +80,9 @@ module gb_weak_acc (
   reg [DRIFT_HIGH_W-1:0] acc_drift_high;
   reg acc_drift_carry;
   reg acc_drift_owed;
-  reg [DRIFT_W-1:0] acc_drift_reload;
+  reg [DRIFT_LOW_W-1:0] acc_reload_low;
+  reg acc_reload_borrow;
+  reg [DRIFT_HIGH_W-1:0] acc_reload_high;
   reg [6:0] acc_bin;
   reg acc_v1;
   reg acc_v2;
@@ -254,8 +256,8 @@ module gb_weak_acc (
         acc_last1 <= (acc_bin == 7'd127);
         acc_bin   <= acc_bin + 1'b1;
         if (acc_bin == 7'd63) begin
-          acc_drift_low  <= acc_drift_reload[DRIFT_LOW_W-1:0];
-          acc_drift_high <= acc_drift_reload[DRIFT_W-1:DRIFT_LOW_W];
+          acc_drift_low  <= acc_reload_low;
+          acc_drift_high <= acc_reload_high;
         end else begin
           {acc_drift_carry, acc_drift_low} <= {1'b0, acc_drift_low} + {1'b0, acc_dstep[DRIFT_LOW_W-1:0]};
           acc_drift_owed <= 1'b1;
@@ -264,12 +266,21 @@ module gb_weak_acc (
     end
   end
 
-  // second half of the drift at bin 64, from the step of the bit
+  // Drift at bin 64, from the step of the bit. It is subtracted in two
+  // halves too, the high one a cycle after the low one, which is safe because
+  // the step is set at the start of a bit and bin 64 comes a transform later.
+  wire [DRIFT_W-1:0] acc_reload_less = {2'b00, acc_dstep, 6'd0};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_drift_reload <= DRIFT_HALF;
+      acc_reload_low <= DRIFT_HALF[DRIFT_LOW_W-1:0];
+      acc_reload_borrow <= 1'b0;
+      acc_reload_high <= DRIFT_HALF[DRIFT_W-1:DRIFT_LOW_W];
     end else begin
-      acc_drift_reload <= DRIFT_HALF - {2'b00, acc_dstep, 6'd0};
+      {acc_reload_borrow, acc_reload_low} <= {1'b0, DRIFT_HALF[DRIFT_LOW_W-1:0]} -
+          {1'b0, acc_reload_less[DRIFT_LOW_W-1:0]};
+      acc_reload_high <= DRIFT_HALF[DRIFT_W-1:DRIFT_LOW_W] - acc_reload_less[DRIFT_W-1:DRIFT_LOW_W] -
+          {{(DRIFT_HIGH_W - 1) {1'b0}}, acc_reload_borrow};
     end
   end
 
