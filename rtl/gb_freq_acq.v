@@ -242,8 +242,15 @@ module gb_freq_acq #(
   wire signed [BIN_W-1:0] up_bin = {pk_bin[ADDR_W-1], pk_bin};
   wire signed [OFFS_W-1:0] up_offset = {up_bin, 6'd0} + (it_side ? -{{(OFFS_W - M_W) {1'b0}}, it_j} : {{(OFFS_W - M_W) {1'b0}}, it_j});
   reg signed [OFFS_W-1:0] up_offset_q;
-  wire signed [STEP_W-1:0] up_product = up_offset_q * $signed({1'b0, fqa_weight});
-  wire signed [STEP_W-1:0] up_step = (up_product + 31'sd1) >>> 1;
+  // The weighted step is registered a cycle after the offset, which the
+  // interpolation waits for before UPDATE.
+  reg signed [STEP_W-1:0] up_product_q;
+
+  always @(posedge clk) begin
+    up_product_q <= up_offset_q * $signed({1'b0, fqa_weight});
+  end
+
+  wire signed [STEP_W-1:0] up_step = (up_product_q + 31'sd1) >>> 1;
   wire [OFFS_W-1:0] up_abs = up_offset_q[OFFS_W-1] ? -up_offset_q : up_offset_q;
   wire [OFFS_W-1:0] up_limit = {{(OFFS_W - BOUND_W - 2) {1'b0}}, fqa_bound, 2'b00};
 
@@ -437,12 +444,14 @@ module gb_freq_acq #(
             end else if (it_m != {M_W{1'b0}}) begin
               it_valid_s1 <= !it_equal;
               it_m <= (it_m == 6'd32) ? {M_W{1'b0}} : it_m + 1'b1;
-            end else if (it_drain != 3'd4) begin
+            end else if (it_drain != 3'd5) begin
               it_drain <= it_drain + 1'b1;
+              if (it_drain == 3'd4) begin
+                up_offset_q <= up_offset;
+                up_accept   <= (up_peak_scaled >= up_sum_scaled);
+              end
             end else begin
-              up_offset_q <= up_offset;
-              up_accept   <= (up_peak_scaled >= up_sum_scaled);
-              fqa_state   <= ST_UPDATE;
+              fqa_state <= ST_UPDATE;
             end
           end
           ST_UPDATE: begin
