@@ -101,18 +101,20 @@ Testbench interface
 
 The generator is reached over DPI.
 
-============================  ==============================================
-function                      result
-============================  ==============================================
-``gb_stim_new``               handle for a new generator with the settings
-``gb_stim_push_symbol``       appends one data symbol (+1 or -1)
-``gb_stim_random_symbols``    appends seeded random symbols
-``gb_stim_signal_off``        noise only
-``gb_stim_next_sample``       next 10-bit sample as an integer
-``gb_stim_true_code_phase``   code phase of the last sample, 0 to 1023 chips
-``gb_stim_true_doppler``      carrier Doppler of the last sample, Hz
-``gb_stim_clip_count``        samples saturated so far
-``gb_stim_delete``            frees the handle
-============================  ==============================================
+==============================  ==============================================
+function                        result
+==============================  ==============================================
+``gb_stim_new``                 handle for a new generator with the settings
+``gb_stim_push_symbol``         appends one data symbol (+1 or -1)
+``gb_stim_random_symbols``      appends seeded random symbols
+``gb_stim_signal_off``          noise only
+``gb_stim_next_sample``         next 10-bit sample as an integer
+``gb_stim_true_code_phase``     code phase of the last sample, 0 to 1023 chips
+``gb_stim_true_symbol_phase``   position of the last sample in its data symbol,
+                                0 to SF chips from the symbol's first chip
+``gb_stim_true_doppler``        carrier Doppler of the last sample, Hz
+``gb_stim_clip_count``          samples saturated so far
+``gb_stim_delete``              frees the handle
+==============================  ==============================================
 
 Symbols must be pushed before the first sample is taken.

@@ -47,6 +47,7 @@ void gb_stim_free(gb_stim_t *st);
 void gb_stim_set_symbols(gb_stim_t *st, const int *symbols, int count);
 int gb_stim_sample(gb_stim_t *st);
 int64_t gb_stim_index(const gb_stim_t *st);
+double gb_stim_symbol_phase_at(const gb_stim_t *st, int64_t n);
 double gb_stim_code_phase_at(const gb_stim_t *st, int64_t n);
 double gb_stim_doppler_at(const gb_stim_t *st, int64_t n);
 double gb_stim_amplitude(const gb_stim_t *st);

@@ -15,6 +15,7 @@ void gb_stim_random_symbols(void *handle, int count, int seed);
 int gb_stim_next_sample(void *handle);
 double gb_stim_true_code_phase(void *handle);
 double gb_stim_true_doppler(void *handle);
+double gb_stim_true_symbol_phase(void *handle);
 int gb_stim_clip_count(void *handle);
 void gb_stim_delete(void *handle);
 int gb_code_chip(int taps, int init, int index);
@@ -110,6 +111,13 @@ double gb_stim_true_code_phase(void *handle)
     gb_stim_t *st = dpi_stim((dpi_stim_t *)handle);
     int64_t n = gb_stim_index(st);
     return gb_stim_code_phase_at(st, n > 0 ? n - 1 : 0);
+}
+
+double gb_stim_true_symbol_phase(void *handle)
+{
+    gb_stim_t *st = dpi_stim((dpi_stim_t *)handle);
+    int64_t n = gb_stim_index(st);
+    return gb_stim_symbol_phase_at(st, n > 0 ? n - 1 : 0);
 }
 
 double gb_stim_true_doppler(void *handle)

@@ -168,6 +168,16 @@ double gb_stim_code_phase_at(const gb_stim_t *st, int64_t n)
     return p;
 }
 
+/* position of sample n inside its data symbol, in chips from the symbol's
+   first chip, 0 to SF */
+double gb_stim_symbol_phase_at(const gb_stim_t *st, int64_t n)
+{
+    double p = fmod(code_phase_abs(st, n) - st->cfg.m0, (double)st->cfg.sf);
+    if (p < 0.0)
+        p += st->cfg.sf;
+    return p;
+}
+
 double gb_stim_amplitude(const gb_stim_t *st)
 {
     return st->amp;
