@@ -151,3 +151,59 @@ int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold)
     sym->pos = (sym->pos + 1) % sym->sf;
     return out;
 }
+
+/* frame period of the recovery in coded symbols, 2 (8L + 32), with L clamped
+ * as frame sync clamps it */
+int gbm_sym_resync_period(int frame_len)
+{
+    int len = frame_len < 8 ? 8 : frame_len > 1024 ? 1024 : frame_len;
+    return 16 * len + 64;
+}
+
+/* One cycle of the recovery count. hold is any reason of the cycle to hold
+ * the count other than the lock and the pulse (limit 0, not in TRACK, frame
+ * lock, a restart), valid is sym_valid of the cycle. The pulse of the cycle is
+ * returned, and in that cycle the edge is dropped as the PULL_IN hold drops
+ * it. The count tests are "at or past the limit", as for an upset of the
+ * active frame word. */
+int gbm_sym_resync_step(gbm_sym_t *sym, int hold, int valid, int limit, int frame_len)
+{
+    int pulse = sym->resync_pending;
+    int locked = sym->lock;
+    int period = gbm_sym_resync_period(frame_len);
+
+    sym->resync_pending = 0;
+    if (pulse) {
+        gbm_sym_hold(sym);
+        sym->resyncs++;
+    }
+    if (hold || pulse || limit == 0 || !locked) {
+        sym->resync_symbols = 0;
+        sym->resync_periods = 0;
+    } else if (valid) {
+        if (sym->resync_symbols >= period - 1) {
+            sym->resync_symbols = 0;
+            if (sym->resync_periods >= limit - 1) {
+                sym->resync_periods = 0;
+                sym->resync_pending = 1;
+            } else {
+                sym->resync_periods++;
+            }
+        } else {
+            sym->resync_symbols++;
+        }
+    }
+    return pulse;
+}
+
+/* Chip-level form: a sent symbol is counted while counting (TRACK without
+ * frame lock), and the recovery is one hold after the chip that ends the
+ * last symbol of the limit and before the next chip. */
+int gbm_sym_chip_counted(gbm_sym_t *sym, int value, int counting, int limit, int frame_len)
+{
+    int out = gbm_sym_chip(sym, value);
+    gbm_sym_resync_step(sym, !counting, out >= 0, limit, frame_len);
+    if (sym->resync_pending)
+        gbm_sym_resync_step(sym, 1, 0, limit, frame_len);
+    return out;
+}

@@ -9,6 +9,9 @@ extern "C" {
 void *gb_trk_sym_new(int hist_log2);
 int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value);
 int gb_trk_symbol(int seed, int index);
+int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value, int count_hold,
+                     int valid_now, int limit, int frame_len);
+long gb_trk_sym_resyncs(void *handle);
 
 #ifdef __cplusplus
 }
@@ -55,6 +58,30 @@ int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid,
     if (out >= 0)
         result |= 0x200 | out;
     return result;
+}
+
+/* One cycle of symbol sync with the recovery without frame lock, called in
+ * every cycle. count_hold is any reason of the cycle to hold the recovery
+ * count other than the lock (not in TRACK, frame lock, a restart), valid_now
+ * the model's own sym_valid of this cycle. Bits 8 and 9 are as for
+ * gb_trk_sym_step, and bit 10 is sym_resync in this cycle. The pulse is taken
+ * before a restart of the same cycle, which does not withdraw it. */
+int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value, int count_hold,
+                     int valid_now, int limit, int frame_len)
+{
+    trk_sym_t *t = (trk_sym_t *)handle;
+    int pulse = 0;
+    int result;
+
+    if (t->started)
+        pulse = gbm_sym_resync_step(&t->sym, count_hold, valid_now, limit, frame_len);
+    result = gb_trk_sym_step(handle, restart, hold, sf, chip_valid, chip_value);
+    return result | (pulse ? 0x400 : 0);
+}
+
+long gb_trk_sym_resyncs(void *handle)
+{
+    return ((trk_sym_t *)handle)->sym.resyncs;
 }
 
 /* seeded data symbols, +1 or -1, from a splitmix64 hash of seed and index */
