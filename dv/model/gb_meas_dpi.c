@@ -22,6 +22,7 @@ int gb_meas_ref_evt_drop(int model);
 int gb_meas_ref_queue_count(int model);
 int gb_meas_ref_pending(int model);
 int gb_meas_ref_time_lo(int model);
+void gb_meas_ref_set_time(int model, int hi, int lo);
 
 #ifdef __cplusplus
 }
@@ -137,4 +138,10 @@ int gb_meas_ref_pending(int model)
 int gb_meas_ref_time_lo(int model)
 {
     return (int)(uint32_t)slot(model)->time;
+}
+
+/* the sample counter as the testbench deposits it into every copy, 48 bits */
+void gb_meas_ref_set_time(int model, int hi, int lo)
+{
+    slot(model)->time = (((uint64_t)(uint32_t)hi & 0xFFFF) << 32) | (uint32_t)lo;
 }
