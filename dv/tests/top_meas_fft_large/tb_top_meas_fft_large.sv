@@ -1,9 +1,10 @@
-// Top level, large build: a periodic measurement epoch in the cycle in which
-// channel 0 raises its FFT request while channel 1 requests as well. The
-// record of that epoch must hold both channels as they were in that cycle,
-// and the FLL jobs must be served in the arbiter's round-robin order. The
-// request latency is measured in a first pass and the epoch placed on it in
-// a second pass after a hard reset.
+// Top level, large build: one CH_ENABLE write starts both channels, so both
+// raise their FFT requests in one cycle, and a periodic measurement epoch
+// fires in that same cycle. The record of that epoch must hold both channels
+// as they were in its sample, and the FLL jobs must be served in the
+// arbiter's round-robin order with channel 0 first. The request latency is
+// measured in a first pass and the epoch placed on it in a second pass after
+// a hard reset.
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 6000000
 module tb_top_meas_fft_large;
@@ -13,7 +14,8 @@ module tb_top_meas_fft_large;
 
   localparam logic [31:0] CH1_INIT = 32'h03FF_0155;
   localparam int PERIOD = 4096;
-  localparam logic [31:0] ENABLE = 32'h1 << CH_CTRL_ENABLE;
+  localparam logic [31:0] BOTH = 32'h3;
+  localparam int STATE_FREQ_ACQ = 1;
 
   int probe0;
   int probe1;
@@ -41,10 +43,10 @@ module tb_top_meas_fft_large;
     longint unsigned access;
     longint unsigned issue;
     longint latency;
-    longint rise;
+    longint rise[2];
     longint unsigned epoch_sample;
     longint unsigned periodic_access;
-    logic [31:0] w[16];
+    logic [31:0] data;
     bit found;
     int first_update;
 
@@ -53,44 +55,52 @@ module tb_top_meas_fft_large;
     source_on[0] = 1'b1;
     source_on[1] = 1'b1;
 
-    // pass 1: the latency from the setup of channel 0's enable write to its
-    // FFT request
+    // pass 1: one write of both enables, and the latency from its setup
+    // cycle to the FFT requests
     start_pass();
-    apb.write(ch_reg(1, REG_CH_CTRL), ENABLE);
     repeat (100) @(posedge clk);
-    write_at_next_edge(ch_reg(0, REG_CH_CTRL), ENABLE, access);
+    write_at_next_edge(REG_CH_ENABLE, BOTH, access);
     repeat (2000) @(posedge clk);
+    apb.read(REG_CH_ENABLE, data);
+    if (data !== BOTH) fail($sformatf("CH_ENABLE reads 0x%08h after a write of 0x3", data));
+    for (int c = 0; c < 2; c++) begin
+      apb.read(ch_reg(c, REG_CH_CTRL), data);
+      if (data !== (32'h1 << CH_CTRL_ENABLE)) fail($sformatf("channel %0d: CH_CTRL 0x%08h after the CH_ENABLE write", c, data));
+    end
     probe0 = probe_of_key(REG_CH_CODE_INIT_RST & 32'h3FF);
     probe1 = probe_of_key(CH1_INIT & 32'h3FF);
     if (probe0 < 0 || probe1 < 0) begin
       fail("no phase probe for one of the channels");
       finish_test();
     end
-    rise = first_request(probe0, access - 2, access + 1500);
-    if (rise < 0) begin
-      fail("channel 0 raised no FFT request within 1,500 cycles of its enable");
+    rise[0] = first_request(probe0, access - 2, access + 1500);
+    rise[1] = first_request(probe1, access - 2, access + 1500);
+    if (rise[0] < 0 || rise[1] < 0) begin
+      fail($sformatf("FFT requests within 1,500 cycles of the enable write: channel 0 at %0d, channel 1 at %0d", rise[0],
+                     rise[1]));
       finish_test();
     end
-    latency = rise - longint'(access - 2);
-    $display("channel 0 requests the FFT %0d cycles after the cycle its enable write is issued in", latency);
+    if (rise[0] != rise[1]) fail($sformatf("channel 0 requests the FFT in cycle %0d, channel 1 in cycle %0d", rise[0], rise[1]));
+    latency = rise[0] - longint'(access - 2);
+    $display("both channels request the FFT %0d cycles after the cycle the CH_ENABLE write is issued in", latency);
 
-    // pass 2: the same writes, with a periodic epoch on the request's rise
+    // pass 2: the same write, with a periodic epoch detected in the cycle of
+    // both requests' rise
     start_pass();
     apb.write(REG_MEAS_PERIOD, 32'(PERIOD));
     write_at_next_edge(REG_MEAS_CTRL, 32'h1 << MEAS_CTRL_PERIODIC, periodic_access);
     meas_period_expected = PERIOD;
-    apb.write(ch_reg(1, REG_CH_CTRL), ENABLE);
     repeat (100) @(posedge clk);
     // epochs fire in detect cycles s + kP - 1, s = access + 1
     epoch_sample = periodic_access + 1 + PERIOD;
     while (epoch_sample - 1 < core_cycle + 200 + longint'(latency)) epoch_sample += PERIOD;
     issue = epoch_sample - 1 - longint'(latency);
     while (core_cycle < issue) @(negedge clk);
-    apb.write(ch_reg(0, REG_CH_CTRL), ENABLE);
+    apb.write(REG_CH_ENABLE, BOTH);
     repeat (PERIOD) @(posedge clk);
     meas_drain();
 
-    // the epoch met channel 0's rise with channel 1 requesting
+    // both requests rose in the epoch's detect cycle
     begin
       longint unsigned d;
       int slot;
@@ -98,16 +108,32 @@ module tb_top_meas_fft_large;
       d = epoch_sample - 1;
       slot = int'(d % HIST);
       previous = int'((d - 1) % HIST);
-      if (!(hist[probe0][slot].fll_req && !hist[probe0][previous].fll_req && hist[probe1][slot].fll_req))
-        fail($sformatf("in the epoch's detect cycle %0d: channel 0 request %b (before %b), channel 1 request %b", d,
-                       hist[probe0][slot].fll_req, hist[probe0][previous].fll_req, hist[probe1][slot].fll_req));
+      if (!(hist[probe0][slot].fll_req && !hist[probe0][previous].fll_req && hist[probe1][slot].fll_req &&
+            !hist[probe1][previous].fll_req))
+        fail($sformatf("in the epoch's detect cycle %0d: channel 0 request %b (before %b), channel 1 request %b (before %b)",
+                       d, hist[probe0][slot].fll_req, hist[probe0][previous].fll_req, hist[probe1][slot].fll_req,
+                       hist[probe1][previous].fll_req));
+      else $display("both FFT requests rise in cycle %0d, the detect cycle of the epoch of sample %0d", d, epoch_sample);
     end
+
+    // its record: every field of sample d + 1, checked against the channels'
+    // outputs of that cycle by the payload check, both channels in FREQ_ACQ
     found = 1'b0;
-    for (int r = 0; r + 16 <= meas_words.size(); r += 16)
-      if ({meas_words[r+1][15:0], meas_words[r]} == epoch_sample) found = 1'b1;
+    for (int r = 0; r + 16 <= meas_words.size(); r += 16) begin
+      if ({meas_words[r+1][15:0], meas_words[r]} == epoch_sample) begin
+        found = 1'b1;
+        if (meas_words[r+1][18:16] !== 3'b001)
+          fail($sformatf("record of sample %0d: trigger bits %b, the periodic epoch alone expected", epoch_sample,
+                         meas_words[r+1][18:16]));
+        for (int c = 0; c < 2; c++)
+          if (int'(meas_words[r+MREC_CH0+MREC_CH_WORDS*c+MREC_CH_PHASE][26:24]) != STATE_FREQ_ACQ)
+            fail($sformatf("record of sample %0d: channel %0d in state %0d, FREQ_ACQ expected", epoch_sample, c,
+                           meas_words[r+MREC_CH0+MREC_CH_WORDS*c+MREC_CH_PHASE][26:24]));
+      end
+    end
     if (!found) fail($sformatf("no record of sample %0d", epoch_sample));
 
-    // FLL jobs: channel 1 alone first, then the channels in turn
+    // FLL jobs: channel 0 first after reset, then the channels in turn
     while (update_probe.size() < 4 && core_cycle < 5000000) meas_run(50000);
     first_update = -1;
     for (int i = 0; i < update_probe.size(); i++) begin
@@ -117,7 +143,7 @@ module tb_top_meas_fft_large;
     $display("%0d FLL updates after the epoch", first_update < 0 ? 0 : update_probe.size() - first_update);
     if (first_update < 0 || update_probe.size() - first_update < 4) fail("fewer than four FLL updates after the epoch");
     else begin
-      if (update_probe[first_update] != probe1) fail("the first FLL job after the epoch is not channel 1's");
+      if (update_probe[first_update] != probe0) fail("the first FLL job after the epoch is not channel 0's");
       for (int i = first_update + 1; i < first_update + 4; i++)
         if (update_probe[i] == update_probe[i-1])
           fail($sformatf("FLL updates %0d and %0d both of one channel while both request", i - 1, i));
