@@ -1,0 +1,255 @@
+// Top level, small build: symbol sync locks on a wrong edge at SF 12 and
+// -18 dB chip SNR, searches again after RESYNC frame periods without frame
+// lock, and the channel then delivers frames
+`timescale 1ns / 1ps
+`define GB_WATCHDOG 60000000
+`define GB_MEM_SEED 7
+module tb_top_symsync_wrong_edge_small;
+  `include "gb_top_env.svh"
+  import gb_resync_probe_pkg::*;
+
+  localparam int SF = 12;
+  localparam int FRAME_LEN = 16;
+  localparam int ST_TRACK = 5;
+  // a frame period of frame sync in symbols, 2 (8 L + 32)
+  localparam int PERIOD_SYMBOLS = 2 * (8 * FRAME_LEN + 32);
+  localparam longint PERIOD_CYCLES = longint'(PERIOD_SYMBOLS) * SF * 27;
+
+  // a lock at least this far off the edge counts as wrong
+  // A lock three or more chips off makes the loops lose lock within a few
+  // frame periods, because they dump on the wrong boundaries, so the limit
+  // is short. At this SNR frame sync can need more than two periods from a
+  // true edge, so a true edge is sometimes dropped too, which costs only time.
+  localparam logic [31:0] CTRL_RUN = (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_DELIVER_FAILED);
+
+  int wrong_chips = 3;
+  int resync_a = 2;
+  int resync_b = 3;
+  int frames_wanted = 12;
+  int resync;
+  int restart_limit = 200;
+  int restarts = 0;
+  int wrong;
+  int examined = -1;
+  int first_resync;
+  int matched_at_wrong;
+  longint unsigned wrong_cycle;
+  real chip_snr_db = -18.0;
+  int seed = 31;
+  bit scan = 1'b0;
+  longint unsigned lock_limit = 12000000;
+  longint unsigned hunt_limit = 30000000;
+  longint unsigned frame_limit = 8000000;
+
+  longint unsigned start_cycle;
+  int good_records = 0;
+  int failed_records = 0;
+  longint unsigned first_frame_cycle = 0;
+  logic [31:0] count_resync;
+
+  // A record of a frame that failed its checks carries the failed status and
+  // a payload that cannot be matched, so only its framing is checked.
+  function automatic void check_failed_record(logic [31:0] offset);
+    logic [31:0] word0 = ring_word(RING_CH0, offset);
+    int len = int'(word0[15:0]);
+    int count;
+    if (word0 !== 32'(gbm_rec_header(len, RING_CH0, ring_seq[RING_CH0])))
+      fail($sformatf("failed record %0d: header 0x%08h", ring_records[RING_CH0], word0));
+    count = gbm_bursts(int'(ring_base[RING_CH0]), int'(ring_size[RING_CH0]), int'(offset), gbm_rec_size(len));
+    for (int b = 0; b < count; b++)
+      if (next_ring_burst(RING_CH0) < 0) fail($sformatf("failed record %0d: burst %0d not seen", ring_records[RING_CH0], b));
+    ring_seq[RING_CH0]++;
+    ring_records[RING_CH0]++;
+  endfunction
+
+  task automatic drain();
+    logic [31:0] wptr;
+    apb.read(ring_reg(RING_CH0, REG_RING_WPTR), wptr);
+    while (ring_rptr[RING_CH0] != wptr) begin
+      logic [31:0] offset = ring_rptr[RING_CH0];
+      logic [31:0] status = ring_word(RING_CH0, offset + 4);
+      int len = int'(ring_word(RING_CH0, offset) & 32'hFFFF);
+      if (first_frame_cycle == 0) first_frame_cycle = cycle;
+      if (status[0] && status[1]) begin
+        check_record(RING_CH0, offset, 0);
+        good_records++;
+      end else begin
+        check_failed_record(offset);
+        failed_records++;
+      end
+      if (len != FRAME_LEN) begin
+        fail($sformatf("record of %0d bytes", len));
+        ring_rptr[RING_CH0] = wptr;
+        break;
+      end
+      ring_rptr[RING_CH0] = (offset + 32'(gbm_rec_size(len))) % ring_size[RING_CH0];
+    end
+    apb.write(ring_reg(RING_CH0, REG_RING_RPTR), ring_rptr[RING_CH0]);
+  endtask
+
+  function automatic logic [31:0] frame_word_of(int limit);
+    return (REG_CH_FRAME_RST & ~32'h7FF & ~(32'hF << FRAME_RESYNC_LSB)) | 32'(FRAME_LEN) |
+        (32'(limit) << FRAME_RESYNC_LSB);
+  endfunction
+
+  task automatic poll(output logic [31:0] status);
+    apb.read(ch_reg(0, REG_CH_STATUS), status);
+    if (status[13:0] !== last_status[0][13:0]) begin
+      $display("cycle %0d: channel 0 status 0x%04h, state %0d", cycle, status[13:0], status[2:0]);
+      last_status[0] = status;
+    end
+    if (!scan) apb.read(ch_reg(0, REG_CH_CNT_RESYNC), count_resync);
+  endtask
+
+  initial begin
+    int link;
+    logic [31:0] status;
+    int frames_sent;
+
+    void'($value$plusargs("frames=%d", frames_wanted));
+    void'($value$plusargs("restarts=%d", restart_limit));
+    void'($value$plusargs("wrong=%d", wrong_chips));
+    void'($value$plusargs("resync_a=%d", resync_a));
+    void'($value$plusargs("resync_b=%d", resync_b));
+    resync = resync_a;
+    void'($value$plusargs("snr=%f", chip_snr_db));
+    void'($value$plusargs("stim_seed=%d", seed));
+    void'($value$plusargs("scan=%d", scan));
+    // enough frames that the stimulus never starts its sequence again in the run
+    frames_sent = frames_wanted + 400;
+
+    link = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, 5, seed, 300);
+    gbm_link_frames(link, frames_sent);
+    source[0] = make_source(link, seed, chip_snr_db, -3100.0, 612.6, SF, 5);
+    source_on[0] = 1'b1;
+    stim = source[0];
+    gb_resync_probe_pkg::sf = SF;
+
+    hard_reset();
+    start_cycle = cycle;
+    ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0800, link);
+    channel_config(0, SF, FRAME_LEN, 5);
+    apb.write(ch_reg(0, REG_CH_FRAME), frame_word_of(resync));
+    dma_start();
+    apb.write(ch_reg(0, REG_CH_CTRL), CTRL_RUN | (32'h1 << CH_CTRL_COMMIT));
+
+    // first symbol lock and its edge
+    do begin
+      repeat (5000) @(posedge clk);
+      poll(status);
+      drain();
+    end while (lock_error.size() == 0 && cycle - start_cycle < lock_limit);
+    if (lock_error.size() == 0) begin
+      fail($sformatf("no symbol lock within %0d cycles of the reset", lock_limit));
+      finish_test();
+    end
+    if (scan) begin
+      $display("EDGE stim_seed %0d error %0d lock %0d", seed, lock_error[0], lock_cycle[0] - start_cycle);
+      finish_test();
+    end
+
+    // A lock far off the edge is the case when the loops keep TRACK on it
+    // and frame sync never locks; a wrong lock that still decodes or that
+    // loses the loops is left, and the sync chain is restarted in TRACK with
+    // a commit that moves RESYNC between two values, so every search meets
+    // other noise.
+    wrong = -1;
+    while (wrong < 0 && restarts < restart_limit && cycle - start_cycle < hunt_limit) begin
+      int locks;
+      while (int'(status[2:0]) != ST_TRACK && cycle - start_cycle < hunt_limit) begin
+        repeat (5000) @(posedge clk);
+        poll(status);
+        drain();
+      end
+      if (lock_error.size() == lock_cycle.size() && lock_error.size() - 1 > examined &&
+          (lock_error[$] >= wrong_chips || lock_error[$] <= -wrong_chips)) begin
+        int resyncs;
+        int frame_locks;
+        longint unsigned since;
+        resyncs = resync_cycle.size();
+        frame_locks = frame_lock_rise.size();
+        since = cycle;
+        examined = lock_error.size() - 1;
+        do begin
+          repeat (2000) @(posedge clk);
+          poll(status);
+          drain();
+        end while (resync_cycle.size() == resyncs && frame_lock_rise.size() == frame_locks &&
+                   int'(status[2:0]) == ST_TRACK && cycle - since < longint'(resync + 1) * PERIOD_CYCLES);
+        if (resync_cycle.size() > resyncs) begin
+          wrong = lock_error.size() - 1;
+          break;
+        end
+        $display("cycle %0d: the lock %0d chips off ends without a recovery: %s", cycle, lock_error[$],
+                 frame_lock_rise.size() > frame_locks ? "frame sync locked" :
+                 int'(status[2:0]) != ST_TRACK ? "the channel left TRACK" : "time-out");
+        if (int'(status[2:0]) != ST_TRACK) continue;
+      end
+      locks = lock_error.size();
+      resync = resync == resync_a ? resync_b : resync_a;
+      apb.write(ch_reg(0, REG_CH_FRAME), frame_word_of(resync));
+      apb.write(ch_reg(0, REG_CH_CTRL), CTRL_RUN | (32'h1 << CH_CTRL_COMMIT));
+      restarts++;
+      do begin
+        repeat (2000) @(posedge clk);
+        poll(status);
+        drain();
+      end while (lock_error.size() == locks && cycle - start_cycle < hunt_limit);
+    end
+    if (wrong < 0) begin
+      fail($sformatf("no recovery from a symbol lock %0d or more chips off in %0d restarts", wrong_chips, restarts));
+      finish_test();
+    end
+    wrong_cycle = lock_cycle[wrong];
+    matched_at_wrong = gbm_sb_matched(link);
+    $display("lock %0d (after %0d restarts) is %0d chips off, RESYNC %0d", wrong, restarts, lock_error[wrong],
+             resync);
+
+    // recovery, then frames
+    do begin
+      repeat (20000) @(posedge clk);
+      poll(status);
+      drain();
+    end while (gbm_sb_matched(link) < matched_at_wrong + frames_wanted && cycle - wrong_cycle < frame_limit);
+    repeat (20000) @(posedge clk);
+    poll(status);
+    drain();
+
+    // the wrong lock is given up after RESYNC frame periods without frame lock
+    first_resync = -1;
+    foreach (resync_cycle[i])
+      if (first_resync < 0 && resync_cycle[i] > wrong_cycle) first_resync = i;
+    if (first_resync < 0) fail("symbol sync never searched again after the wrong lock");
+    else begin
+      for (int i = first_resync; i < resync_cycle.size(); i++)
+        if (resync_symbols[i] != longint'(resync) * PERIOD_SYMBOLS)
+          fail($sformatf("search again after %0d symbols in TRACK without frame lock, RESYNC %0d periods of %0d",
+                         resync_symbols[i], resync, PERIOD_SYMBOLS));
+      foreach (frame_lock_rise[i])
+        if (frame_lock_rise[i] > wrong_cycle && frame_lock_rise[i] < resync_cycle[first_resync])
+          fail($sformatf("frame sync locked in cycle %0d while symbol sync held the wrong edge", frame_lock_rise[i]));
+      if (gbm_sb_matched(link) < matched_at_wrong + frames_wanted)
+        fail($sformatf("%0d of %0d frames delivered after the recovery", gbm_sb_matched(link) - matched_at_wrong,
+                       frames_wanted));
+    end
+    if (first_resync != 0) fail($sformatf("%0d sym_resync pulses before the wrong lock", first_resync));
+    if (count_resync != 32'(resync_cycle.size()))
+      fail($sformatf("CNT_RESYNC %0d, %0d sym_resync pulses", count_resync, resync_cycle.size()));
+    if (lock_error[$] != 0) fail("the last symbol lock is not on the true edge");
+    // frames sent before the wrong lock and missed in the hunt are no gap of
+    // the delivered run only if none was delivered before it
+    if (matched_at_wrong == 0) check_gaps(0);
+    else if (gbm_sb_errors(link) != 0) fail($sformatf("%0d records never sent or repeated", gbm_sb_errors(link)));
+    if (model_checked == 0) fail("symbol sync probe never ran");
+    if (model_errors != 0) fail($sformatf("symbol sync probe: %0d mismatches with the model", model_errors));
+
+    for (int i = 0; i < lock_error.size(); i++)
+      $display("symbol lock %0d at cycle %0d, %0d chips off", i, lock_cycle[i], lock_error[i]);
+    for (int i = 0; i < resync_cycle.size(); i++)
+      $display("search again at cycle %0d after %0d symbols", resync_cycle[i], resync_symbols[i]);
+    $display("CNT_RESYNC %0d, records %0d (good %0d, failed %0d), frames matched %0d, first frame at cycle %0d",
+             count_resync, ring_records[RING_CH0], good_records, failed_records, gbm_sb_matched(link),
+             first_frame_cycle);
+    finish_test();
+  end
+endmodule
