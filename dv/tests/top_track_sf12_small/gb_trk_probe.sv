@@ -3,6 +3,9 @@ package gb_trk_probe_pkg;
   import "DPI-C" function chandle gb_trk_sym_new(int hist_log2);
   import "DPI-C" function int gb_trk_sym_step(chandle handle, int restart, int hold, int sf,
                                               int chip_valid, int chip_value);
+  import "DPI-C" function int gb_trk_sym_cycle(chandle handle, int restart, int hold, int sf, int chip_valid,
+                                               int chip_value, int count_hold, int valid_now, int limit,
+                                               int frame_len);
   import "DPI-C" function int gb_trk_symbol(int seed, int index);
   import "DPI-C" function real gb_stim_true_code_phase(chandle handle);
 
@@ -210,13 +213,17 @@ module gb_trk_sym_probe (
     input logic reg_srst,
     input logic reg_commit_apply,
     input logic [14:0] reg_sf,
+    input logic [10:0] reg_frame_len,
+    input logic [3:0] reg_resync,
     input logic [2:0] seq_state,
     input logic loop_carr_lock,
+    input logic fsy_lock,
     input logic trk_desp_valid,
     input logic [4:0] trk_desp_i,
     input logic sym_boundary,
     input logic sym_valid,
-    input logic [2:0] sym_soft
+    input logic [2:0] sym_soft,
+    input logic sym_resync
 );
   import gb_trk_probe_pkg::*;
 
@@ -227,8 +234,6 @@ module gb_trk_sym_probe (
   bit valid_after = 1'b0;
   int soft_next = 0;
   int soft_after = 0;
-  bit restarting = 1'b0;
-  bit holding = 1'b0;
 
   initial begin
     id = sym_probes;
@@ -276,18 +281,18 @@ module gb_trk_sym_probe (
         commit_sf[id].push_back(int'(reg_sf));
       end
 
-      // model step for this cycle's chip
-      // a restart or hold over many cycles is the same as its first cycle, so
-      // the model is called only then and on chips
+      // model step of this cycle, with the recovery count of every cycle
       restart = reg_srst || reg_commit_apply || !(seq_state == 3'd4 || seq_state == 3'd5);
       hold = !restart && seq_state == 3'd4 && loop_carr_lock !== 1'b1;
-      result = 0;
-      if ((restart && (!restarting || reg_commit_apply)) || (hold && !holding) ||
-          (!restart && trk_desp_valid === 1'b1))
-        result = gb_trk_sym_step(model, int'(restart), int'(hold), int'(reg_sf), int'(trk_desp_valid),
-                                 int'($signed(trk_desp_i)));
-      restarting = restart;
-      holding = hold;
+      result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(trk_desp_valid === 1'b1),
+                                int'($signed(trk_desp_i)),
+                                int'(restart || seq_state != 3'd5 || fsy_lock === 1'b1 || reg_resync == 4'd0),
+                                int'(valid_after), int'(reg_resync), int'(reg_frame_len));
+      if (sym_resync !== result[10]) begin
+        sym_errors[id]++;
+        if (sym_errors[id] <= 5)
+          $error("symbol probe %0d: sym_resync %b, model %b at cycle %0d", id, sym_resync, result[10], probe_cycle);
+      end
       valid_after = valid_next;
       soft_after = soft_next;
       boundary_next = result[8];
@@ -360,13 +365,17 @@ bind gb_symsync gb_trk_sym_probe u_trk_sym_probe (
     .reg_srst(reg_srst),
     .reg_commit_apply(reg_commit_apply),
     .reg_sf(reg_sf),
+    .reg_frame_len(reg_frame_len),
+    .reg_resync(reg_resync),
     .seq_state(seq_state),
     .loop_carr_lock(loop_carr_lock),
+    .fsy_lock(fsy_lock),
     .trk_desp_valid(trk_desp_valid),
     .trk_desp_i(trk_desp_i),
     .sym_boundary(sym_boundary),
     .sym_valid(sym_valid),
-    .sym_soft(sym_soft)
+    .sym_soft(sym_soft),
+    .sym_resync(sym_resync)
 );
 
 bind gb_ddc gb_trk_dop_probe u_trk_dop_probe (
