@@ -29,6 +29,8 @@ gb_code_search.v
 gb_weak_pmf.v
 gb_weak_acc.v
 gb_weak_job.v
+gb_weak_serial.v
+gb_weak_chan.v
 gb_weak_search.v
 gb_vit_input.v
 gb_viterbi.v
@@ -38,6 +40,7 @@ gb_dma_tmr.v
 gb_dma_ring.v
 gb_dma_fetch.v
 gb_dma_queue.v
+gb_dma_cut.v
 gb_meas.v
 gb_tx_code.v
 gb_tx_mod.v
