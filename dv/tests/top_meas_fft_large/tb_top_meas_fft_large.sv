@@ -11,6 +11,7 @@ module tb_top_meas_fft_large;
   `include "gb_top_env.svh"
   `include "gb_trk_common.svh"
   `include "gb_meas_top.svh"
+  import gb_fft_grant_pkg::*;
 
   localparam logic [31:0] CH1_INIT = 32'h03FF_0155;
   localparam int PERIOD = 4096;
@@ -81,6 +82,8 @@ module tb_top_meas_fft_large;
       finish_test();
     end
     if (rise[0] != rise[1]) fail($sformatf("channel 0 requests the FFT in cycle %0d, channel 1 in cycle %0d", rise[0], rise[1]));
+    if (rise[0] != longint'(access) + 2)
+      fail($sformatf("FFT requests in cycle %0d, the second cycle after the access cycle %0d expected", rise[0], access));
     latency = rise[0] - longint'(access - 2);
     $display("both channels request the FFT %0d cycles after the cycle the CH_ENABLE write is issued in", latency);
 
@@ -132,6 +135,27 @@ module tb_top_meas_fft_large;
       end
     end
     if (!found) fail($sformatf("no record of sample %0d", epoch_sample));
+
+    // the grant: channel 0 in the cycle after the requests, channel 1 only
+    // after channel 0's job, then the channels in turn
+    while (grant_cycle.size() < 4 && core_cycle < 5000000) meas_run(50000);
+    if (grant_cycle.size() < 4) fail($sformatf("%0d FLL grants after the CH_ENABLE write", grant_cycle.size()));
+    else begin
+      longint unsigned first_done = 0;
+      foreach (update_probe[i])
+        if (first_done == 0 && update_probe[i] == probe0 && update_cycle[i] >= epoch_sample) first_done = update_cycle[i];
+      if (grant_cycle[0] != epoch_sample || grant_chan[0] != 0)
+        fail($sformatf("first FLL grant in cycle %0d to channel %0d, channel 0 in cycle %0d expected", grant_cycle[0],
+                       grant_chan[0], epoch_sample));
+      if (grant_chan[1] != 1 || first_done == 0 || grant_cycle[1] <= first_done)
+        fail($sformatf("second FLL grant in cycle %0d to channel %0d, channel 1 after channel 0's update in cycle %0d",
+                       grant_cycle[1], grant_chan[1], first_done));
+      for (int i = 2; i < 4; i++)
+        if (grant_chan[i] != i % 2) fail($sformatf("FLL grant %0d to channel %0d while both request", i, grant_chan[i]));
+      $display("FLL grants in cycles %0d, %0d, %0d and %0d to channels %0d, %0d, %0d and %0d", grant_cycle[0],
+               grant_cycle[1], grant_cycle[2], grant_cycle[3], grant_chan[0], grant_chan[1], grant_chan[2],
+               grant_chan[3]);
+    end
 
     // FLL jobs: channel 0 first after reset, then the channels in turn
     while (update_probe.size() < 4 && core_cycle < 5000000) meas_run(50000);

@@ -41,4 +41,5 @@
 ../tx_frames_sf12/gb_tx_ref_probe.sv
 ../top_meas_rate_small/gb_meas_tx_top_pkg.sv
 ../top_meas_rate_small/gb_meas_tx_binds.sv
+gb_fft_grant_probe.sv
 tb_top_meas_fft_large.sv
