@@ -20,8 +20,11 @@ package gb_resync_probe_pkg;
   // since the lock before
   longint unsigned resync_cycle[$];
   longint resync_symbols[$];
-  // cycles in which frame lock rose
+  // cycles in which frame lock rose, and the cycles without frame lock and
+  // its falls since reset
   longint unsigned frame_lock_rise[$];
+  longint unsigned unlocked_cycles = 0;
+  int frame_lock_falls = 0;
   longint unsigned probe_cycle = 0;
   longint model_checked = 0;
   longint model_errors = 0;
@@ -151,6 +154,10 @@ module gb_resync_probe (
       end
       if (sym_lock === 1'b1 && sym_boundary === 1'b1 && measured < EDGE_BOUNDARIES && stim != null) measure_edge();
       if (fsy_lock === 1'b1 && frame_lock_before !== 1'b1) frame_lock_rise.push_back(probe_cycle);
+      if (fsy_lock !== 1'b1) begin
+        unlocked_cycles++;
+        if (frame_lock_before === 1'b1) frame_lock_falls++;
+      end
       lock_before = sym_lock;
       frame_lock_before = fsy_lock;
     end

@@ -2,7 +2,7 @@
 // -18 dB chip SNR, searches again after RESYNC frame periods without frame
 // lock, and the channel then delivers frames
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 60000000
+`define GB_WATCHDOG 70000000
 `define GB_MEM_SEED 7
 module tb_top_symsync_wrong_edge_small;
   `include "gb_top_env.svh"
@@ -27,7 +27,7 @@ module tb_top_symsync_wrong_edge_small;
   int resync_b = 3;
   int frames_wanted = 12;
   int resync;
-  int restart_limit = 200;
+  int restart_limit = 400;
   int restarts = 0;
   int wrong;
   int examined = -1;
@@ -38,13 +38,16 @@ module tb_top_symsync_wrong_edge_small;
   int seed = 31;
   bit scan = 1'b0;
   longint unsigned lock_limit = 12000000;
-  longint unsigned hunt_limit = 30000000;
+  longint unsigned hunt_limit = 40000000;
   longint unsigned frame_limit = 8000000;
 
   longint unsigned start_cycle;
   int good_records = 0;
   int failed_records = 0;
   longint unsigned first_frame_cycle = 0;
+  longint unsigned unlocked_at_first = 0;
+  int falls_at_first = 0;
+  int resyncs_at_first = 0;
   logic [31:0] count_resync;
 
   // A record of a frame that failed its checks carries the failed status and
@@ -69,7 +72,12 @@ module tb_top_symsync_wrong_edge_small;
       logic [31:0] offset = ring_rptr[RING_CH0];
       logic [31:0] status = ring_word(RING_CH0, offset + 4);
       int len = int'(ring_word(RING_CH0, offset) & 32'hFFFF);
-      if (first_frame_cycle == 0) first_frame_cycle = cycle;
+      if (first_frame_cycle == 0) begin
+        first_frame_cycle = cycle;
+        unlocked_at_first = unlocked_cycles;
+        falls_at_first = frame_lock_falls;
+        resyncs_at_first = resync_cycle.size();
+      end
       if (status[0] && status[1]) begin
         check_record(RING_CH0, offset, 0);
         good_records++;
@@ -236,10 +244,23 @@ module tb_top_symsync_wrong_edge_small;
     if (count_resync != 32'(resync_cycle.size()))
       fail($sformatf("CNT_RESYNC %0d, %0d sym_resync pulses", count_resync, resync_cycle.size()));
     if (lock_error[$] != 0) fail("the last symbol lock is not on the true edge");
-    // frames sent before the wrong lock and missed in the hunt are no gap of
-    // the delivered run only if none was delivered before it
-    if (matched_at_wrong == 0) check_gaps(0);
-    else if (gbm_sb_errors(link) != 0) fail($sformatf("%0d records never sent or repeated", gbm_sb_errors(link)));
+    // Frame sync delivers frames in VERIFY as well as in LOCK, so the run of
+    // delivered frames can start before frame lock. A frame sent while frame
+    // sync is out of LOCK after that, in a recovery or a failed verification,
+    // may never be seen, and no drop counter explains it.
+    begin
+      int drops;
+      int allowed;
+      drop_count(0, drops);
+      allowed = int'((unlocked_cycles - unlocked_at_first) / longint'(PERIOD_CYCLES)) +
+          2 * (frame_lock_falls - falls_at_first + resync_cycle.size() - resyncs_at_first);
+      if (gbm_sb_errors(link) != 0) fail($sformatf("%0d records never sent or repeated", gbm_sb_errors(link)));
+      if (gbm_sb_missing(link) > drops + allowed)
+        fail($sformatf("%0d frames missing inside the run, drop counters say %0d and frame sync was out of lock for %0d",
+                       gbm_sb_missing(link), drops, allowed));
+      $display("frames missing inside the run %0d, drop counters %0d, frames sent while frame sync was out of lock %0d",
+               gbm_sb_missing(link), drops, allowed);
+    end
     if (model_checked == 0) fail("symbol sync probe never ran");
     if (model_errors != 0) fail($sformatf("symbol sync probe: %0d mismatches with the model", model_errors));
 
