@@ -154,7 +154,7 @@ int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold)
 
 /* frame period of the recovery in coded symbols, 2 (8L + 32), with L clamped
  * as frame sync clamps it */
-int gbm_sym_resync_period(int frame_len)
+static int resync_period(int frame_len)
 {
     int len = frame_len < 8 ? 8 : frame_len > 1024 ? 1024 : frame_len;
     return 16 * len + 64;
@@ -170,13 +170,11 @@ int gbm_sym_resync_step(gbm_sym_t *sym, int hold, int valid, int limit, int fram
 {
     int pulse = sym->resync_pending;
     int locked = sym->lock;
-    int period = gbm_sym_resync_period(frame_len);
+    int period = resync_period(frame_len);
 
     sym->resync_pending = 0;
-    if (pulse) {
+    if (pulse)
         gbm_sym_hold(sym);
-        sym->resyncs++;
-    }
     if (hold || pulse || limit == 0 || !locked) {
         sym->resync_symbols = 0;
         sym->resync_periods = 0;
@@ -194,16 +192,4 @@ int gbm_sym_resync_step(gbm_sym_t *sym, int hold, int valid, int limit, int fram
         }
     }
     return pulse;
-}
-
-/* Chip-level form: a sent symbol is counted while counting (TRACK without
- * frame lock), and the recovery is one hold after the chip that ends the
- * last symbol of the limit and before the next chip. */
-int gbm_sym_chip_counted(gbm_sym_t *sym, int value, int counting, int limit, int frame_len)
-{
-    int out = gbm_sym_chip(sym, value);
-    gbm_sym_resync_step(sym, !counting, out >= 0, limit, frame_len);
-    if (sym->resync_pending)
-        gbm_sym_resync_step(sym, 1, 0, limit, frame_len);
-    return out;
 }

@@ -188,16 +188,13 @@ typedef struct {
     int resync_symbols;
     int resync_periods;
     int resync_pending;
-    long resyncs;
 } gbm_sym_t;
 
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
 int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold);
 void gbm_sym_hold(gbm_sym_t *sym);
-int gbm_sym_resync_period(int frame_len);
 int gbm_sym_resync_step(gbm_sym_t *sym, int hold, int valid, int limit, int frame_len);
-int gbm_sym_chip_counted(gbm_sym_t *sym, int value, int counting, int limit, int frame_len);
 
 /* loop processor: one channel's context from activation on */
 typedef struct {

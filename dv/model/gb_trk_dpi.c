@@ -11,7 +11,6 @@ int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid,
 int gb_trk_symbol(int seed, int index);
 int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value, int count_hold,
                      int valid_now, int limit, int frame_len);
-long gb_trk_sym_resyncs(void *handle);
 
 #ifdef __cplusplus
 }
@@ -77,11 +76,6 @@ int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid
         pulse = gbm_sym_resync_step(&t->sym, count_hold, valid_now, limit, frame_len);
     result = gb_trk_sym_step(handle, restart, hold, sf, chip_valid, chip_value);
     return result | (pulse ? 0x400 : 0);
-}
-
-long gb_trk_sym_resyncs(void *handle)
-{
-    return ((trk_sym_t *)handle)->sym.resyncs;
 }
 
 /* seeded data symbols, +1 or -1, from a splitmix64 hash of seed and index */
