@@ -495,6 +495,10 @@ These top-level tests are written for the cases above:
      - the return-link generators and held rate while freewheeling
    * - ``top_seu_buf_err_small``
      - frame slot bits flipped after the CRC check
+   * - ``top_seu_meas_small``
+     - one bit in each copy of the measurement latch's sample counter,
+       sequence number, drop count and slot pointers, four times each, inside
+       bursts of register triggers that fill the queue, with frames flowing
 
 The new logic also gets rows in the mutant table, so that a check weakened
 by one fault must be caught by these tests.
