@@ -15,14 +15,14 @@ module tb_top_symsync_wrong_edge_small;
   localparam int PERIOD_SYMBOLS = 2 * (8 * FRAME_LEN + 32);
   localparam longint PERIOD_CYCLES = longint'(PERIOD_SYMBOLS) * SF * 27;
 
+  localparam logic [31:0] CTRL_RUN = (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_DELIVER_FAILED);
+
   // a lock at least this far off the edge counts as wrong
+  int wrong_chips = 3;
   // A lock three or more chips off makes the loops lose lock within a few
   // frame periods, because they dump on the wrong boundaries, so the limit
   // is short. At this SNR frame sync can need more than two periods from a
   // true edge, so a true edge is sometimes dropped too, which costs only time.
-  localparam logic [31:0] CTRL_RUN = (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_DELIVER_FAILED);
-
-  int wrong_chips = 3;
   int resync_a = 2;
   int resync_b = 3;
   int frames_wanted = 12;
@@ -106,7 +106,7 @@ module tb_top_symsync_wrong_edge_small;
       $display("cycle %0d: channel 0 status 0x%04h, state %0d", cycle, status[13:0], status[2:0]);
       last_status[0] = status;
     end
-    if (!scan) apb.read(ch_reg(0, REG_CH_CNT_RESYNC), count_resync);
+    apb.read(ch_reg(0, REG_CH_CNT_RESYNC), count_resync);
   endtask
 
   initial begin
