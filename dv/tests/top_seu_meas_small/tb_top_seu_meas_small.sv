@@ -127,7 +127,6 @@ module tb_top_seu_meas_small;
     int order[COPIES];
     logic [31:0] data;
     int model;
-    bit reached;
 
     link = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, 7, 291, 0);
     gbm_link_frames(link, 200);
@@ -148,10 +147,7 @@ module tb_top_seu_meas_small;
     channel_start(0);
 
     // frames flowing before the first flip
-    do begin
-      run_drained(20000);
-      read_status(0, data);
-    end while (gbm_sb_matched(link) < 2 && cycle < 8000000);
+    do run_drained(20000); while (gbm_sb_matched(link) < 2 && cycle < 8000000);
     if (gbm_sb_matched(link) < 2) fail("no frames within 8,000,000 cycles");
     seu_expect_clean("channel delivering");
 
