@@ -151,3 +151,45 @@ int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold)
     sym->pos = (sym->pos + 1) % sym->sf;
     return out;
 }
+
+/* frame period of the recovery in coded symbols, 2 (8L + 32), with L clamped
+ * as frame sync clamps it */
+static int resync_period(int frame_len)
+{
+    int len = frame_len < 8 ? 8 : frame_len > 1024 ? 1024 : frame_len;
+    return 16 * len + 64;
+}
+
+/* One cycle of the recovery count. hold is any reason of the cycle to hold
+ * the count other than the lock and the pulse (limit 0, not in TRACK, frame
+ * lock, a restart), valid is sym_valid of the cycle. The pulse of the cycle is
+ * returned, and in that cycle the edge is dropped as the PULL_IN hold drops
+ * it. The count tests are "at or past the limit", as for an upset of the
+ * active frame word. */
+int gbm_sym_resync_step(gbm_sym_t *sym, int hold, int valid, int limit, int frame_len)
+{
+    int pulse = sym->resync_pending;
+    int locked = sym->lock;
+    int period = resync_period(frame_len);
+
+    sym->resync_pending = 0;
+    if (pulse)
+        gbm_sym_hold(sym);
+    if (hold || pulse || limit == 0 || !locked) {
+        sym->resync_symbols = 0;
+        sym->resync_periods = 0;
+    } else if (valid) {
+        if (sym->resync_symbols >= period - 1) {
+            sym->resync_symbols = 0;
+            if (sym->resync_periods >= limit - 1) {
+                sym->resync_periods = 0;
+                sym->resync_pending = 1;
+            } else {
+                sym->resync_periods++;
+            }
+        } else {
+            sym->resync_symbols++;
+        }
+    }
+    return pulse;
+}
