@@ -379,3 +379,111 @@ alone, after they were specified. The cases below came out of that reading.
      - Both lists now name the scaling power and the first interval.
      - ``loop`` (reactivations with POWER_AVG 3 and 7, compared with the
        model bit for bit); no case aborts a channel with POWER_AVG above 0.
+
+Review of the complete receiver
+-------------------------------
+
+Once every unit ran at the top level, the landed RTL, the known issues and the
+tests were read together. The cases below came out of that reading. Each fix
+came with a test that failed on the tree before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-34
+     - SF 12 at -18 dB chip SNR. About 5 % of edge searches lock up to 6
+       chips off, and symbol sync never searched again, so the channel
+       tracked without frame lock and delivered nothing until software
+       restarted it.
+     - High
+     - In TRACK without frame lock, symbol sync counts frame periods of
+       16L + 64 symbols. After ``CH_FRAME.RESYNC`` periods (reset 8) it drops
+       its edge and searches again, the decoder and frame sync restart with
+       it, and ``CNT_RESYNC`` counts the event. Frame lock clears the count.
+     - ``symsync``, ``symsync_snr`` (forced wrong edge at -18 dB),
+       ``top_symsync_resync_small``, ``top_symsync_wrong_edge_small``
+       (wrong lock of 3 or more chips at -18 dB, recovery, then frames
+       checked against the model), ``make target-symsync``.
+   * - DR-35
+     - A weak-search bit is refused during an FLL job and the weak search is
+       then aborted. It holds no job, so it sent no release, and a waiting
+       FLL request waited up to 2^20 cycles for the arbiter's time-out.
+     - High
+     - The weak search releases in every stop cycle and the arbiter clears
+       its waiting mark on that release. A waiting FLL request is granted two
+       cycles after the abort, and the time-out is left for upsets only.
+     - ``weak_arb`` (the two-cycle bound asserted), ``fft_arb``.
+   * - DR-36
+     - An illegal sequencer value while an abort's acknowledge is high, or
+       while the handoff's own abort is raised, gave no new abort, so a
+       pending slew moved the code NCO after the recovery.
+     - Low
+     - The illegal-state route always ends with an abort handshake that
+       rises after the illegal value. One already running finishes first.
+     - ``chan_seq`` (illegal values in four phases of a handoff abort).
+   * - DR-37
+     - Both channels requesting the FFT engine in the cycle of a measurement
+       epoch could not be reached, because the channel enables were
+       separate APB writes.
+     - Medium
+     - ``CH_ENABLE`` sets the enables of every channel in one write. The
+       Collisions table gives the grant order and the record of that cycle.
+     - ``top_meas_fft_large`` (both requests and the epoch in one cycle),
+       ``regs``, ``top_regs_small``, ``top_regs_large``.
+   * - DR-38
+     - A flip of the measurement latch's sequence number, drop count or a
+       queue slot pointer shifted a count, or repeated or skipped a record.
+     - Medium
+     - Three copies with a majority vote written back every cycle, kept in
+       synthesis like the other voted registers.
+     - ``meas_latch`` (300 single-copy flips against the model),
+       ``top_seu_meas_small`` (60 flips at the top level with records
+       flowing).
+   * - DR-39
+     - The DMA read each frame slot twice, once for the CRC and once for the
+       payload, so a slot upset between the reads (about 520 cycles for a
+       1,024-byte frame) was written to memory unflagged.
+     - Medium
+     - One read per word. The CRC is formed on the payload read, and the
+       record header is written last with the result in its status word.
+     - ``dma`` (a bit flipped just after its word is read), ``dma_model``,
+       ``top_seu_buf_err_small``.
+   * - DR-40
+     - A flip of the top bit of an empty decoder FIFO count read as a full
+       FIFO and decoded four stale symbols.
+     - Medium
+     - Pointers one bit wider than the index, and the count must equal their
+       distance. A mismatch raises the decoder's illegal-state bit.
+     - ``viterbi`` (count and pointer flips).
+   * - DR-41
+     - A flip of frequency acquisition's state from XFORM to REPORT fitted
+       the job counters and sent one Doppler update from stale results.
+     - Medium
+     - INTERP, UPDATE and REPORT need every bin returned, and REPORT needs a
+       flag that only UPDATE sets. A flip raises the illegal-state bit and
+       the unit returns to idle without an update.
+     - ``freq_acq`` (XFORM to REPORT in a running transform).
+   * - DR-42
+     - The register block formed 34 parity checks a channel in parallel for
+       a two-cycle flag, while upsets arrive a few times a day. The loop kept
+       a spare dump word and one dump-scaling shift per dump.
+     - Low
+     - A scrub checks one channel word a cycle through the register read
+       path, with a flag within 34 cycles (69 under the heaviest bus
+       traffic). Ring words keep a check every cycle, because the DMA builds
+       addresses from them. The loop scales every dump with one shifter.
+     - ``regs``, ``top_seu_parity_small``, ``top_regs_small``,
+       ``top_regs_large``, ``top_scrub_large``, ``loop``, ``make synth``.
+   * - DR-43
+     - The sample counter above 2^32, its wrap at 2^48 and the sequence
+       number's wrap at 65,536 were never reached.
+     - Low
+     - None needed in the design.
+     - ``top_meas_wrap_small`` (deposited counter copies and a 40-sample
+       period).
