@@ -1,6 +1,7 @@
 # Goatsbeard-TTC build and test entry points
 
 include tools/flow.mk
+include tools/formal.mk
 
 BUILDS := large small
 TESTS_ONLY ?=
@@ -10,7 +11,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth clean
+.PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth formal clean
 
 all: lint elab test
 
@@ -122,6 +123,29 @@ synth:
 	@python3 syn/area_report.py --limit $(AREA_RATIO_LIMIT) --keep-list $(SEU_KEEP) \
 	  $(addprefix --lib ,$(AREA_LIBS)) $(SYNTH_OUT)/synth_small/gb_ttc_small.v \
 	  $(SYNTH_OUT)/synth_large/gb_ttc_large.v
+
+# Formal proofs under dv/formal, each a proof file and task, FORMAL_JOBS at a
+# time. Each prints its result, engine, depth or induction and run time; a
+# failure, an undecided proof, a time-out or a run that cannot start fails
+# the target.
+FORMAL_PROOFS := vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code \
+  vote/vote.sby:trk_code vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound \
+  frame_sync/frame_sync.sby: meas/meas.sby: tx_fifo/tx_fifo.sby: dma/dma.sby:axi
+FORMAL_JOBS ?= 2
+FORMAL_OUT := $(abspath build/formal)
+
+formal:
+	@mkdir -p $(FORMAL_OUT); \
+	for proof in $(FORMAL_PROOFS); do echo $$proof; done | \
+	  xargs -P $(FORMAL_JOBS) -I{} sh -c 'proof={}; sby=dv/formal/$${proof%%:*}; task=$${proof#*:}; \
+	    dir=$(FORMAL_OUT)/$$(basename $${sby%.sby})$${task:+_$$task}; rm -rf $$dir; \
+	    ( $(FORMAL_RUN) ) > $$dir.log 2>&1; true'; \
+	status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  sby=$${proof%%:*}; task=$${proof#*:}; name=$$(basename $${sby%.sby})$${task:+_$$task}; \
+	  python3 dv/formal/summary.py $$name $(FORMAL_OUT)/$$name || status=1; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf build

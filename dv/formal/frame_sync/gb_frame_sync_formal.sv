@@ -1,0 +1,209 @@
+// Slot ownership between the frame sync and the DMA, and the count of every
+// frame end, at the frame sync's ports
+module gb_frame_sync_formal (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] reg_commit_apply,
+    input logic [1:0] seq_abort,
+    input logic [1:0] seq_track,
+    input logic [1:0] reg_deliver_failed,
+    input logic vit_bit_valid,
+    input logic [0:0] vit_bit_chan,
+    input logic vit_bit,
+    input logic take,
+    input logic [1:0] give_back,
+    input logic fb_read,
+    input logic [7:0] fb_word
+);
+
+  localparam NCH = 2;
+
+  logic fsy_bit_ready;
+  logic fsy_frame_valid;
+  logic [0:0] fsy_frame_chan;
+  logic fsy_frame_slot;
+  logic [10:0] fsy_frame_bytes;
+  logic [31:0] fsy_frame_status;
+  logic dma_frame_ready;
+  logic dma_frame_done;
+  logic [0:0] dma_frame_done_chan;
+  logic dma_frame_done_slot;
+  logic dma_fb_req;
+  logic [9:0] dma_fb_addr;
+  logic fsy_fb_ack;
+  logic fsy_fb_rvalid;
+  logic [31:0] fsy_fb_rdata;
+  logic [NCH-1:0] fsy_lock;
+  logic [NCH-1:0] fsy_polarity;
+  logic [NCH-1:0] fsy_evt_frame_ok;
+  logic [NCH-1:0] fsy_evt_crc_fail;
+  logic [NCH-1:0] fsy_evt_hdr_fail;
+  logic [NCH-1:0] fsy_evt_drop_slot;
+  logic [NCH-1:0] fsy_evt_drop_lock;
+  logic [NCH-1:0] fsy_evt_drop_fail;
+  logic [NCH-1:0] fsy_abort_ack;
+  logic fsy_illegal;
+  logic [NCH-1:0] fsy_fault;
+
+  // The shortest frame, 8 bytes, with default tolerances and no header check.
+  gb_frame_sync #(
+      .NCH(NCH)
+  ) u_fsy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_commit_apply(reg_commit_apply),
+      .reg_frame_len({2{11'd8}}),
+      .reg_search_tol({2{3'd2}}),
+      .reg_check_tol({2{3'd4}}),
+      .reg_flywheel({2{4'd3}}),
+      .reg_aos_tfvn(4'd0),
+      .reg_aos_scid(16'd0),
+      .reg_aos_check_en(2'b00),
+      .reg_deliver_failed(reg_deliver_failed),
+      .seq_abort(seq_abort),
+      .seq_track(seq_track),
+      .vit_bit_valid(vit_bit_valid),
+      .vit_bit_chan(vit_bit_chan),
+      .vit_bit(vit_bit),
+      .fsy_bit_ready(fsy_bit_ready),
+      .fsy_frame_valid(fsy_frame_valid),
+      .fsy_frame_chan(fsy_frame_chan),
+      .fsy_frame_slot(fsy_frame_slot),
+      .fsy_frame_bytes(fsy_frame_bytes),
+      .fsy_frame_status(fsy_frame_status),
+      .dma_frame_ready(dma_frame_ready),
+      .dma_frame_done(dma_frame_done),
+      .dma_frame_done_chan(dma_frame_done_chan),
+      .dma_frame_done_slot(dma_frame_done_slot),
+      .dma_fb_req(dma_fb_req),
+      .dma_fb_addr(dma_fb_addr),
+      .fsy_fb_ack(fsy_fb_ack),
+      .fsy_fb_rvalid(fsy_fb_rvalid),
+      .fsy_fb_rdata(fsy_fb_rdata),
+      .fsy_lock(fsy_lock),
+      .fsy_polarity(fsy_polarity),
+      .fsy_evt_frame_ok(fsy_evt_frame_ok),
+      .fsy_evt_crc_fail(fsy_evt_crc_fail),
+      .fsy_evt_hdr_fail(fsy_evt_hdr_fail),
+      .fsy_evt_drop_slot(fsy_evt_drop_slot),
+      .fsy_evt_drop_lock(fsy_evt_drop_lock),
+      .fsy_evt_drop_fail(fsy_evt_drop_fail),
+      .fsy_abort_ack(fsy_abort_ack),
+      .fsy_illegal(fsy_illegal),
+      .fsy_fault(fsy_fault)
+  );
+
+  // DMA side: takes an offered frame when free, reads only slots it holds
+  // and gives a slot back once
+  logic started = 1'b0;
+  logic [3:0] owned;
+  logic dma_busy;
+  logic [1:0] dma_slot;
+  wire [1:0] offer_index = {fsy_frame_chan, fsy_frame_slot};
+
+  assign dma_frame_ready = take && fsy_frame_valid && !dma_busy;
+  assign dma_frame_done = dma_busy && give_back[0];
+  assign dma_frame_done_chan = dma_slot[1];
+  assign dma_frame_done_slot = dma_slot[0];
+  assign dma_fb_req = dma_busy && fb_read;
+  assign dma_fb_addr = {dma_slot, fb_word};
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned <= 4'd0;
+      dma_busy <= 1'b0;
+      dma_slot <= 2'd0;
+    end else begin
+      if (dma_frame_done) begin
+        owned[dma_slot] <= 1'b0;
+        dma_busy <= 1'b0;
+      end
+      if (dma_frame_ready) begin
+        owned[offer_index] <= 1'b1;
+        dma_busy <= 1'b1;
+        dma_slot <= offer_index;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // frames ended, kept and taken per channel
+  logic [7:0] kept[NCH];
+  logic [7:0] taken[NCH];
+
+  genvar chan;
+  generate
+    for (chan = 0; chan < NCH; chan = chan + 1) begin : g_chan
+      wire ends = fsy_evt_frame_ok[chan] || fsy_evt_crc_fail[chan] || fsy_evt_hdr_fail[chan];
+      wire lost = fsy_evt_drop_slot[chan] || fsy_evt_drop_fail[chan];
+      wire [7:0] kept_now = kept[chan] + {7'd0, ends && !lost};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          kept[chan] <= 8'd0;
+          taken[chan] <= 8'd0;
+        end else begin
+          kept[chan] <= kept_now;
+          taken[chan] <= taken[chan] + {7'd0, dma_frame_ready && fsy_frame_chan == chan};
+        end
+      end
+
+      always @(*) begin
+        if (rst_n && started) begin
+          // one event per frame end, and a loss only at a frame end
+          assert (fsy_evt_frame_ok[chan] + fsy_evt_crc_fail[chan] + fsy_evt_hdr_fail[chan] <= 2'd1);
+          if (lost) assert (ends);
+          assert (!(fsy_evt_drop_slot[chan] && fsy_evt_drop_fail[chan]));
+          // every frame kept is offered, and nothing else
+          assert (kept_now - taken[chan] <= 8'd2);
+          if (dma_frame_ready && fsy_frame_chan == chan) assert (kept_now != taken[chan]);
+          // helper: the frames kept and not taken are the slots ready for the DMA
+          assert (kept_now - taken[chan] == {7'd0, u_fsy.slot_ready[chan][0]} + {7'd0, u_fsy.slot_ready[chan][1]});
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started) begin
+      // the frame sync offers and writes only slots that the DMA does not hold
+      if (fsy_frame_valid) assert (!owned[offer_index]);
+      if (u_fsy.u_frame_buffer.ram_we) assert (!owned[u_fsy.u_frame_buffer.ram_addr[9:8]]);
+      assert (!fsy_illegal);
+    end
+  end
+
+  // Helper invariants on the slot state of the frame sync, which close the
+  // induction. They name its internal registers.
+  genvar help_chan;
+
+  generate
+    for (help_chan = 0; help_chan < NCH; help_chan = help_chan + 1) begin : g_help
+      always @(*) begin
+        if (rst_n && started) begin
+          for (int slot = 0; slot < 2; slot++) begin
+            if (owned[{help_chan[0], slot[0]}]) assert (u_fsy.slot_held[help_chan][slot] && !u_fsy.slot_ready[help_chan][slot]);
+            if (u_fsy.slot_ready[help_chan][slot]) assert (u_fsy.slot_held[help_chan][slot]);
+          end
+          if (u_fsy.ctx_has_slot[help_chan]) assert (!owned[{help_chan[0], u_fsy.ctx_slot[help_chan]}] && u_fsy.slot_held[help_chan][u_fsy.ctx_slot[help_chan]] && !u_fsy.slot_ready[help_chan][u_fsy.ctx_slot[help_chan]]);
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started) begin
+      if (u_fsy.offer_valid) assert (u_fsy.slot_ready[u_fsy.offer_chan][u_fsy.offer_slot]);
+      if (u_fsy.wr_valid) assert (!owned[u_fsy.wr_addr[9:8]]);
+      assert (dma_busy == (owned != 4'd0));
+      if (dma_busy) assert (owned[dma_slot]);
+      assert (owned == 4'd0 || owned == 4'd1 || owned == 4'd2 || owned == 4'd4 || owned == 4'd8);
+    end
+  end
+
+endmodule
