@@ -6,5 +6,6 @@
 ../../../rtl/gb_dma.v
 ../../checkers/gb_dma_chk.sv
 ../../checkers/gb_dma_fetch_chk.sv
+../../checkers/gb_dma_order_chk.sv
 ../../tb/gb_axi_chk.sv
 tb_dma.sv

@@ -2,6 +2,7 @@
 ../../../rtl/gb_sync.v
 ../../../rtl/gb_meas.v
 ../../checkers/gb_meas_chk.sv
+../../checkers/gb_meas_order_chk.sv
 ../../model/gb_meas_model.c
 ../../model/gb_meas_dpi.c
 gb_meas_ref_probe.sv

@@ -1,0 +1,218 @@
+// Burst order, beat counts and ring ownership of the DMA, as in its proof
+module gb_dma_order_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [3*32-1:0] reg_ring_base,
+    input logic [3*32-1:0] reg_ring_size,
+    input logic [3*32-1:0] reg_ring_rptr,
+    input logic [2:0] reg_ring_init,
+    input logic [3*32-1:0] dma_ring_wptr,
+    input logic [2:0] dma_evt_record,
+    input logic [2:0] dma_evt_drop,
+    input logic fsy_frame_valid,
+    input logic [0:0] fsy_frame_chan,
+    input logic fsy_frame_slot,
+    input logic dma_frame_ready,
+    input logic dma_meas_ready,
+    input logic dma_frame_done,
+    input logic [0:0] dma_frame_done_chan,
+    input logic dma_frame_done_slot,
+    input logic dma_fb_req,
+    input logic [9:0] dma_fb_addr,
+    input logic [31:0] awaddr,
+    input logic [7:0] awlen,
+    input logic awvalid,
+    input logic awready,
+    input logic wlast,
+    input logic wvalid,
+    input logic wready,
+    input logic bvalid
+);
+
+  localparam RINGS = 3;
+
+  // burst lengths waiting for their W beats
+  logic [4:0] len_queue[8];
+  logic [2:0] len_head;
+  logic [2:0] len_tail;
+  logic [3:0] len_count;
+  logic [4:0] beat;
+  logic [3:0] outstanding;
+  wire aw_fire = awvalid && awready;
+  wire w_fire = wvalid && wready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_head <= '0;
+      len_tail <= '0;
+      len_count <= '0;
+      beat <= '0;
+      outstanding <= '0;
+      for (int entry = 0; entry < 8; entry++) len_queue[entry] <= '0;
+    end else begin
+      if (aw_fire) begin
+        len_queue[len_tail] <= {1'b0, awlen[3:0]} + 5'd1;
+        len_tail <= len_tail + 3'd1;
+      end
+      if (w_fire && wlast) begin
+        len_head <= len_head + 3'd1;
+        beat <= '0;
+      end else if (w_fire) begin
+        beat <= beat + 5'd1;
+      end
+      len_count <= len_count + {3'd0, aw_fire} - {3'd0, w_fire && wlast};
+      outstanding <= outstanding + {3'd0, aw_fire} - {3'd0, bvalid};
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> len_count != 4'd0)
+  else $error("W beat before the AW of its burst");
+
+  a_wlast_at_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && len_count != 4'd0 |-> wlast == (beat + 5'd1 == len_queue[len_head]))
+  else $error("WLAST not on the last beat of the burst");
+
+  a_four_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd4 && len_count <= 4'd4)
+  else $error("more than four bursts outstanding");
+
+  // rings: each burst continues the previous one of its ring and stays out
+  // of the records that software has not returned
+  logic [31:0] next_offset[RINGS];
+
+  function automatic logic [31:0] ring_word(input logic [3*32-1:0] words, input int ring);
+    return words[ring*32+:32] & 32'hFFFF_FFFC;
+  endfunction
+
+  function automatic int burst_ring(input logic [31:0] address);
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (address >= ring_word(reg_ring_base, ring) &&
+          address - ring_word(reg_ring_base, ring) < ring_word(reg_ring_size, ring))
+        return ring;
+    end
+    return RINGS;
+  endfunction
+
+  int aw_ring;
+  logic [31:0] aw_bytes;
+  logic [31:0] aw_offset;
+  logic [31:0] aw_size;
+  logic [31:0] aw_from_wptr;
+  logic [31:0] aw_free;
+  logic [31:0] aw_wptr;
+  logic [31:0] aw_rptr;
+
+  always_comb begin
+    aw_ring = burst_ring(awaddr);
+    aw_bytes = ({28'd0, awlen[3:0]} + 32'd1) << 2;
+    aw_offset = '0;
+    aw_size = '0;
+    aw_wptr = '0;
+    aw_rptr = '0;
+    if (aw_ring < RINGS) begin
+      aw_offset = awaddr - ring_word(reg_ring_base, aw_ring);
+      aw_size = ring_word(reg_ring_size, aw_ring);
+      aw_wptr = ring_word(dma_ring_wptr, aw_ring);
+      aw_rptr = ring_word(reg_ring_rptr, aw_ring);
+    end
+    aw_from_wptr = aw_offset >= aw_wptr ? aw_offset - aw_wptr : aw_offset + aw_size - aw_wptr;
+    aw_free = aw_rptr > aw_wptr ? aw_rptr - aw_wptr - 32'd4 : aw_rptr + aw_size - aw_wptr - 32'd4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < RINGS; ring++) next_offset[ring] <= '0;
+    end else begin
+      if (aw_fire && aw_ring < RINGS)
+        next_offset[aw_ring] <= (aw_offset + aw_bytes == aw_size) ? 32'd0 : aw_offset + aw_bytes;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (reg_ring_init[ring]) next_offset[ring] <= '0;
+      end
+    end
+  end
+
+  a_burst_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> aw_ring < RINGS && aw_offset + aw_bytes <= aw_size)
+  else $error("burst outside its ring");
+
+  a_burst_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && aw_ring < RINGS |-> aw_offset == next_offset[aw_ring])
+  else $error("burst does not continue its ring");
+
+  a_burst_in_free_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && aw_ring < RINGS |-> aw_from_wptr + aw_bytes <= aw_free)
+  else $error("burst over records that software has not returned");
+
+  // The DMA holds at most one frame slot, from the take to the return.
+  logic held;
+  logic [1:0] held_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      held_index <= '0;
+    end else if (dma_frame_ready) begin
+      held <= 1'b1;
+      held_index <= {fsy_frame_chan, fsy_frame_slot};
+    end else if (dma_frame_done) begin
+      held <= 1'b0;
+    end
+  end
+
+  a_take_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_frame_ready |-> fsy_frame_valid && (!held || dma_frame_done))
+  else $error("frame taken while another slot is held");
+
+  a_done_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_frame_done |-> held && {dma_frame_done_chan, dma_frame_done_slot} == held_index)
+  else $error("slot returned that the DMA does not hold");
+
+  a_read_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_fb_req |-> held && dma_fb_addr[9:8] == held_index)
+  else $error("frame buffer read of a slot the DMA does not hold");
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dma_frame_ready && dma_meas_ready))
+  else $error("frame and measurement record taken together");
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) (dma_evt_record & dma_evt_drop) == 3'b000)
+  else $error("record counted both written and dropped");
+
+endmodule
+
+bind gb_dma gb_dma_order_chk u_dma_order_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_ring_base(reg_ring_base),
+    .reg_ring_size(reg_ring_size),
+    .reg_ring_rptr(reg_ring_rptr),
+    .reg_ring_init(reg_ring_init),
+    .dma_ring_wptr(dma_ring_wptr),
+    .dma_evt_record(dma_evt_record),
+    .dma_evt_drop(dma_evt_drop),
+    .fsy_frame_valid(fsy_frame_valid),
+    .fsy_frame_chan(fsy_frame_chan),
+    .fsy_frame_slot(fsy_frame_slot),
+    .dma_frame_ready(dma_frame_ready),
+    .dma_meas_ready(dma_meas_ready),
+    .dma_frame_done(dma_frame_done),
+    .dma_frame_done_chan(dma_frame_done_chan),
+    .dma_frame_done_slot(dma_frame_done_slot),
+    .dma_fb_req(dma_fb_req),
+    .dma_fb_addr(dma_fb_addr),
+    .awaddr(awaddr),
+    .awlen(awlen),
+    .awvalid(awvalid),
+    .awready(awready),
+    .wlast(wlast),
+    .wvalid(wvalid),
+    .wready(wready),
+    .bvalid(bvalid)
+);
