@@ -374,6 +374,18 @@ module gb_dma_formal (
     end
   end
 
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && started) begin
+      cover (dma_evt_record[0] || dma_evt_record[1]);
+      cover (dma_evt_record[2]);
+      cover (dma_evt_drop != 3'b000);
+      cover (outstanding == 4'd2);
+      cover (dma_frame_ready && taken[0] + taken[1] + taken[2] != 8'd0);
+    end
+  end
+`endif
+
 `ifdef DRAIN
   // ---------------------------------------------------------------------
   // one upset of the record state, then no new records: the drain ends
