@@ -642,3 +642,5 @@ Unit specifications
 .. include:: spec/return_link.rst
 
 .. include:: spec/upsets.rst
+
+.. include:: spec/formal.rst
