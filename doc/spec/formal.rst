@@ -101,9 +101,9 @@ so the wrappers bound the environment instead:
   also asserts four helper invariants on the slot registers of the unit, so
   it names internal registers.
 * ``fft_arb``: two channels and the weak search. A job is released by its
-  owner within 6 cycles of its grant, weak bit starts come 4 to 12 cycles
-  apart, and a weak request never follows the weak search's own release in
-  the next cycle. In the unit this holds because a bit lasts about 54,600
+  owner within 6 cycles of its grant, weak bit starts come at least 4 cycles
+  apart, a refused weak search asks again within 13 cycles, and a weak
+  request never follows the weak search's own release in the next cycle. In the unit this holds because a bit lasts about 54,600
   cycles at SF 2,046 and its transforms end about 36,200 cycles into the next
   bit. The arbiter's 2^20-cycle time-out is outside the proof. The FLL bound
   of 57 cycles is tight at these sizes (56 fails) and grows to 65 with jobs
