@@ -25,6 +25,14 @@ module gb_fft_arb_order_chk #(
     else if (weak_req && arb_own_fll) weak_refused <= 1'b1;
   end
 
+  // live requests of the last cycle
+  logic [NCH-1:0] live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= seq_fll_req & ~seq_abort;
+  end
+
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(arb_own_fll && arb_own_weak) && !(arb_fll_grant && arb_weak_grant))
@@ -37,7 +45,7 @@ module gb_fft_arb_order_chk #(
 
   a_fll_grant_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_fll_grant |-> (($past(seq_fll_req & ~seq_abort) >> arb_grant_chan) & 1'b1) != '0)
+      arb_fll_grant |-> live_q[arb_grant_chan])
   else $error("FLL job granted to a channel that did not ask");
 
   a_weak_grant_not_during_fll :

@@ -10,6 +10,7 @@
 ../../../rtl/gb_weak_job.v
 ../../../rtl/gb_weak_search.v
 ../../checkers/gb_fft_chk.sv
+../../checkers/gb_fft_arb_order_chk.sv
 ../../checkers/gb_weak_search_chk.sv
 ../../model/gb_rx_code.c
 ../../model/gb_rx_dpi.c
