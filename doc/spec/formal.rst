@@ -11,8 +11,8 @@ assertions, or as clocked assertions of one expression, with counters and
 shadow models where an order has to be tracked. The same properties are
 written as concurrent assertions in checkers bound to the units
 (``gb_dma_order_chk``, ``gb_fft_arb_order_chk`` and ``gb_meas_order_chk`` in
-``dv/checkers``), which run with the unit tests ``dma``, ``fft_arb`` and
-``meas_latch``.
+``dv/checkers``), which run with the unit tests ``dma``, ``fft_arb``,
+``weak_arb`` and ``meas_latch``.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
@@ -52,7 +52,8 @@ Proofs
      - The frame sync never offers, and never writes, a slot that the DMA
        holds. Every frame end gives exactly one of the frame-ok, CRC-fail and
        header-fail events, a dropped frame is a frame end with a drop count,
-       and every frame kept is offered, at most two per channel
+       and every frame kept is offered, at most two per channel, in the
+       order in which the frames were kept
      - unbounded, k-induction at depth 4
    * - ``meas``
      - ``gb_meas``
@@ -98,8 +99,8 @@ so the wrappers bound the environment instead:
   holds, which the ``frame_sync`` proof shows. Record data are constants.
 * ``frame_sync``: two channels, 8-byte frames, header check off. The frame
   buffer is replaced by a model whose reads return free values. The proof
-  also asserts four helper invariants on the slot registers of the unit, so
-  it names internal registers.
+  also asserts helper invariants on the slot and offer registers of the
+  unit, so it names internal registers.
 * ``fft_arb``: two channels and the weak search. A job is released by its
   owner within 6 cycles of its grant, weak bit starts come at least 4 cycles
   apart, a refused weak search asks again within 13 cycles, and a weak

@@ -135,6 +135,7 @@ module gb_frame_sync_formal (
   // frames ended, kept and taken per channel
   logic [7:0] kept[NCH];
   logic [7:0] taken[NCH];
+  logic [NCH-1:0] next_take;
 
   genvar chan;
   generate
@@ -147,9 +148,11 @@ module gb_frame_sync_formal (
         if (!rst_n) begin
           kept[chan] <= 8'd0;
           taken[chan] <= 8'd0;
+          next_take[chan] <= 1'b0;
         end else begin
           kept[chan] <= kept_now;
           taken[chan] <= taken[chan] + {7'd0, dma_frame_ready && fsy_frame_chan == chan};
+          if (dma_frame_ready && fsy_frame_chan == chan) next_take[chan] <= ~next_take[chan];
         end
       end
 
@@ -162,7 +165,16 @@ module gb_frame_sync_formal (
           // every frame kept is offered, and nothing else
           assert (kept_now - taken[chan] <= 8'd2);
           if (dma_frame_ready && fsy_frame_chan == chan) assert (kept_now != taken[chan]);
-          // helper: the frames kept and not taken are the slots ready for the DMA
+          // a channel's frames go out in the order they were kept, which
+          // fills the two slots in turn
+          if (dma_frame_ready && fsy_frame_chan == chan) assert (fsy_frame_slot == next_take[chan]);
+          // helpers: the slots ready for the DMA are the frames kept and not
+          // taken, from the next one to go out, and the next frame kept
+          // fills the slot after them
+          assert (u_fsy.offer_ptr[chan] == next_take[chan]);
+          if (kept_now - taken[chan] == 8'd1) assert (u_fsy.slot_ready[chan][next_take[chan]] && u_fsy.fill_ptr[chan] != next_take[chan]);
+          if (kept_now - taken[chan] != 8'd1) assert (u_fsy.fill_ptr[chan] == next_take[chan]);
+          if (u_fsy.ctx_has_slot[chan]) assert (u_fsy.ctx_slot[chan] == u_fsy.fill_ptr[chan]);
           assert (kept_now - taken[chan] == {7'd0, u_fsy.slot_ready[chan][0]} + {7'd0, u_fsy.slot_ready[chan][1]});
         end
       end
@@ -199,6 +211,7 @@ module gb_frame_sync_formal (
   always @(*) begin
     if (rst_n && started) begin
       if (u_fsy.offer_valid) assert (u_fsy.slot_ready[u_fsy.offer_chan][u_fsy.offer_slot]);
+      if (u_fsy.offer_valid) assert (u_fsy.offer_slot == u_fsy.offer_ptr[u_fsy.offer_chan]);
       if (u_fsy.wr_valid) assert (!owned[u_fsy.wr_addr[9:8]]);
       assert (dma_busy == (owned != 4'd0));
       if (dma_busy) assert (owned[dma_slot]);
