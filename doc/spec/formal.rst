@@ -10,9 +10,10 @@ environment with assumptions and states the properties as immediate
 assertions, or as clocked assertions of one expression, with counters and
 shadow models where an order has to be tracked. The same properties are
 written as concurrent assertions in checkers bound to the units
-(``gb_dma_order_chk``, ``gb_fft_arb_order_chk`` and ``gb_meas_order_chk`` in
-``dv/checkers``), which run with the unit tests ``dma``, ``fft_arb``,
-``weak_arb`` and ``meas_latch``.
+(``gb_dma_order_chk``, ``gb_frame_sync_order_chk``, ``gb_fft_arb_order_chk``
+and ``gb_meas_order_chk`` in ``dv/checkers``), which run with the tests
+``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``, ``weak_arb`` and
+``meas_latch``.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
