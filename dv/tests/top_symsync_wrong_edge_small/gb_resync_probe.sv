@@ -20,6 +20,9 @@ package gb_resync_probe_pkg;
   // since the lock before
   longint unsigned resync_cycle[$];
   longint resync_symbols[$];
+  int resync_limit[$];
+  // cycles of the restarts by a commit
+  longint unsigned commit_cycle[$];
   // cycles in which frame lock rose, and the cycles without frame lock and
   // its falls since reset
   longint unsigned frame_lock_rise[$];
@@ -145,10 +148,12 @@ module gb_resync_probe (
         votes.delete();
       end
       if (sym_valid === 1'b1 && seq_state == TRACK && fsy_lock !== 1'b1) counted++;
-      if (fsy_lock === 1'b1) counted = 0;
+      if (fsy_lock === 1'b1 || reg_srst === 1'b1 || reg_commit_apply === 1'b1) counted = 0;
+      if (reg_commit_apply === 1'b1) commit_cycle.push_back(probe_cycle);
       if (sym_resync === 1'b1) begin
         resync_cycle.push_back(probe_cycle);
         resync_symbols.push_back(counted);
+        resync_limit.push_back(int'(reg_resync));
         $display("cycle %0d: sym_resync after %0d symbols in TRACK without frame lock", probe_cycle, counted);
         counted = 0;
       end

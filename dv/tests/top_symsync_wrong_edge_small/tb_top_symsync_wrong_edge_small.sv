@@ -1,6 +1,6 @@
 // Top level, small build: symbol sync locks on a wrong edge at SF 12 and
 // -18 dB chip SNR, searches again after RESYNC frame periods without frame
-// lock, and the channel then delivers frames
+// lock, and the channel delivers frames once RESYNC is back at its reset value
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 70000000
 `define GB_MEM_SEED 7
@@ -25,6 +25,12 @@ module tb_top_symsync_wrong_edge_small;
   // true edge, so a true edge is sometimes dropped too, which costs only time.
   int resync_a = 2;
   int resync_b = 3;
+  // RESYNC after the recovery from the wrong edge, the reset value
+  int resync_after = 8;
+  int resync_wrong;
+  int commits;
+  longint unsigned apply_cycle;
+  int matched_at_apply;
   int frames_wanted = 12;
   int resync;
   int restart_limit = 400;
@@ -48,6 +54,7 @@ module tb_top_symsync_wrong_edge_small;
   longint unsigned unlocked_at_first = 0;
   int falls_at_first = 0;
   int resyncs_at_first = 0;
+  int commits_at_first = 0;
   logic [31:0] count_resync;
 
   // A record of a frame that failed its checks carries the failed status and
@@ -77,6 +84,7 @@ module tb_top_symsync_wrong_edge_small;
         unlocked_at_first = unlocked_cycles;
         falls_at_first = frame_lock_falls;
         resyncs_at_first = resync_cycle.size();
+        commits_at_first = commit_cycle.size();
       end
       if (status[0] && status[1]) begin
         check_record(RING_CH0, offset, 0);
@@ -119,6 +127,7 @@ module tb_top_symsync_wrong_edge_small;
     void'($value$plusargs("wrong=%d", wrong_chips));
     void'($value$plusargs("resync_a=%d", resync_a));
     void'($value$plusargs("resync_b=%d", resync_b));
+    void'($value$plusargs("resync_after=%d", resync_after));
     resync = resync_a;
     void'($value$plusargs("snr=%f", chip_snr_db));
     void'($value$plusargs("stim_seed=%d", seed));
@@ -210,15 +219,36 @@ module tb_top_symsync_wrong_edge_small;
     end
     wrong_cycle = lock_cycle[wrong];
     matched_at_wrong = gbm_sb_matched(link);
+    resync_wrong = resync;
     $display("lock %0d (after %0d restarts) is %0d chips off, RESYNC %0d", wrong, restarts, lock_error[wrong],
              resync);
 
-    // recovery, then frames
+    // RESYNC back to the reset value
+    // A true edge can need more than two or three periods to frame lock at
+    // this SNR, so the short limit would keep dropping true edges. The
+    // commit changes CH_FRAME and restarts the sync chain once more.
+    commits = commit_cycle.size();
+    apb.write(ch_reg(0, REG_CH_FRAME), frame_word_of(resync_after));
+    apb.write(ch_reg(0, REG_CH_CTRL), CTRL_RUN | (32'h1 << CH_CTRL_COMMIT));
+    do begin
+      repeat (2000) @(posedge clk);
+      poll(status);
+      drain();
+    end while (commit_cycle.size() == commits && cycle - wrong_cycle < frame_limit);
+    if (commit_cycle.size() == commits) begin
+      fail($sformatf("the commit of RESYNC %0d gave no restart", resync_after));
+      finish_test();
+    end
+    apply_cycle = commit_cycle[commits];
+    matched_at_apply = gbm_sb_matched(link);
+    $display("cycle %0d: RESYNC %0d applied", apply_cycle, resync_after);
+
+    // frames
     do begin
       repeat (20000) @(posedge clk);
       poll(status);
       drain();
-    end while (gbm_sb_matched(link) < matched_at_wrong + frames_wanted && cycle - wrong_cycle < frame_limit);
+    end while (gbm_sb_matched(link) < matched_at_apply + frames_wanted && cycle - apply_cycle < frame_limit);
     repeat (20000) @(posedge clk);
     poll(status);
     drain();
@@ -229,15 +259,22 @@ module tb_top_symsync_wrong_edge_small;
       if (first_resync < 0 && resync_cycle[i] > wrong_cycle) first_resync = i;
     if (first_resync < 0) fail("symbol sync never searched again after the wrong lock");
     else begin
-      for (int i = first_resync; i < resync_cycle.size(); i++)
-        if (resync_symbols[i] != longint'(resync) * PERIOD_SYMBOLS)
+      if (resync_cycle[first_resync] > apply_cycle) fail("the commit came before the recovery from the wrong edge");
+      for (int i = first_resync; i < resync_cycle.size(); i++) begin
+        int limit;
+        limit = resync_cycle[i] > apply_cycle ? resync_after : resync_wrong;
+        if (resync_limit[i] != limit)
+          fail($sformatf("search again in cycle %0d with RESYNC %0d, %0d committed", resync_cycle[i],
+                         resync_limit[i], limit));
+        if (resync_symbols[i] != longint'(limit) * PERIOD_SYMBOLS)
           fail($sformatf("search again after %0d symbols in TRACK without frame lock, RESYNC %0d periods of %0d",
-                         resync_symbols[i], resync, PERIOD_SYMBOLS));
+                         resync_symbols[i], limit, PERIOD_SYMBOLS));
+      end
       foreach (frame_lock_rise[i])
         if (frame_lock_rise[i] > wrong_cycle && frame_lock_rise[i] < resync_cycle[first_resync])
           fail($sformatf("frame sync locked in cycle %0d while symbol sync held the wrong edge", frame_lock_rise[i]));
-      if (gbm_sb_matched(link) < matched_at_wrong + frames_wanted)
-        fail($sformatf("%0d of %0d frames delivered after the recovery", gbm_sb_matched(link) - matched_at_wrong,
+      if (gbm_sb_matched(link) < matched_at_apply + frames_wanted)
+        fail($sformatf("%0d of %0d frames delivered after the recovery", gbm_sb_matched(link) - matched_at_apply,
                        frames_wanted));
     end
     if (first_resync != 0) fail($sformatf("%0d sym_resync pulses before the wrong lock", first_resync));
@@ -246,14 +283,15 @@ module tb_top_symsync_wrong_edge_small;
     if (lock_error[$] != 0) fail("the last symbol lock is not on the true edge");
     // Frame sync delivers frames in VERIFY as well as in LOCK, so the run of
     // delivered frames can start before frame lock. A frame sent while frame
-    // sync is out of LOCK after that, in a recovery or a failed verification,
-    // may never be seen, and no drop counter explains it.
+    // sync is out of LOCK after that, in a recovery, a restart by a commit or
+    // a failed verification, may never be seen, and no drop counter explains it.
     begin
       int drops;
       int allowed;
       drop_count(0, drops);
       allowed = int'((unlocked_cycles - unlocked_at_first) / longint'(PERIOD_CYCLES)) +
-          2 * (frame_lock_falls - falls_at_first + resync_cycle.size() - resyncs_at_first);
+          2 * (frame_lock_falls - falls_at_first + resync_cycle.size() - resyncs_at_first +
+               commit_cycle.size() - commits_at_first);
       if (gbm_sb_errors(link) != 0) fail($sformatf("%0d records never sent or repeated", gbm_sb_errors(link)));
       if (gbm_sb_missing(link) > drops + allowed)
         fail($sformatf("%0d frames missing inside the run, drop counters say %0d and frame sync was out of lock for %0d",
@@ -268,6 +306,8 @@ module tb_top_symsync_wrong_edge_small;
       $display("symbol lock %0d at cycle %0d, %0d chips off", i, lock_cycle[i], lock_error[i]);
     for (int i = 0; i < resync_cycle.size(); i++)
       $display("search again at cycle %0d after %0d symbols", resync_cycle[i], resync_symbols[i]);
+    $display("frames matched %0d at the wrong lock, %0d at the commit of RESYNC %0d", matched_at_wrong,
+             matched_at_apply, resync_after);
     $display("CNT_RESYNC %0d, records %0d (good %0d, failed %0d), frames matched %0d, first frame at cycle %0d",
              count_resync, ring_records[RING_CH0], good_records, failed_records, gbm_sb_matched(link),
              first_frame_cycle);
