@@ -1,6 +1,7 @@
 # Goatsbeard-TTC build and test entry points
 
 include tools/flow.mk
+include tools/coverage.mk
 
 BUILDS := large small
 TESTS_ONLY ?=
@@ -10,7 +11,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py
 
-.PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth clean
+.PHONY: all lint elab test test-verilator coverage mutants mutant-proofs srch-mults synth clean
 
 all: lint elab test
 
@@ -56,6 +57,18 @@ test-verilator:
 	    echo "$$name: PASS"; \
 	  else echo "$$name: FAILED, see $$obj/run.log"; status=1; fi; \
 	done; \
+	exit $$status
+
+# Line, branch and cover point figures of both builds in the second
+# simulator, over the runs listed in dv/coverage/tests.txt. Builds run in
+# parallel, two threads each, and up to JOBS runs at once.
+COV_OUT ?= build/coverage
+
+coverage:
+	@python3 dv/coverage/run_coverage.py --jobs $(JOBS) --out $(COV_OUT) --build-cmd "$(VL_COV_BUILD)" \
+	  --run-cmd "$(VL_COV_RUN)" --merge-cmd "$(VL_COV_MERGE)"; status=$$?; \
+	python3 dv/coverage/cov_report.py $(COV_OUT)/merged.dat --covers dv/coverage/covers.txt \
+	  --missed $(COV_OUT)/missed.txt || status=1; \
 	exit $$status
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
