@@ -61,11 +61,13 @@ test-verilator:
 
 # Line, branch and cover point figures of both builds in the second
 # simulator, over the runs listed in dv/coverage/tests.txt. Builds run in
-# parallel, two threads each, and up to JOBS runs at once.
+# parallel, two threads each, and up to JOBS runs at once (COV_RUN_JOBS
+# lowers the number of runs).
 COV_OUT ?= build/coverage
+COV_RUN_JOBS ?= 0
 
 coverage:
-	@python3 dv/coverage/run_coverage.py --jobs $(JOBS) --out $(COV_OUT) --build-cmd "$(VL_COV_BUILD)" \
+	@python3 dv/coverage/run_coverage.py --jobs $(JOBS) --run-jobs $(COV_RUN_JOBS) --out $(COV_OUT) --build-cmd "$(VL_COV_BUILD)" \
 	  --run-cmd "$(VL_COV_RUN)" --merge-cmd "$(VL_COV_MERGE)"; status=$$?; \
 	python3 dv/coverage/cov_report.py $(COV_OUT)/merged.dat --covers dv/coverage/covers.txt \
 	  --missed $(COV_OUT)/missed.txt || status=1; \

@@ -7,10 +7,10 @@ module gb_meas_cov (
     input logic drop
 );
 
-  covergroup cg_meas with function sample (logic periodic, logic external, logic register, logic full, logic lost);
+  covergroup cg_meas with function sample (logic periodic, logic external, logic software, logic full, logic lost);
     cp_periodic: coverpoint periodic {bins trigger = {1'b1};}
     cp_external: coverpoint external {bins trigger = {1'b1};}
-    cp_register: coverpoint register {bins trigger = {1'b1};}
+    cp_register: coverpoint software {bins trigger = {1'b1};}
     cp_queue_full: coverpoint full {bins full = {1'b1};}
     cp_drop: coverpoint lost {bins drop = {1'b1};}
   endgroup

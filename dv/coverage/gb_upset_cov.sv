@@ -7,11 +7,8 @@ module gb_regs_seu_cov #(
     input logic clk,
     input logic rst_n,
     input logic [GROUPS*GROUP_WORDS-1:0] par_fail,
-    input logic [12:0] illegal,
     input logic buf_err
 );
-
-  logic [12:0] illegal_q;
 
   covergroup cg_upset_parity with function sample (logic [2:0] group);
     cp_group: coverpoint group {
@@ -23,10 +20,37 @@ module gb_regs_seu_cov #(
     }
   endgroup
 
-  covergroup cg_upset_illegal with function sample (logic [3:0] unit);
-    cp_unit: coverpoint unit {
-      bins seq0 = {4'd0};
-      bins seq1 = {4'd1};
+  covergroup cg_upset_buffer with function sample (logic hit);
+    cp_buffer_crc: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+
+  cg_upset_parity cover_parity = new();
+  cg_upset_buffer cover_buffer = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < GROUPS; g++) if (|par_fail[g*GROUP_WORDS+:GROUP_WORDS]) cover_parity.sample(3'(g));
+      if (buf_err) cover_buffer.sample(1'b1);
+    end
+  end
+
+endmodule
+
+// An illegal state caught by a unit's own check, bound to each unit with
+// its number
+module gb_illegal_cov #(
+    parameter int UNIT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic illegal
+);
+
+  logic illegal_q;
+
+  covergroup cg_upset_illegal with function sample (logic [3:0] number);
+    cp_unit: coverpoint number {
+      bins sequencer = {4'd0};
       bins fft = {4'd2};
       bins fqa = {4'd3};
       bins srch = {4'd4};
@@ -37,30 +61,17 @@ module gb_regs_seu_cov #(
       bins dma = {4'd9};
       bins meas = {4'd10};
       bins tx = {4'd11};
-      bins regs = {4'd12};
     }
   endgroup
 
-  covergroup cg_upset_buffer with function sample (logic hit);
-    cp_buffer_crc: coverpoint hit {bins hit = {1'b1};}
-  endgroup
-
-  cg_upset_parity cover_parity = new();
   cg_upset_illegal cover_illegal = new();
-  cg_upset_buffer cover_buffer = new();
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) illegal_q <= '0;
+    if (!rst_n) illegal_q <= 1'b0;
     else illegal_q <= illegal;
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int g = 0; g < GROUPS; g++) if (|par_fail[g*GROUP_WORDS+:GROUP_WORDS]) cover_parity.sample(3'(g));
-      for (int u = 0; u < 13; u++) if (illegal[u] && !illegal_q[u]) cover_illegal.sample(4'(u));
-      if (buf_err) cover_buffer.sample(1'b1);
-    end
-  end
+  always @(posedge clk) if (rst_n && illegal && !illegal_q) cover_illegal.sample(4'(UNIT));
 
 endmodule
 
@@ -110,7 +121,6 @@ bind gb_regs_seu gb_regs_seu_cov #(
     .clk(clk),
     .rst_n(rst_n),
     .par_fail(par_fail),
-    .illegal(core_illegal),
     .buf_err(dma_evt_buf_err)
 );
 
@@ -124,4 +134,92 @@ bind gb_dma_tmr gb_dma_tmr_cov u_dma_tmr_cov (
     .clk(clk),
     .rst_n(rst_n),
     .split((copy0 != copy1) || (copy1 != copy2))
+);
+
+bind gb_chan_seq gb_illegal_cov #(
+    .UNIT(0)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(seq_illegal)
+);
+
+bind gb_fft gb_illegal_cov #(
+    .UNIT(2)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(fft_illegal)
+);
+
+bind gb_freq_acq gb_illegal_cov #(
+    .UNIT(3)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(fqa_illegal)
+);
+
+bind gb_code_search gb_illegal_cov #(
+    .UNIT(4)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(srch_illegal)
+);
+
+bind gb_weak_search gb_illegal_cov #(
+    .UNIT(5)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(weak_illegal)
+);
+
+bind gb_loop gb_illegal_cov #(
+    .UNIT(6)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(loop_illegal)
+);
+
+bind gb_viterbi gb_illegal_cov #(
+    .UNIT(7)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(vit_illegal)
+);
+
+bind gb_frame_sync gb_illegal_cov #(
+    .UNIT(8)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(fsy_illegal)
+);
+
+bind gb_dma gb_illegal_cov #(
+    .UNIT(9)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(dma_illegal)
+);
+
+bind gb_meas gb_illegal_cov #(
+    .UNIT(10)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(meas_illegal)
+);
+
+bind gb_tx_mod gb_illegal_cov #(
+    .UNIT(11)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(tx_illegal)
 );

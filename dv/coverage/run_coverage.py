@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import shlex
 import subprocess
@@ -11,6 +12,26 @@ import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+
+class Slots:
+    """A count of free cores, taken and given back in any amount."""
+
+    def __init__(self, count):
+        self.free = count
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def take(self, count):
+        with self.condition:
+            self.condition.wait_for(lambda: self.free >= count)
+            self.free -= count
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
 
 
 def read_list(path):
@@ -120,28 +141,38 @@ def main():
     status = 0
     rows = []
 
-    # A build is followed at once by the runs of its test, at most run_jobs at a time.
-    gate = threading.Semaphore(max(1, args.run_jobs or args.jobs))
+    # Builds and runs share JOBS cores: a build takes build_threads of them and
+    # a run one, and at most run_jobs runs go at once. A build's runs start as
+    # soon as it is done, while later builds go on.
+    slots = Slots(max(args.jobs, args.build_threads))
+    run_gate = threading.Semaphore(max(1, args.run_jobs or args.jobs))
     built = {}
-
-    def build_and_run(test):
-        done = build(test, args)
-        built[test] = done[1]
-        results = []
-        if done[1] and not args.build_only:
-            for name, test_, plusargs in runs:
-                if test_ == test:
-                    with gate:
-                        results.append(run(name, test, plusargs, args))
-        return done, results
-
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // args.build_threads)) as pool:
-        for (test, ok, seconds), test_results in pool.map(build_and_run, tests):
-            rows.append(("build", test, "PASS" if ok else "FAILED", seconds))
-            if not ok:
-                status = 1
-            results += test_results
+    lock = threading.Lock()
+
+    def run_task(name, test, plusargs):
+        with run_gate:
+            with slots.take(1):
+                result = run(name, test, plusargs, args)
+        with lock:
+            results.append(result)
+
+    def build_task(test):
+        with slots.take(args.build_threads):
+            done = build(test, args)
+        built[test] = done[1]
+        with lock:
+            rows.append(("build", test, "PASS" if done[1] else "FAILED", done[2]))
+        if done[1] and not args.build_only:
+            return [pool.submit(run_task, name, test, plusargs) for name, test_, plusargs in runs if test_ == test]
+        return []
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests) + len(runs) + 1) as pool:
+        pending = [pool.submit(build_task, test) for test in tests]
+        for future in pending:
+            for inner in future.result():
+                inner.result()
+    status = 1 if any(not ok for ok in built.values()) else 0
 
     data = []
     for name, passed, has_data, seconds in results:

@@ -1,0 +1,358 @@
+Test plan
+=========
+
+The design is verified at two levels. Each of the harder units has a
+testbench of its own, which drives the unit's ports, compares its outputs
+with the C reference model over DPI and runs the unit's bound checker. The
+top-level tests drive the pins of one build (ADC samples, APB, the AXI
+memory and the measurement pin) and check frames in memory, records,
+registers and the DAC stream against the model. Expected values come from
+the model or from the stimulus, never from the design. Every test runs in
+the simulator with assertions on (``make test``), and the tests listed in
+``dv/coverage/tests.txt`` also run in Verilator for coverage
+(``make coverage``), so that a race in a testbench shows as a difference
+between the two simulators.
+
+Coverage
+--------
+
+``make coverage`` builds each listed test with line, branch and
+covergroup coverage and the assertions on, runs it on the seed of its folder
+and merges the data of every passing run. The report counts only points in
+``rtl/`` and sums each point over every instance, test and build, so the two
+builds are measured together. It requires 90 % of the RTL's lines and 90 %
+of its branches. A test that fails to build, a run that fails or writes no
+data, a missing cover point and a cover bin that is neither hit nor listed
+all fail the target.
+
+Code that cannot be reached by design is left out by an entry of
+``dv/coverage/exclusions.txt``: the file, the kind of point (``line`` or
+``branch``), a pattern that matches exactly one line of the present file,
+and the reason. The pattern moves with the code, and an entry whose pattern
+matches no line or several lines fails the report, as does an entry that
+leaves out no point. The same file lists each cover bin that cannot be hit,
+with its reason (kind ``cover``). Code that a test could reach is never
+excluded.
+
+The cover points are covergroups in ``dv/coverage``, bound to the units like
+the checkers and sampled on the clock while the unit is out of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Covergroup
+     - Bound to
+     - Bins
+   * - ``cg_seq``
+     - ``gb_chan_seq``
+     - every sequencer state, every transition of the state table of the
+       tracking specification (the two reacquisition rows take either target
+       state) and the three abort handshake states
+   * - ``cg_srch``, ``cg_srch_n``
+     - ``gb_code_search``
+     - the search states and phases, and N = 1, 2, 4, 8, 16, 32 and 64 as a
+       job leaves LOAD
+   * - ``cg_fqa``
+     - ``gb_freq_acq``
+     - every frequency acquisition state
+   * - ``cg_fft_size``, ``cg_fft_meet``
+     - ``gb_fft``
+     - the FLL client at 16,384 points and the weak search at 128 points, and
+       each pair of requesters (channel 0 and 1 FLL, each FLL with the weak
+       search) high in one cycle
+   * - ``cg_meas``
+     - ``gb_meas``
+     - the periodic, external and register triggers, the full queue and a
+       dropped record
+   * - ``cg_dma``, ``cg_dma_ring``
+     - ``gb_dma``
+     - the record states, and each ring crossed with a record that reaches
+       the end of the ring (wrap) and one refused for room (full)
+   * - ``cg_vit_soft``
+     - ``gb_vit_input``
+     - each soft symbol value 0 to 7
+   * - ``cg_fsy_state``, ``cg_fsy_frame``, ``cg_fsy_polarity``
+     - ``gb_frame_sync``
+     - the context states and their moves, each frame status (good, CRC fail,
+       header fail, no slot, lock lost, failed and not delivered) and both
+       ASM polarities at lock
+   * - ``cg_tx_state``, ``cg_tx_commit``
+     - ``gb_tx_mod``, ``gb_regs_tx``
+     - the return-link frame states and moves, and commits of TX_SF and
+       TX_FRAME applied at once or after the frame in progress
+   * - ``cg_weak``, ``cg_weak_acc``
+     - ``gb_weak_search``, ``gb_weak_acc``
+     - every weak search and accumulator state
+   * - ``cg_upset_parity``, ``cg_upset_buffer``, ``cg_upset_range``,
+       ``cg_upset_vote``
+     - ``gb_regs_seu``, ``gb_dma_ring``, ``gb_dma_tmr``
+     - the upset classes of the upset specification: a parity error in each
+       word group, a frame buffer CRC error, a ring halted by its range check,
+       and a voted DMA register outvoting one copy
+   * - ``cg_upset_illegal``
+     - each unit with a legal-value check
+     - an illegal state caught by the sequencer, FFT engine, frequency
+       acquisition, search, weak search, loop, decoder, frame sync, DMA,
+       measurement latch and return link
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - DDC and AGC
+     - ``ddc``, ``agc``, ``rx_phase``, every top-level test
+     -
+   * - Shared FFT engine and its arbitration
+     - ``fft``, ``fft_smoke``, ``fft_arb``, ``weak_arb``, ``freq_acq``,
+       ``top_meas_fft_large``, ``top_chain_large``
+     - ``cg_fft_size``, ``cg_fft_meet``
+   * - Frequency acquisition
+     - ``freq_acq``, ``target_fll``, ``top_fll_restart_small``,
+       ``top_doppler_sign_small``, ``top_seq_holdoff_small``
+     - ``cg_fqa``
+   * - N-segment code search
+     - ``srch``, ``srch_norm``, ``srch_smoke``, ``target_pd``,
+       ``top_srch_n64_small``
+     - ``cg_srch``, ``cg_srch_n``
+   * - Weak-signal search (large build)
+     - ``weak_search``, ``weak_smoke``, ``weak_arb``, ``rx_weak_grid``,
+       ``top_weak_large``
+     - ``cg_weak``, ``cg_weak_acc``, ``cg_fft_meet``
+   * - Tracking loops, lock detectors and the sequencer
+     - ``trk_chan``, ``trk_srst``, ``loop``, ``chan_seq``,
+       ``trk_pull_in_sf12``, ``trk_pull_in_sf2046``,
+       ``trk_pull_in_sf2046_weak``, ``top_track_sf12_small``,
+       ``top_track_sf30690_large``, ``top_los_relock_small``,
+       ``top_los_reacq_small``, ``top_seq_srst_large``
+     - ``cg_seq``
+   * - Symbol sync and despreading
+     - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
+       ``top_symsync_sf30690_small``
+     - ``cg_vit_soft``
+   * - Viterbi decoder
+     - ``viterbi``, ``vit_model``, every top-level chain test
+     - ``cg_vit_soft``
+   * - Frame sync and AOS check
+     - ``frame_sync``, ``fsy_model``, ``top_chain_small``,
+       ``top_chain_large``
+     - ``cg_fsy_state``, ``cg_fsy_frame``, ``cg_fsy_polarity``
+   * - DMA and rings
+     - ``dma``, ``dma_model``, ``top_axi_small``, ``top_chain_large``,
+       ``top_hard_reset_large``
+     - ``cg_dma``, ``cg_dma_ring``
+   * - Return-link modulator and turnaround
+     - ``tx_smoke``, ``tx_frames_sf12``, ``tx_frames_sf2046``,
+       ``tx_frames_sf30690``, ``tx_slave``, ``top_tx_turnaround_small``,
+       ``top_tx_loss_small``
+     - ``cg_tx_state``, ``cg_tx_commit``
+   * - Measurement latch
+     - ``meas_latch``, ``meas_smoke``, ``top_meas_trig_large``,
+       ``top_meas_rate_small``, ``top_meas_fft_large``
+     - ``cg_meas``
+   * - Registers, shadowing, commits and interrupts
+     - ``regs``, ``top_regs_small``, ``top_regs_large``, ``top_apb_small``,
+       ``top_rate_switch_small``, ``top_commit_sf_small``,
+       ``top_commit_track_small``, ``top_scrub_large``
+     - ``cg_tx_commit``
+   * - Resets: each reset alone, in mid-traffic, and an access in the first
+       cycle after it ends
+     - ``top_apb_small``, ``top_hard_reset_large``, ``top_soft_reset_large``,
+       ``top_seq_srst_large``, ``trk_srst``, ``top_meas_trig_large``,
+       ``top_random_init_small`` (random start state)
+     - ``cg_seq`` (``disable_to_idle``)
+   * - Upset protection
+     - ``top_seu_parity_small``, ``top_seu_vote_small``,
+       ``top_seu_dma_tmr_large``, ``top_seu_dma_drain_small``,
+       ``top_seu_buf_err_small``, ``top_seu_seq_large``,
+       ``top_seu_units_large``, ``top_seu_sf_small``, ``top_seu_tx_small``,
+       ``tx_hold_vote``, ``rx_upset``
+     - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
+       ``cg_upset_range``, ``cg_upset_vote``
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Invariant
+     - Tests
+   * - The time-shared correlator's aggregate equals the direct N-segment sum
+       bit for bit
+     - ``srch`` (every N, compared with the model's direct sums), and the
+       bound checker of the search in every test that contains it
+   * - FFT outputs stay within the stated bound of double precision
+     - ``fft``, ``fft_smoke`` and the NumPy check run by ``make test``
+   * - Code and carrier phase advance without gaps across rate switches and
+       reacquisition
+     - ``top_rate_switch_small``, ``top_commit_sf_small``,
+       ``top_meas_rate_small``, ``top_los_reacq_small``, ``rx_phase``
+   * - Every frame that passes its CRC reaches memory once, in order
+     - every top-level chain test through the scoreboard of the
+       top-level environment, with each gap explained by a drop counter;
+       ``dma_model`` and ``fsy_model`` at unit level
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - A transition every 12 chips at the worst m0
+     - ``symsync``, ``srch``, ``top_chain_small``
+     -
+   * - Doppler on a half-bin boundary and at ±800 kHz
+     - ``freq_acq``, ``top_doppler_sign_small``
+     - ``cg_fqa``
+   * - Code Doppler slipping a sample within a dwell
+     - ``srch``, ``srch_smoke``
+     - ``cg_srch``
+   * - Both channels requesting the FFT in the cycle of a measurement epoch
+     - ``top_meas_fft_large``, ``fft_arb``, ``weak_arb``
+     - ``cg_fft_meet``, ``cg_meas``
+   * - Loss of signal mid-frame, then reacquisition at another rate
+     - ``top_los_reacq_small``, ``top_los_relock_small``
+     - ``cg_seq`` (``track_reacquire``), ``cg_fsy_frame``
+       (``cp_drop_lock``)
+   * - Full queues: the measurement queue and a ring without room
+     - ``meas_smoke``, ``top_meas_trig_large``, ``dma``
+     - ``cg_meas`` (``cp_queue_full``), ``cg_dma_ring`` (``full``)
+
+Targets
+-------
+
+The detection and frequency lock targets are measured by ``make target-pd``
+and ``make target-fll``, and a reduced form of each (``target_pd``,
+``target_fll``) runs in ``make test``. The area ratio is measured by
+``make synth`` and the search's multipliers by ``make srch-mults``. These
+runs are long or need synthesis, so they are not part of the coverage set.
+
+Design review findings
+----------------------
+
+Each finding of the design review is covered as below. A finding without a
+test says so, as it does in the review table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 56 34
+
+   * - Finding
+     - Tests
+     - Cover points
+   * - DR-1
+     - ``fft_arb``, ``weak_arb``, ``weak_search``
+     - ``cg_fft_meet``
+   * - DR-2
+     - ``chan_seq``, ``top_seq_holdoff_small``
+     - ``cg_seq`` (``freq_acq_holdoff``, ``freq_acq_weak_search``)
+   * - DR-3
+     - ``fft_arb``, ``freq_acq``, ``srch``, ``loop``, ``frame_sync``,
+       ``vit_model``, ``chan_seq``, ``top_seq_srst_large``,
+       ``top_soft_reset_large``
+     - ``cg_seq`` (``cp_handshake``)
+   * - DR-4
+     - ``top_hard_reset_large``, ``top_axi_small``, ``regs``
+     - ``cg_dma``
+   * - DR-5
+     - ``top_tx_loss_small``, ``top_tx_turnaround_small``, ``tx_slave``
+     - ``cg_tx_state``
+   * - DR-6
+     - no test beyond the rate tests, as the review states
+     -
+   * - DR-7
+     - ``fft``, ``fft_arb``, ``weak_search``
+     - ``cg_fft_size``
+   * - DR-8
+     - ``symsync``, ``top_symsync_sf2046_small``,
+       ``top_symsync_sf30690_small``
+     -
+   * - DR-9
+     - ``srch``
+     - ``cg_srch_n``
+   * - DR-10
+     - ``srch``
+     - ``cg_srch_n``
+   * - DR-11
+     - ``target_pd`` and ``make target-pd``
+     -
+   * - DR-12
+     - ``srch``, ``regs``
+     - ``cg_srch``
+   * - DR-13
+     - ``top_fll_restart_small``, ``chan_seq``, ``freq_acq``
+     - ``cg_fqa``
+   * - DR-14
+     - ``top_doppler_sign_small``
+     -
+   * - DR-15
+     - ``weak_search``, ``weak_smoke``
+     - ``cg_weak``
+   * - DR-16
+     - the ``top_seu_*`` tests and the unit upset tests listed under
+       Features
+     - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
+       ``cg_upset_range``, ``cg_upset_vote``
+   * - DR-17
+     - ``srch_norm``
+     - ``cg_srch``
+   * - DR-18
+     - ``top_seu_dma_drain_small``, ``dma``
+     - ``cg_dma`` (``drain``), ``cg_upset_illegal`` (``dma``)
+   * - DR-19
+     - ``top_seu_dma_tmr_large``, ``dma``
+     - ``cg_upset_vote``, ``cg_upset_range``
+   * - DR-20
+     - ``top_seu_tx_small``, ``tx_hold_vote``
+     - ``cg_upset_illegal`` (``tx``)
+   * - DR-21
+     - ``chan_seq``, ``top_weak_large``, ``weak_search``
+     - ``cg_seq`` (``holdoff_weak_search``, ``code_search_weak_search``)
+   * - DR-22
+     - ``rx_weak_grid``, ``top_weak_large``
+     -
+   * - DR-23
+     - ``top_chain_low_snr_small``, ``trk_pull_in_sf12``, ``loop``
+     - ``cg_seq`` (``pull_in_track``)
+   * - DR-24
+     - ``loop``
+     -
+   * - DR-25
+     - ``loop``, ``top_hard_reset_large``
+     -
+   * - DR-26
+     - ``top_scrub_large``, ``top_seu_parity_small``
+     - ``cg_upset_parity`` (``rings``)
+   * - DR-27
+     - ``top_seu_sf_small``
+     -
+   * - DR-28
+     - ``trk_chan``
+     -
+   * - DR-29
+     - no test, a correction of the specification's text
+     -
+   * - DR-30
+     - no test forces a symbol into the cycle of the restart pulse
+     -
+   * - DR-31
+     - ``srch``
+     - ``cg_srch``
+   * - DR-32
+     - ``top_weak_large``
+     - ``cg_seq`` (``weak_search_pull_in``)
+   * - DR-33
+     - ``loop``
+     -
