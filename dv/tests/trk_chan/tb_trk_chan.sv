@@ -14,7 +14,7 @@ module tb_trk_chan;
     input int slew_chips,
     input int slew_frac,
     input int load_req,
-    input int abort
+    input int abort_level
   );
   import "DPI-C" function void trk_model_load_end(input int cycle);
   import "DPI-C" function int trk_model_pending();
