@@ -236,7 +236,7 @@ def report_covers(args, user, entries, missed):
     for entry in waivers:
         if entry["where"] not in used:
             print("%s: note, names no cover bin that was missed" % entry["where"])
-    print("make %s: cover bins %d of %d hit, %d listed as not reachable, in %d cover points" %
+    print("make %s: cover bins %d of %d hit, %d not hit and listed with a reason, in %d cover points" %
           (args.target, hit, total, waived, len(wanted)))
     return status
 
