@@ -60,9 +60,9 @@ test-verilator:
 	exit $$status
 
 # Line, branch and cover point figures of both builds in the second
-# simulator, over the runs listed in dv/coverage/tests.txt. Builds run in
-# parallel, two threads each, and up to JOBS runs at once (COV_RUN_JOBS
-# lowers the number of runs).
+# simulator, over the runs listed in dv/coverage/tests.txt. Builds (two
+# threads each) and runs share JOBS cores, and a test's runs start as soon as
+# its build is done. COV_RUN_JOBS, if set, caps the runs at once.
 COV_OUT ?= build/coverage
 COV_RUN_JOBS ?= 0
 

@@ -34,6 +34,23 @@ leaves out no point. The same file lists each cover bin that cannot be hit,
 with its reason (kind ``cover``). Code that a test could reach is never
 excluded.
 
+The set holds 11 top-level tests (7 of the small build and 4 of the large
+one) and 15 unit tests, chosen so that the top-level runs reach the upset
+classes, the return-link commits and the measurement triggers, and the unit
+tests reach the units that the top-level runs exercise poorly. Every test is
+its own testbench top, so each is built once. Two unit tests behave
+differently in the two simulators and are left out of the set until that is
+explained (``regs`` and ``trk_chan``, see the known issues).
+
+On this tree ``make coverage`` measured 3,105 of 3,194 RTL lines (97.21 %)
+and 1,427 of 1,484 branches (96.16 %) over both builds, with four lines
+excluded, and hit 143 of 148 cover bins. The five bins that no run hits are
+listed in the exclusion file and in the known issues. On a shared machine
+with a load average of about 25 the target took 33 minutes, and its
+processes used 65 minutes of CPU time, which is about 8 minutes on eight
+otherwise idle cores. Before the load rose, one top-level build
+(``top_chain_small``, four threads) took 32 s and its run 24 s.
+
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.
 
