@@ -46,9 +46,9 @@ On this tree ``make coverage`` measured 3,105 of 3,194 RTL lines (97.21 %)
 and 1,427 of 1,484 branches (96.16 %) over both builds, with four lines
 excluded, and hit 143 of 148 cover bins. The five bins that no run hits are
 listed in the exclusion file and in the known issues. On a shared machine
-with a load average of about 25 the target took 33 minutes, and its
-processes used 65 minutes of CPU time, which is about 8 minutes on eight
-otherwise idle cores. Before the load rose, one top-level build
+with a load average of about 20 the target took 21 minutes (26 builds and
+26 runs, at most two runs at once), and its processes used 52 minutes of
+CPU time, which is about 7 minutes on eight otherwise idle cores. Before the load rose, one top-level build
 (``top_chain_small``, four threads) took 32 s and its run 24 s.
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
