@@ -2,6 +2,7 @@
 
 include tools/flow.mk
 include tools/formal.mk
+include tools/coverage.mk
 
 BUILDS := large small
 TESTS_ONLY ?=
@@ -11,7 +12,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py dv/regmap_check.py
 
-.PHONY: all lint elab test test-verilator mutants mutant-proofs srch-mults synth formal clean
+.PHONY: all lint elab test test-verilator coverage mutants mutant-proofs srch-mults synth formal clean
 
 all: lint elab test
 
@@ -57,6 +58,20 @@ test-verilator:
 	    echo "$$name: PASS"; \
 	  else echo "$$name: FAILED, see $$obj/run.log"; status=1; fi; \
 	done; \
+	exit $$status
+
+# Line, branch and cover point figures of both builds in the second
+# simulator, over the runs listed in dv/coverage/tests.txt. Builds (two
+# threads each) and runs share JOBS cores, and a test's runs start as soon as
+# its build is done. COV_RUN_JOBS, if set, caps the runs at once.
+COV_OUT ?= build/coverage
+COV_RUN_JOBS ?= 0
+
+coverage:
+	@python3 dv/coverage/run_coverage.py --jobs $(JOBS) --run-jobs $(COV_RUN_JOBS) --out $(COV_OUT) --build-cmd "$(VL_COV_BUILD)" \
+	  --run-cmd "$(VL_COV_RUN)" --merge-cmd "$(VL_COV_MERGE)"; status=$$?; \
+	python3 dv/coverage/cov_report.py $(COV_OUT)/merged.dat --covers dv/coverage/covers.txt \
+	  --missed $(COV_OUT)/missed.txt || status=1; \
 	exit $$status
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the RTL.
