@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Synthesize one build at the slow corner with the SRAM macros mapped.
 # Usage: tools/synth.sh large|small OUTDIR [FILELIST]
+# SYNTH_STAGES names a folder for the inner stages that guide the
+# equivalence checker.
 set -euo pipefail
 
 build=${1:?build name}
@@ -120,7 +122,7 @@ awk -v build="$build" '
 # At the default effort the large build missed the clock by 0.45 ns on the
 # symbol-sync path; high effort met it, in about four times the run time.
 cat >> "$script" <<EOF
-synthesize -effort high
+synthesize -effort high${SYNTH_STAGES:+ -stages {$SYNTH_STAGES}}
 report_results
 write_netlist {$out/$top.v}
 EOF
