@@ -1,6 +1,7 @@
 # Goatsbeard-TTC build and test entry points
 
 include tools/flow.mk
+include tools/pnr.mk
 
 BUILDS := large small
 TESTS_ONLY ?=
@@ -327,3 +328,82 @@ srch-theta:
 	$(CC) -O2 -Idv/model -o $(LOW_SNR_OUT)/noise_floor dv/tests/top_srch_n64_small/noise_floor.c \
 	  dv/model/gb_rx_srch.c dv/model/gb_rx_code.c -lm && \
 	$(LOW_SNR_OUT)/noise_floor $(SRCH_THETA_CELLS)
+
+# Sign-off of both builds outside CI. Each build is synthesized with the
+# stages kept for the equivalence proof and laid out whole by the stock flow
+# from syn/pnr/config_BUILD.mk. The reports of each layout are checked, each
+# routed netlist is proved equal to the RTL, and each synthesized netlist runs
+# its chain test from unknown register values. The layouts run one after the
+# other. FLOW_HOME must point at the flow's folder and PDK_ROOT at the PDK
+# installation.
+PNR_OUT ?= build/pnr
+PNR_BUILDS ?= $(BUILDS)
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-gates
+
+pnr:
+	@status=0; \
+	for step in synth layout check equiv gates; do \
+	  $(MAKE) --no-print-directory pnr-$$step || status=1; \
+	done; \
+	exit $$status
+
+pnr-synth:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; rm -rf $$out/synth $$out/equiv; mkdir -p $$out/equiv/in; \
+	  echo "synthesis of $$top"; \
+	  $(PNR_SYNTH) > $$out/synth.log 2>&1 || { tail -5 $$out/synth.log; status=1; }; \
+	  tail -1 $$out/synth.log; \
+	done; \
+	exit $$status
+
+pnr-layout:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; $(PNR_FLOW_DIRS); \
+	  echo "layout of $$top"; start=$$(date +%s); \
+	  ( $(PNR_LAYOUT) ) > $$out/layout.log 2>&1 || { tail -20 $$out/layout.log; status=1; }; \
+	  echo "layout of $$top: $$(( $$(date +%s) - start )) s" | tee $$out/layout_time.txt; \
+	done; \
+	exit $$status
+
+pnr-check:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; $(PNR_FLOW_DIRS); \
+	  echo "layout reports of $$top"; \
+	  python3 syn/pnr/check_reports.py --logs $$logs $$reports > $$out/check.txt 2>&1 || status=1; \
+	  cat $$out/check.txt; \
+	done; \
+	exit $$status
+
+pnr-equiv:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; $(PNR_FLOW_DIRS); \
+	  echo "equivalence of $$top"; \
+	  $(PNR_EQUIV) || status=1; \
+	done; \
+	exit $$status
+
+pnr-gates:
+	@mkdir -p $(PNR_OUT); status=0; \
+	for build in $(PNR_BUILDS); do \
+	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; log=$$out/gates.log; \
+	  ( $(PNR_GATES); echo "simulator exit $$?" ) > $$log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid; done; \
+	for build in $(PNR_BUILDS); do \
+	  log=$(PNR_OUT)/$$build/gates.log; \
+	  if grep -q "^simulator exit 0" $$log && grep -q "^TEST PASSED" $$log && grep -q "^xcheck passed" $$log && \
+	     ! grep -qE "Error|ERROR|FATAL|Fatal" $$log; then \
+	    echo "gate-level chain test of gb_ttc_$$build: PASS"; grep "^xcheck passed" $$log; \
+	  else \
+	    echo "gate-level chain test of gb_ttc_$$build: FAILED, see $$log"; \
+	    grep -E "Error|ERROR|FATAL|Fatal|xcheck" $$log | head -5; status=1; \
+	  fi; \
+	done; \
+	exit $$status
