@@ -332,10 +332,10 @@ srch-theta:
 # Sign-off of both builds outside CI. Each build is synthesized with the
 # stages kept for the equivalence proof and laid out whole by the stock flow
 # from syn/pnr/config_BUILD.mk. The reports of each layout are checked, each
-# routed netlist is proved equal to the RTL, and each synthesized netlist runs
-# its chain test from unknown register values. The layouts run one after the
-# other. FLOW_HOME must point at the flow's folder and PDK_ROOT at the PDK
-# installation.
+# routed netlist is proved equal to the RTL and checked for every register
+# copy of the keep list, and each synthesized netlist runs its chain test from
+# unknown register values. The layouts run one after the other. FLOW_HOME
+# must point at the flow's folder and PDK_ROOT at the PDK installation.
 PNR_OUT ?= build/pnr
 PNR_BUILDS ?= $(BUILDS)
 
@@ -386,6 +386,11 @@ pnr-equiv:
 	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; $(PNR_FLOW_DIRS); \
 	  echo "equivalence of $$top"; \
 	  $(PNR_EQUIV) || status=1; \
+	  echo "register copies in the routed netlist of $$top"; \
+	  grep -E '^copy ' $(SEU_KEEP) > $$out/equiv/copies.txt; \
+	  python3 syn/pnr/flat_names.py $$results/6_final.v $$out/equiv/routed_dots.v && \
+	  python3 syn/seu_check.py --list $$out/equiv/copies.txt --build $$build $(addprefix --lib ,$(AREA_LIBS)) \
+	    $$out/equiv/routed_dots.v || status=1; \
 	done; \
 	exit $$status
 

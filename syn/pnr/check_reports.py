@@ -20,6 +20,7 @@ SIGNOFF_LINES = {
     "utilization": re.compile(r"^utilization \d+\.\d+$"),
 }
 
+ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
 DRC_DETAIL = re.compile(r"^\s*(srcs:|bbox|layer|comment|cell|type|\(|-|Total)")
 
@@ -87,6 +88,20 @@ def main():
 
     figures = read_signoff(signoff, faults)
     violations = count_drc(drc, faults)
+
+    # the router's own count after its last iteration
+    route_log = os.path.join(args.logs, "5_2_route.log")
+    logged = None
+    if os.path.isfile(route_log):
+        with open(route_log) as handle:
+            for text in handle:
+                found = ROUTE_VIOLATIONS.search(text)
+                if found:
+                    logged = int(found.group(1))
+    if logged is None:
+        faults.append("%s gives no violation count" % route_log)
+    elif logged != violations:
+        faults.append("the router logged %d violations and its report lists %d" % (logged, violations))
 
     if "nets" not in figures or "routed" not in figures:
         faults.append("%s has no routing figures" % signoff)
