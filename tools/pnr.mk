@@ -21,7 +21,8 @@ PNR_LAYOUT = rm -rf $$flow && mkdir -p $$results && \
     -o $(CURDIR)/$$results/1_2_yosys.v -o $(CURDIR)/$$results/1_2_yosys.sdc \
     $(CURDIR)/$$results/6_final.v
 
-# equivalence of the routed netlist with the RTL, see pnr_equiv.sh
+# equivalence of the routed netlist with the RTL, in two proofs through the
+# synthesized netlist, see pnr_equiv.sh
 PNR_EQUIV = tools/pnr_equiv.sh $$build $$out $$results/6_final.v
 
 # gate-level chain test of the synthesized netlist with the PDK's cell models,

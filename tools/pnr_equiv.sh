@@ -1,34 +1,42 @@
 #!/usr/bin/env bash
-# Equivalence proof of one build's routed netlist against its RTL.
-# Usage: tools/pnr_equiv.sh large|small BUILDDIR NETLIST
-# BUILDDIR is the build's folder of make pnr, whose equiv/in/stages holds the
-# inner stages of its synthesis.
+# Equivalence proof of one build's routed netlist against its RTL, in two
+# steps: the RTL against the synthesized netlist, guided by the inner stages
+# of synthesis, and the synthesized netlist against the routed one, register
+# by register.
+# Usage: tools/pnr_equiv.sh large|small BUILDDIR ROUTED
+# BUILDDIR is the build's folder of make pnr, with the netlist in synth/ and
+# the inner stages in equiv/in/stages.
 set -euo pipefail
 
 build=${1:?build name}
 out=${2:?build folder}
-netlist=${3:?routed netlist}
+routed=${3:?routed netlist}
 : "${PDK_ROOT:?PDK_ROOT must point at the PDK installation}"
 
 kit=$PDK_ROOT/ihp-sg13g2/libs.ref
 top=gb_ttc_$build
 work=$out/equiv
+synth=$out/synth/$top.v
 cell_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 # eqcheck refuses inputs in its working folder, so they go one folder below
 test -d "$work/in/stages" || { echo "$work/in/stages is missing; run the synthesis of make pnr first"; exit 1; }
-test -f "$netlist" || { echo "$netlist is missing"; exit 1; }
-cp "$netlist" "$work/in/routed.v"
-rm -f "$work/report.json" "$work/equiv.log"
+for file in "$synth" "$routed"; do
+  test -f "$file" || { echo "$file is missing"; exit 1; }
+done
+cp "$synth" "$work/in/synth.v"
+cp "$routed" "$work/in/routed.v"
+rm -f "$work"/*_report.json "$work"/*_equiv.log
 
 # The SRAM macros are library cells without a function, so both sides keep
 # them as boxes and the proof compares them at their pins.
-macros=$(grep -oE '^\s*RM_IHPSG13_[A-Za-z0-9_]+' "$netlist" | sort -u)
-test -n "$macros" || { echo "no SRAM macro in $netlist"; exit 1; }
+macros=$(grep -oE '^\s*RM_IHPSG13_[A-Za-z0-9_]+' "$routed" | sort -u)
+test -n "$macros" || { echo "no SRAM macro in $routed"; exit 1; }
 libs=("$cell_lib")
 for macro in $macros; do
   libs+=("$kit/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib")
 done
+lib_list=$(printf "'%s', " "${libs[@]}")
 
 lib_args=()
 for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
@@ -42,11 +50,12 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; th
   golden_x=dont_care
 fi
 
-lib_list=$(printf "'%s', " "${libs[@]}")
-cat > "$work/job.yaml" <<JOB
+# RTL against the synthesized netlist. Synthesis removes constant and unread
+# registers and merges others, so registers are free here.
+cat > "$work/rtl_synth.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
+  - ['in/synth.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
@@ -55,21 +64,42 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-report_json: 'report.json'
-log_file: 'equiv.log'
+report_json: 'rtl_synth_report.json'
+log_file: 'rtl_synth_equiv.log'
+threads: ${EQUIV_THREADS:-4}
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+JOB
+
+# Synthesized against routed netlist, register by register, which also shows
+# that the layout kept every register copy of the netlist.
+cat > "$work/synth_routed.yaml" <<JOB
+input_paths:
+  - ['in/synth.v']
+  - ['in/routed.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+registers: paired
+clock: ['clk']
+report_json: 'synth_routed_report.json'
+log_file: 'synth_routed_equiv.log'
 threads: ${EQUIV_THREADS:-4}
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 JOB
 
 # eqcheck refuses a path through a symbolic link, so it runs in the real folder
-start=$(date +%s)
-status=0
-(cd "$(realpath "$work")" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1 || status=$?
-seconds=$(( $(date +%s) - start ))
-tail -5 "$work/eqcheck.out"
-case $status in
-  0) echo "equivalence of $top: proved in $seconds s (golden_x $golden_x)" ;;
-  1) echo "equivalence of $top: NOT equivalent after $seconds s"; exit 1 ;;
-  2) echo "equivalence of $top: no answer after $seconds s"; exit 1 ;;
-  *) echo "equivalence of $top: eqcheck could not run (exit $status)"; exit 1 ;;
-esac
+failed=0
+for job in rtl_synth synth_routed; do
+  start=$(date +%s)
+  status=0
+  (cd "$(realpath "$work")" && eqcheck --config "$job.yaml") > "$work/$job.out" 2>&1 || status=$?
+  seconds=$(( $(date +%s) - start ))
+  grep "Verdict" "$work/$job.out" | tail -1 | sed 's/^.*Verdict/Verdict/'
+  case $status in
+    0) echo "$top $job: equivalent, $seconds s" ;;
+    1) echo "$top $job: NOT equivalent after $seconds s"; failed=1 ;;
+    2) echo "$top $job: no answer after $seconds s"; failed=1 ;;
+    *) echo "$top $job: eqcheck could not run (exit $status)"; failed=1 ;;
+  esac
+done
+exit $failed
