@@ -5,7 +5,8 @@
 # by register.
 # Usage: tools/pnr_equiv.sh large|small BUILDDIR ROUTED
 # BUILDDIR is the build's folder of make pnr, with the netlist in synth/ and
-# the inner stages in equiv/in/stages.
+# the inner stages in equiv/in/stages. EQUIV_STEPS can name one of the two
+# proofs, rtl_synth or synth_routed, to run it alone.
 set -euo pipefail
 
 build=${1:?build name}
@@ -21,17 +22,18 @@ cell_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 # eqcheck refuses inputs in its working folder, so they go one folder below
 test -d "$work/in/stages" || { echo "$work/in/stages is missing; run the synthesis of make pnr first"; exit 1; }
-for file in "$synth" "$routed"; do
-  test -f "$file" || { echo "$file is missing"; exit 1; }
-done
+steps=${EQUIV_STEPS:-rtl_synth synth_routed}
+test -f "$synth" || { echo "$synth is missing"; exit 1; }
 cp "$synth" "$work/in/synth.v"
-cp "$routed" "$work/in/routed.v"
-rm -f "$work"/*_report.json "$work"/*_equiv.log
+if [[ " $steps " == *" synth_routed "* ]]; then
+  test -f "$routed" || { echo "$routed is missing"; exit 1; }
+  cp "$routed" "$work/in/routed.v"
+fi
 
 # The SRAM macros are library cells without a function, so both sides keep
 # them as boxes and the proof compares them at their pins.
-macros=$(grep -oE '^\s*RM_IHPSG13_[A-Za-z0-9_]+' "$routed" | sort -u)
-test -n "$macros" || { echo "no SRAM macro in $routed"; exit 1; }
+macros=$(grep -oE '^\s*RM_IHPSG13_[A-Za-z0-9_]+' "$synth" | sort -u)
+test -n "$macros" || { echo "no SRAM macro in $synth"; exit 1; }
 libs=("$cell_lib")
 for macro in $macros; do
   libs+=("$kit/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib")
@@ -89,7 +91,8 @@ JOB
 
 # eqcheck refuses a path through a symbolic link, so it runs in the real folder
 failed=0
-for job in rtl_synth synth_routed; do
+for job in $steps; do
+  rm -f "$work/${job}_report.json" "$work/${job}_equiv.log"
   start=$(date +%s)
   status=0
   (cd "$(realpath "$work")" && eqcheck --config "$job.yaml") > "$work/$job.out" 2>&1 || status=$?
