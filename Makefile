@@ -398,14 +398,15 @@ pnr-gates:
 	@mkdir -p $(PNR_OUT); status=0; \
 	for build in $(PNR_BUILDS); do \
 	  top=gb_ttc_$$build; out=$(PNR_OUT)/$$build; log=$$out/gates.log; \
-	  ( $(PNR_GATES); echo "simulator exit $$?" ) > $$log 2>&1 & pids="$$pids $$!"; \
+	  ( start=$$(date +%s); $(PNR_GATES); code=$$?; \
+	    echo "simulator exit $$code after $$(( $$(date +%s) - start )) s" ) > $$log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid; done; \
 	for build in $(PNR_BUILDS); do \
 	  log=$(PNR_OUT)/$$build/gates.log; \
-	  if grep -q "^simulator exit 0" $$log && grep -q "^TEST PASSED" $$log && grep -q "^xcheck passed" $$log && \
+	  if grep -q "^simulator exit 0 " $$log && grep -q "^TEST PASSED" $$log && grep -q "^xcheck passed" $$log && \
 	     ! grep -qE "Error|ERROR|FATAL|Fatal" $$log; then \
-	    echo "gate-level chain test of gb_ttc_$$build: PASS"; grep "^xcheck passed" $$log; \
+	    echo "gate-level chain test of gb_ttc_$$build: PASS"; grep -E "^(xcheck passed|simulator exit)" $$log; \
 	  else \
 	    echo "gate-level chain test of gb_ttc_$$build: FAILED, see $$log"; \
 	    grep -E "Error|ERROR|FATAL|Fatal|xcheck" $$log | head -5; status=1; \
