@@ -6,9 +6,10 @@
 # for the equivalence checker
 PNR_SYNTH = SYNTH_STAGES=$$out/equiv/in/stages SEU_KEEP_LIST=$(SEU_KEEP) tools/synth.sh $$build $$out/synth
 
-# layout: the stock OpenROAD flow in FLOW_HOME, run by laypnr. The netlist and
-# the constraints are copied to the flow's synthesis results, and make is told
-# with -o to keep them, so that every stage after synthesis runs once.
+# layout: the stock OpenROAD flow in FLOW_HOME, run by laypnr, up to the GDS
+# that KLayout merges. The netlist and the constraints are copied to the
+# flow's synthesis results, and make is told with -o to keep them, so that
+# every stage after synthesis runs once.
 LAYPNR ?= laypnr
 PNR_CORES ?= 6
 PNR_FLOW_DIRS = flow=$$out/flow; results=$$flow/results/ihp-sg13g2/$$top/base; \
@@ -19,7 +20,7 @@ PNR_LAYOUT = rm -rf $$flow && mkdir -p $$results && \
     WORK_HOME=$(CURDIR)/$$flow OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
     SYNTH_NETLIST_FILES=$(CURDIR)/$$out/synth/$$top.v \
     -o $(CURDIR)/$$results/1_2_yosys.v -o $(CURDIR)/$$results/1_2_yosys.sdc \
-    $(CURDIR)/$$results/6_final.v
+    $(CURDIR)/$$results/6_final.v $(CURDIR)/$$results/6_final.gds
 
 # equivalence of the routed netlist with the RTL, in two proofs through the
 # synthesized netlist, see pnr_equiv.sh
