@@ -125,9 +125,13 @@ awk -v build="$build" '
 # the slow corner to the layout, but gatesyn still built slow adders that only
 # cell sizing in the layout would rescue: about 600 endpoints of each build
 # failed before repair by up to 2.1 ns.
+stages_option=""
+if [ -n "${SYNTH_STAGES:-}" ]; then
+  stages_option=" -stages {$SYNTH_STAGES}"
+fi
 cat >> "$script" <<EOF
 set_layout_estimate -figures {aim 0.8}
-synthesize -effort high${SYNTH_STAGES:+ -stages {$SYNTH_STAGES}}
+synthesize -effort high$stages_option
 report_results
 write_netlist {$out/$top.v}
 puts "==== timing report ===="
