@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Synthesize one build at the slow corner with the SRAM macros mapped.
 # Usage: tools/synth.sh large|small OUTDIR [FILELIST]
+# SYNTH_STAGES names a folder for the inner stages that guide the
+# equivalence checker.
 set -euo pipefail
 
 build=${1:?build name}
@@ -123,9 +125,13 @@ awk -v build="$build" '
 # the slow corner to the layout, but gatesyn still built slow adders that only
 # cell sizing in the layout would rescue: about 600 endpoints of each build
 # failed before repair by up to 2.1 ns.
+stages_option=""
+if [ -n "${SYNTH_STAGES:-}" ]; then
+  stages_option=" -stages {$SYNTH_STAGES}"
+fi
 cat >> "$script" <<EOF
 set_layout_estimate -figures {aim 0.8}
-synthesize -effort high
+synthesize -effort high$stages_option
 report_results
 write_netlist {$out/$top.v}
 puts "==== timing report ===="
