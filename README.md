@@ -48,11 +48,16 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
   and a threshold from the cells' mean and mean absolute deviation.
 - Symbol sync by transition histogram refined to one chip, 3-bit soft symbols,
   a shared 64-state Viterbi decoder with node sync over a programmable window,
-  and shared frame sync with ASM polarity, AOS header and CRC-16 checks.
+  and shared frame sync with ASM polarity, AOS header and CRC-16 checks. A
+  channel in TRACK that holds symbol lock without frame lock for a
+  programmable number of frame periods drops its symbol edge and searches
+  again, so a wrong edge is left without software.
 - APB4 registers with shadowed rate registers and per-channel commit (a
   commit of unchanged words restarts nothing, so software can rewrite the
-  whole configuration at any time), interrupts, per-channel soft reset, and an AXI4 write master with one frame
-  ring per channel and one ring for measurement records.
+  whole configuration at any time), interrupts, per-channel soft reset, one
+  register that starts or stops several channels in the same cycle, a version
+  register, and an AXI4 write master with one frame ring per channel and one
+  ring for measurement records.
 - Return-link modulator: TX frame FIFO written over APB, idle frames, ASM,
   the CCSDS convolutional encoder, Gold spreading with its own code NCO and
   BPSK samples on the DAC bus. Its code epoch follows a chosen receive channel
@@ -62,11 +67,13 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
   sample count and every channel's code phase to 1/256 chip, Doppler phase,
   Doppler word and lock state, and the return link's phase, in one cycle,
   into a two-deep queue for the DMA and APB snapshot registers.
-- Upset protection: parity on every writable register word, voted copies of
-  the DMA pointers and counts, the time and epoch counters and the Doppler
-  cycles, legal-value checks on every state machine with recovery through
-  the channel's abort path, a draining DMA recovery, and a CRC check of each
-  frame slot as the DMA reads it.
+- Upset protection: parity on every writable register word (the channel words
+  checked by a scrub that shares the register read path), voted copies of the
+  DMA pointers and counts, the time and epoch counters, the Doppler cycles and
+  the measurement latch's sequence number, drop count and queue pointers,
+  legal-value checks on every state machine and FIFO count with recovery
+  through the channel's abort path, a draining DMA recovery, and a CRC check
+  of each frame slot on the DMA's one read of it.
 - RAMs over 4,096 bits map to IHP SG13G2 single-port SRAM macros.
 
 ## Repository
@@ -75,9 +82,9 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
 |---|---|
 | `rtl/` | RTL, shared headers in `rtl/include/`, file lists `gb_ttc_large.f` and `gb_ttc_small.f` |
 | `dv/` | Testbench parts (`tb/`), bound checkers, the C reference model (`model/`), tests (`tests/`), mutants, known issues |
-| `doc/` | `interface.rst` (ports, registers, resets and every unit's arithmetic), `design_review.rst` |
+| `doc/` | `interface.rst` (ports, registers, resets and every unit's arithmetic), `design_review.rst`, `testplan.rst` |
 | `sw/` | Register header `gb_ttc_regs.h` |
-| `syn/` | Timing constraints and the area report |
+| `syn/` | Timing constraints, the area report and the layout settings (`syn/pnr/`) |
 | `tools/` | Everything that names a particular tool: commands, synthesis script, versions (see `tools/README.rst`) |
 
 ## Build and test
@@ -88,7 +95,9 @@ make elab           # synthesis elaboration check of both builds
 make test           # every test in dv/tests/ on its fixed seed, JOBS at once
 make mutants        # the deliberate faults of dv/mutants/mutants.tsv
 make test-verilator # the tests that must also pass in the second simulator
-.ci/run             # lint, elab, test, test-verilator and mutants, as CI runs them
+make formal         # the formal proofs of dv/formal
+make coverage       # line, branch and cover-point coverage of both builds in the second simulator
+.ci/run             # lint, elab, test, test-verilator, mutants, formal and coverage, as CI runs them
 ```
 
 Longer runs, outside CI:
@@ -98,13 +107,14 @@ make target-fll     # FLL target over 96 trials
 make target-pd      # detection and false-alarm target over 400 trials
 make srch-mults     # multipliers of the search unit
 make synth          # synthesis of both builds and the area ratio (needs PDK_ROOT)
+make pnr            # layout, report check, equivalence and gate-level test of both builds (needs PDK_ROOT and FLOW_HOME)
 make mutant-proofs  # equivalence proofs of the faults listed as equivalent
 make target-weak    # weak-search detection and false alarms against alpha, and top-level runs
 make tx-long        # the return link's long steer and a whole frame at SF 30,690
 make seu-seeds      # the upset tests at more injection seeds
 make seu-quiet      # both channels, measurements and the return link without upsets
 make target-chain-low-snr  # reset to frames in memory at SF 12 and -18 dB chip SNR, several stimulus seeds
-make target-symsync # symbol sync lock time and edge error from -18 to +3 dB chip SNR
+make target-symsync # symbol sync lock time, edge error and recovery time at SF 12 and SF 2,046
 make srch-theta     # the search's noise-alone R^ and threshold at each N, on the model
 ```
 
@@ -114,17 +124,34 @@ target. That file also lists the known weaknesses and the features not built.
 
 ## Results
 
-Figures measured on this tree. Targets are the requirements' figures.
+Targets are the requirements' figures. Each figure names the make target that
+measured it. Figures marked † were measured on the tree before the pipeline
+stages, the register scrub and the receive-chain fixes of this version, and
+were not run again on it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Frequency lock | within ±156 Hz in at most 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | 96 of 96 trials (±800 kHz, half-bin offsets near the extremes and at random, uniform draws) inside ±156 Hz by update 7 | `make target-fll` |
-| Detection | Pd ≥ 85 % over 400 trials at SF 12, N = 32, −18 dB chip SNR after frequency lock | Pd 400/400 = 1.000 | `make target-pd` |
-| False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
-| Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
+| Frequency lock | within ±156 Hz in at most 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | @FLL@ | `make target-fll` |
+| Detection | Pd ≥ 85 % over 400 trials at SF 12, N = 32, −18 dB chip SNR after frequency lock | @PD@ | `make target-pd` |
+| False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | @PFA@ | `make target-pd` |
+| Detection margin | reported only, −19 dB | @PD19@ | `make target-pd` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,580,813 µm² / 1,742,503 µm² = 1.481, with the weak-signal search in the large build | `make synth` |
-| Clock | 81.92 MHz at the slow and fast corners | slow corner only: met with 0.07 ns (small) and 0.001 ns (large) to spare by the synthesis estimate of the layout; no layout run, no fast corner | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,700,055 µm² / 1,821,625 µm² = 1.482, with the weak-signal search in the large build | `make synth` |
+| Clock, slow corner | 81.92 MHz | @SLOW@ | `make pnr` |
+| Clock, fast corner | 81.92 MHz | @FAST@ | `make pnr` |
+
+### Layout
+
+Both builds are laid out whole by the stock OpenROAD flow from
+`syn/pnr/config_large.mk` and `config_small.mk` and the one SDC file
+`syn/gb_ttc.sdc`, with the SRAM macros placed by the flow's macro placer
+inside 20 µm halos. `syn/pnr/README.rst` describes the floorplan, the power
+grid over the macros and the checks, and `tools/README.rst` which tool runs
+each step. @PNRTREE@
+
+| Figure | Large build | Small build | Make target |
+|---|---|---|---|
+@PNRTABLE@
 
 ### Area by unit
 
@@ -133,40 +160,52 @@ its instance and `make synth` splits the area by unit. Standard-cell areas
 are in µm² at the slow corner, with the SRAM macros apart. "Core" is the
 logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
 the top level. Channel 1's units exist in the large build only and are about
-the size of channel 0's.
+the size of channel 0's. Synthesis aims at 80 % of the clock period, so that
+paths meet the clock before the layout sizes their cells. With that aim, the
+pipeline stages and the fixes of this version, the standard cells grew by
+4.6 % in the large build and 4.5 % in the small one against the previous
+table (2,580,813 µm² and 1,742,503 µm²). Symbol sync grew the most, from
+about 55,000 µm² to about 99,600 µm² a channel. Its edge-search paths are
+among those that still miss the aim before cell sizing, and the growth was
+not traced further (`dv/known_issues.txt`).
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
-| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 131,490 | 130,164 and 130,608 | | |
-| AGC, each channel | `g_ch[c].u_rx.u_agc` | 25,220 | 24,544 and 24,846 | | |
-| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 100,121 | 100,271 and 100,002 | | |
-| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 55,744 | 54,599 and 54,753 | | |
-| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 12,112 | 12,658 and 12,718 | | |
-| Receive channel glue | `g_ch[c].u_rx` | 2,310 | 1,393 and 1,272 | | |
-| Loop | `u_loop` | 200,425 | 270,970 |  |  |
-| FFT engine | `u_fft` | 172,900 | 175,410 | 1,966,534 | 1,966,534 |
-| Frequency acquisition | `u_freq_acq` | 118,060 | 118,632 |  |  |
-| Code search | `u_code_search` | 304,379 | 305,834 | 100,978 | 100,978 |
-| Weak search | `g_weak.u_weak_search` |  | 220,803 |  | 257,608 |
-| Decoder | `u_viterbi` | 104,442 | 157,459 | 93,180 | 150,102 |
-| Frame sync | `u_frame_sync` | 25,130 | 48,198 | 79,720 | 140,183 |
-| DMA | `u_dma` | 183,392 | 200,459 |  |  |
-| Registers | `u_regs` | 149,774 | 275,504 |  |  |
-| Interrupts | `u_irq` | 1,156 | 1,754 |  |  |
-| Measurement latch | `u_meas` | 55,891 | 76,109 |  |  |
-| Return link | `u_tx_mod` | 49,791 | 49,834 | 79,720 | 79,720 |
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 134,165 | 132,370 and 132,575 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,894 | 28,018 and 27,849 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 105,213 | 104,620 and 104,118 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 99,563 | 100,396 and 93,655 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 12,185 | 12,727 and 12,799 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,328 | 1,464 and 1,440 | | |
+| Loop | `u_loop` | 192,878 | 251,313 | | |
+| FFT engine | `u_fft` | 169,261 | 171,611 | 1,966,535 | 1,966,535 |
+| Frequency acquisition | `u_freq_acq` | 133,332 | 133,921 | | |
+| Code search | `u_code_search` | 306,095 | 306,795 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` | | 226,131 | | 257,609 |
+| Decoder | `u_viterbi` | 104,287 | 158,181 | 93,181 | 150,102 |
+| Frame sync | `u_frame_sync` | 24,968 | 48,159 | 79,720 | 140,183 |
+| DMA | `u_dma` | 194,130 | 213,362 | | |
+| Registers | `u_regs` | 152,123 | 272,958 | | |
+| Interrupts | `u_irq` | 1,152 | 1,749 | | |
+| Measurement latch | `u_meas` | 60,233 | 80,787 | | |
+| Return link | `u_tx_mod` | 50,729 | 51,220 | 79,720 | 79,720 |
 | Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
-| Core | `u_core` | 16,690 | 26,964 | | |
-| Other | top level | 33,281 | 4,859 | | |
-| Total | | 1,742,503 | 2,580,813 | 2,320,133 | 2,695,126 |
+| Core | `u_core` | 17,974 | 26,674 | | |
+| Other | top level | 32,920 | 4,968 | | |
+| Total | | 1,821,625 | 2,700,055 | 2,320,133 | 2,695,126 |
 
-The code search shares one 27 × 8 multiplier over ten steps per chip for its
-threshold products, and the register block forms one write merge and parity
-for the addressed word instead of one per word. Both work in the time the
-chip and APB rates leave. Against the same table synthesized before the
-change, the two units shrank by about 116,000 µm² in the large build and
-97,000 µm² in the small one. The savings looked at and not made are listed,
-with their estimates, in `dv/known_issues.txt`.
+The register block checks the channel words by a scrub that borrows the
+register read path, and the loop scales every dump with one shifter and no
+spare dump word. Against the same units before the change these save about
+1,800 µm² (registers) and 10,800 µm² (loop) in the small build and 9,400 µm²
+and 27,800 µm² in the large one. The savings looked at and not made are
+listed, with their estimates, in `dv/known_issues.txt`.
+
+### Verification
+
+| Figure | Measured | Make target |
+|---|---|---|
+@VERIF@
 
 ### Other figures
 
@@ -174,25 +213,16 @@ The requirements set no target for these.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Upset protection area | 100,435 µm² (3.89 % of the standard cells) in the large build and 85,434 µm² (4.90 %) in the small build, by class in the area table; every register copy and state check is present in both netlists | `make synth` |
-| Symbol sync at SF 12 | lock after 64 symbols at every level; edge exact in 200 of 200 restarts at +3, −10 and −15 dB chip SNR, and in 189 of 200 at −18 dB (192 within one chip, worst 5 chips) | `make target-symsync` |
-| Symbol sync at SF 2,046 | lock after 255 to 256 symbols; edge exact in 16 of 16 restarts at +3, −10, −15 and −18 dB | `make target-symsync` |
-| Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification | `make srch-theta` |
-| Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
-| Pull-in at SF 2,046, −35 dB, settings for weak signals | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 26.7 ms and 56.0 ms after PULL_IN, TRACK after 50.7 ms and 64.0 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
-| Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.2 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
-| Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak search at the top level | −35 dB chip SNR: at an early-late spacing of 13 sixteenths of a chip handed over, TRACK and two frames in memory; at spacing 3 handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search area | 220,803 µm² of standard cells and its 257,608 µm² accumulator macro | `make synth` |
+| Upset protection area | 111,871 µm² (4.14 % of the standard cells) in the large build and 93,345 µm² (5.12 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists | `make synth` |
+| Symbol sync recovery at SF 12, −18 dB, reset settings | 200 restarts: 9 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all 9 ended within one chip, one after a second wrong edge; the new lock took 64 symbols | `make target-symsync` |
+| Symbol sync at SF 2,046 † | lock after 255 to 256 symbols; edge exact in 16 of 16 restarts at +3, −10, −15 and −18 dB | `make target-symsync` |
+| Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification (a model run) | `make srch-theta` |
+| Pull-in at SF 12, 0 dB, reset settings † | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
+| Pull-in at SF 2,046, −35 dB, settings for weak signals † | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 26.7 ms and 56.0 ms after PULL_IN, TRACK after 50.7 ms and 64.0 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
+| Chain at SF 12, −18 dB † | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.2 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
+| Weak-search detection † | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak-search false alarm per noise cell, Q = 16 † | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak search at the top level † | −35 dB chip SNR: at an early-late spacing of 13 sixteenths of a chip handed over, TRACK and two frames in memory; at spacing 3 handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak-search area | 226,131 µm² of standard cells and its 257,609 µm² accumulator macro | `make synth` |
 
-In CI, `make test` runs every test in `dv/tests` (83 tests and the NumPy check
-of the model's FFT), and `make test-verilator` builds `dma_model` in Verilator
-5.052 and runs it there as well. No test is listed as failing in
-`dv/known_issues.txt`. `make mutants` runs the 45 faults of the mutant table:
-41 are killed by their tests, three are proved equivalent (`make
-mutant-proofs`) and one is waived with its reason in `dv/mutants/waivers.txt`.
-`target_fll` and `target_pd` are reduced forms of the target runs with three
-trials each. The other tests were not all rebuilt in Verilator on this tree.
-The layout, the fast corner, coverage and the formal proofs are not set up
-(see `dv/known_issues.txt`).
+@CI@
