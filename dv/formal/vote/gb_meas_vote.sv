@@ -94,4 +94,48 @@ module gb_meas_vote (
       .copy_c(u_unit.meas_time_c)
   );
 
+  gb_vote_copies #(
+      .W(16)
+  ) u_seq_count (
+      .clk(clk),
+      .started(started && rst_n),
+      .upset_q(upset_q),
+      .copy_a(u_unit.meas_seq_count_a),
+      .copy_b(u_unit.meas_seq_count_b),
+      .copy_c(u_unit.meas_seq_count_c)
+  );
+
+  gb_vote_copies #(
+      .W(32)
+  ) u_drop_total (
+      .clk(clk),
+      .started(started && rst_n),
+      .upset_q(upset_q),
+      .copy_a(u_unit.meas_drop_total_a),
+      .copy_b(u_unit.meas_drop_total_b),
+      .copy_c(u_unit.meas_drop_total_c)
+  );
+
+  gb_vote_copies #(
+      .W(1)
+  ) u_queue_head (
+      .clk(clk),
+      .started(started && rst_n),
+      .upset_q(upset_q),
+      .copy_a(u_unit.meas_queue_head_a),
+      .copy_b(u_unit.meas_queue_head_b),
+      .copy_c(u_unit.meas_queue_head_c)
+  );
+
+  gb_vote_copies #(
+      .W(1)
+  ) u_last_slot (
+      .clk(clk),
+      .started(started && rst_n),
+      .upset_q(upset_q),
+      .copy_a(u_unit.meas_last_slot_a),
+      .copy_b(u_unit.meas_last_slot_b),
+      .copy_c(u_unit.meas_last_slot_c)
+  );
+
 endmodule

@@ -28,9 +28,9 @@ flatten
 dma_tmr: abstract -state -enable upset_a w:u_upset.copy0
 dma_tmr: abstract -state -enable upset_b w:u_upset.copy1
 dma_tmr: abstract -state -enable upset_c w:u_upset.copy2
-meas: abstract -state -enable upset_a w:u_unit.meas_time_a
-meas: abstract -state -enable upset_b w:u_unit.meas_time_b
-meas: abstract -state -enable upset_c w:u_unit.meas_time_c
+meas: abstract -state -enable upset_a w:u_unit.meas_time_a w:u_unit.meas_seq_count_a w:u_unit.meas_drop_total_a w:u_unit.meas_queue_head_a w:u_unit.meas_last_slot_a
+meas: abstract -state -enable upset_b w:u_unit.meas_time_b w:u_unit.meas_seq_count_b w:u_unit.meas_drop_total_b w:u_unit.meas_queue_head_b w:u_unit.meas_last_slot_b
+meas: abstract -state -enable upset_c w:u_unit.meas_time_c w:u_unit.meas_seq_count_c w:u_unit.meas_drop_total_c w:u_unit.meas_queue_head_c w:u_unit.meas_last_slot_c
 tx_code: abstract -state -enable upset_a w:u_unit.tx_hold_rate_a w:u_unit.tx_hold_valid_a w:u_unit.tx_epoch_a
 tx_code: abstract -state -enable upset_b w:u_unit.tx_hold_rate_b w:u_unit.tx_hold_valid_b w:u_unit.tx_epoch_b
 tx_code: abstract -state -enable upset_c w:u_unit.tx_hold_rate_c w:u_unit.tx_hold_valid_c w:u_unit.tx_epoch_c
