@@ -5,4 +5,5 @@
 ../../model/gb_rx_fft.c
 ../../model/gb_rx_stim.c
 ../../model/gb_rx_code.c
+../../checkers/gb_srch_corr_chk.sv
 tb_srch.sv
