@@ -36,8 +36,8 @@ module gb_srch_corr_chk (
   end
 
   // A run cut by a clear, a new N, a chip or a code load during its taps is
-  // not checked. Runs during the code load at the start of a job do this,
-  // and their results are never used.
+  // not checked. The runs during the code load at the start of a job are
+  // cut this way.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) disturbed <= 1'b1;
     else if (srch_start_wait[1]) disturbed <= srch_clear || srch_chip_valid || srch_code_shift;
