@@ -12,6 +12,7 @@ module gb_dma_order_chk (
     input logic fsy_frame_valid,
     input logic [0:0] fsy_frame_chan,
     input logic fsy_frame_slot,
+    input logic [10:0] fsy_frame_bytes,
     input logic dma_frame_ready,
     input logic dma_meas_ready,
     input logic dma_frame_done,
@@ -78,9 +79,18 @@ module gb_dma_order_chk (
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd4 && len_count <= 4'd4)
   else $error("more than four bursts outstanding");
 
-  // rings: each burst continues the previous one of its ring and stays out
-  // of the records that software has not returned
-  logic [31:0] next_offset[RINGS];
+  // rings: each record starts where the previous one of its ring ended, a
+  // frame as its payload run 8 bytes on and then its header run at the
+  // start, and every burst continues its run and stays out of the records
+  // that software has not returned
+  logic [31:0] record_start[RINGS];
+  logic [1:0] run_ring;
+  logic run_frame;
+  logic run_header;
+  logic [31:0] run_iptr;
+  logic [31:0] run_offset;
+  logic [9:0] run_words;
+  logic [10:0] run_bytes;
 
   function automatic logic [31:0] ring_word(input logic [3*32-1:0] words, input int ring);
     return words[ring*32+:32] & 32'hFFFF_FFFC;
@@ -121,14 +131,56 @@ module gb_dma_order_chk (
     aw_free = aw_rptr > aw_wptr ? aw_rptr - aw_wptr - 32'd4 : aw_rptr + aw_size - aw_wptr - 32'd4;
   end
 
+  function automatic logic [31:0] ring_wrap(input logic [31:0] offset, input int ring);
+    return offset >= ring_word(reg_ring_size, ring) ? offset - ring_word(reg_ring_size, ring) : offset;
+  endfunction
+
+  wire [4:0] aw_words = {1'b0, awlen[3:0]} + 5'd1;
+  wire [9:0] take_payload_words = 10'((fsy_frame_bytes + 11'd3) >> 2);
+  wire [1:0] take_frame_ring = {1'b0, fsy_frame_chan[0]};
+  wire run_last_burst = {5'd0, aw_words} == run_words;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int ring = 0; ring < RINGS; ring++) next_offset[ring] <= '0;
+      for (int ring = 0; ring < RINGS; ring++) record_start[ring] <= '0;
+      run_ring <= '0;
+      run_frame <= 1'b0;
+      run_header <= 1'b0;
+      run_iptr <= '0;
+      run_offset <= '0;
+      run_words <= '0;
+      run_bytes <= '0;
     end else begin
-      if (aw_fire && aw_ring < RINGS)
-        next_offset[aw_ring] <= (aw_offset + aw_bytes == aw_size) ? 32'd0 : aw_offset + aw_bytes;
+      if (dma_frame_ready) begin
+        run_ring <= take_frame_ring;
+        run_frame <= 1'b1;
+        run_header <= 1'b0;
+        run_iptr <= record_start[take_frame_ring];
+        run_offset <= ring_wrap(record_start[take_frame_ring] + 32'd8, take_frame_ring);
+        run_words <= take_payload_words;
+        run_bytes <= {take_payload_words[8:0], 2'd0} + 11'd8;
+      end else if (dma_meas_ready) begin
+        run_ring <= 2'd2;
+        run_frame <= 1'b0;
+        run_header <= 1'b0;
+        run_iptr <= record_start[2];
+        run_offset <= record_start[2];
+        run_words <= 10'd18;
+        run_bytes <= 11'd72;
+      end else if (aw_fire) begin
+        if (run_last_burst && run_frame && !run_header) begin
+          run_header <= 1'b1;
+          run_offset <= run_iptr;
+          run_words <= 10'd2;
+        end else begin
+          run_offset <= (aw_offset + aw_bytes == aw_size) ? 32'd0 : aw_offset + aw_bytes;
+          run_words <= run_words - {5'd0, aw_words};
+        end
+        if (run_last_burst && (run_header || !run_frame))
+          record_start[run_ring] <= ring_wrap(run_iptr + {21'd0, run_bytes}, run_ring);
+      end
       for (int ring = 0; ring < RINGS; ring++) begin
-        if (reg_ring_init[ring]) next_offset[ring] <= '0;
+        if (reg_ring_init[ring]) record_start[ring] <= '0;
       end
     end
   end
@@ -140,8 +192,8 @@ module gb_dma_order_chk (
 
   a_burst_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid && aw_ring < RINGS |-> aw_offset == next_offset[aw_ring])
-  else $error("burst does not continue its ring");
+      awvalid |-> aw_ring == run_ring && aw_offset == run_offset && {5'd0, aw_words} <= run_words)
+  else $error("burst not where its record run continues");
 
   a_burst_in_free_space :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +252,7 @@ bind gb_dma gb_dma_order_chk u_dma_order_chk (
     .fsy_frame_valid(fsy_frame_valid),
     .fsy_frame_chan(fsy_frame_chan),
     .fsy_frame_slot(fsy_frame_slot),
+    .fsy_frame_bytes(fsy_frame_bytes),
     .dma_frame_ready(dma_frame_ready),
     .dma_meas_ready(dma_meas_ready),
     .dma_frame_done(dma_frame_done),

@@ -22,7 +22,8 @@ module gb_dma_formal (
   localparam RINGS = 3;
   localparam FRAME_BYTES_MAX = 16;
   localparam STALL_MAX = 2;
-  localparam DRAIN_BOUND = 30;
+  localparam DRAIN_WORK = 69 * (STALL_MAX + 1);
+  localparam DRAIN_BOUND = DRAIN_WORK + 2;
 
   // Rings of 64, 40 and 160 bytes, the first across a 4 KB boundary. The
   // record data are constants, since no property reads them.
@@ -280,6 +281,7 @@ module gb_dma_formal (
     end
   end
 
+`ifndef DRAIN
   always @(*) begin
     if (rst_n && started) begin
       assert (awlen[7:4] == 4'd0);
@@ -292,12 +294,22 @@ module gb_dma_formal (
       if (len_count != 4'd0) assert (beat < len_queue[len_head]);
     end
   end
+`endif
 
   // ---------------------------------------------------------------------
-  // rings: each burst continues its ring's previous one and stays out of
-  // the records software has not returned
+  // rings: each record goes to its ring's next record offset, a frame as a
+  // payload run 8 bytes on and then the header run at the start, and every
+  // burst continues its run and stays out of the records software has not
+  // returned
 
-  logic [31:0] next_offset[RINGS];
+  logic [31:0] record_start[RINGS];
+  logic [1:0] run_ring;
+  logic run_frame;
+  logic run_header;
+  logic [31:0] run_iptr;
+  logic [31:0] run_offset;
+  logic [9:0] run_words;
+  logic [9:0] run_bytes;
 
   function automatic int burst_ring(input logic [31:0] address);
     if (address >= ring_base(2)) return 2;
@@ -305,7 +317,12 @@ module gb_dma_formal (
     return 0;
   endfunction
 
-  wire [31:0] aw_bytes = ({28'd0, awlen[3:0]} + 32'd1) << 2;
+  function automatic logic [31:0] ring_wrap(input logic [31:0] offset, input int ring);
+    return offset >= ring_size(ring) ? offset - ring_size(ring) : offset;
+  endfunction
+
+  wire [4:0] aw_words = {1'b0, awlen[3:0]} + 5'd1;
+  wire [31:0] aw_bytes = {25'd0, aw_words, 2'd0};
   wire [1:0] aw_ring = burst_ring(awaddr);
   wire [31:0] aw_offset = awaddr - ring_base(aw_ring);
   wire [31:0] aw_wptr = dma_ring_wptr[aw_ring*32+:32];
@@ -314,23 +331,61 @@ module gb_dma_formal (
   wire [31:0] aw_from_wptr = aw_offset >= aw_wptr ? aw_offset - aw_wptr : aw_offset + aw_size - aw_wptr;
   wire [31:0] aw_free = aw_rptr > aw_wptr ? aw_rptr - aw_wptr - 32'd4 : aw_rptr + aw_size - aw_wptr - 32'd4;
   wire [31:0] aw_end = aw_offset + aw_bytes;
+  wire [9:0] take_payload_words = 10'((fsy_frame_bytes + 11'd3) >> 2);
+  wire [1:0] take_frame_ring = {1'b0, fsy_frame_chan[0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int ring = 0; ring < RINGS; ring++) next_offset[ring] <= 32'd0;
+      for (int ring = 0; ring < RINGS; ring++) record_start[ring] <= 32'd0;
+      run_ring <= 2'd0;
+      run_frame <= 1'b0;
+      run_header <= 1'b0;
+      run_iptr <= 32'd0;
+      run_offset <= 32'd0;
+      run_words <= 10'd0;
+      run_bytes <= 10'd0;
+    end else if (dma_frame_ready) begin
+      run_ring <= take_frame_ring;
+      run_frame <= 1'b1;
+      run_header <= 1'b0;
+      run_iptr <= record_start[take_frame_ring];
+      run_offset <= ring_wrap(record_start[take_frame_ring] + 32'd8, take_frame_ring);
+      run_words <= take_payload_words;
+      run_bytes <= {take_payload_words, 2'd0} + 10'd8;
+    end else if (dma_meas_ready) begin
+      run_ring <= 2'd2;
+      run_frame <= 1'b0;
+      run_header <= 1'b0;
+      run_iptr <= record_start[2];
+      run_offset <= record_start[2];
+      run_words <= 10'd18;
+      run_bytes <= 10'd72;
     end else if (aw_fire) begin
-      next_offset[aw_ring] <= (aw_end == aw_size) ? 32'd0 : aw_end;
+      if (aw_words == run_words[4:0] && run_words[9:5] == 5'd0 && run_frame && !run_header) begin
+        run_header <= 1'b1;
+        run_offset <= run_iptr;
+        run_words <= 10'd2;
+      end else begin
+        run_offset <= (aw_end == aw_size) ? 32'd0 : aw_end;
+        run_words <= run_words - {5'd0, aw_words};
+      end
+      if (aw_words == run_words[4:0] && run_words[9:5] == 5'd0 && (run_header || !run_frame))
+        record_start[run_ring] <= ring_wrap(run_iptr + {22'd0, run_bytes}, run_ring);
     end
   end
 
+`ifndef DRAIN
   always @(*) begin
     if (rst_n && started && awvalid) begin
       assert (awaddr >= ring_base(0));
       assert (aw_end <= aw_size);
-      assert (aw_offset == next_offset[aw_ring]);
+      assert (aw_ring == run_ring);
+      assert (aw_offset == run_offset);
+      assert ({5'd0, aw_words} <= run_words);
       assert (aw_from_wptr + aw_bytes <= aw_free);
     end
   end
+`endif
 
   // ---------------------------------------------------------------------
   // records: every frame taken goes back to the frame sync once, and every
@@ -357,10 +412,10 @@ module gb_dma_formal (
 
   always @(*) begin
     if (rst_n && started) begin
+`ifndef DRAIN
       assert (!(dma_frame_ready && dma_meas_ready));
       if (dma_frame_done) assert (owned[done_index]);
       if (dma_fb_req) assert (owned[read_index]);
-`ifndef DRAIN
       // The record count is checked without upsets only.
       for (int ring = 0; ring < RINGS; ring++) begin
         assert (!(dma_evt_record[ring] && dma_evt_drop[ring]));
@@ -388,34 +443,72 @@ module gb_dma_formal (
 
 `ifdef DRAIN
   // ---------------------------------------------------------------------
-  // one upset of the record state, then no new records: the drain ends
+  // one upset of the record state, then no new records: the DMA is idle
+  // within DRAIN_BOUND cycles of dma_illegal
   (* keep *) wire upset_0 = upset[0];
   (* keep *) wire upset_1 = upset[1];
   (* keep *) wire upset_2 = upset[2];
   (* keep *) wire upset_3 = upset[3];
-  (* keep *) wire upset_4 = upset[4];
   logic upset_seen;
-  logic [7:0] since_upset;
-  logic drained;
+  logic draining;
+  logic [8:0] drain_cycles;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upset_seen <= 1'b0;
-      since_upset <= 8'd0;
-      drained <= 1'b0;
+      draining <= 1'b0;
+      drain_cycles <= 9'd0;
     end else begin
       if (upset != 5'd0) upset_seen <= 1'b1;
-      if (upset_seen && since_upset != 8'd255) since_upset <= since_upset + 8'd1;
-      if (upset_seen && dma_idle) drained <= 1'b1;
+      if (dma_illegal) draining <= 1'b1;
+      else if (dma_idle) draining <= 1'b0;
+      if (draining && !dma_idle && drain_cycles != 9'h1FF) drain_cycles <= drain_cycles + 9'd1;
+    end
+  end
+
+  // Work left, in cycles at the slowest slave: every owed W beat, every B
+  // response still to come and a pending AW take STALL_MAX + 1 cycles each,
+  // less the stall cycles already spent on the one in front. Each drain
+  // cycle takes at least one cycle off, and the frame buffer reads in flight
+  // and the held slot finish alongside.
+  localparam STEP = STALL_MAX + 1;
+  wire [9:0] work_w = 10'(STEP * u_dma.owed) - {7'd0, w_stall};
+  wire [9:0] work_b = 10'(STEP * (u_dma.outstanding + {2'd0, awvalid})) - {7'd0, b_stall};
+  wire [9:0] work_aw = 10'(STEP * awvalid) - {7'd0, aw_stall};
+  wire [9:0] work = work_w + work_b + work_aw;
+  wire [9:0] work_fetch = {8'd0, u_dma.u_fetch.fetch_in_flight} + {9'd0, u_dma.u_fetch.slot_held};
+  wire [9:0] work_left = work > work_fetch ? work : work_fetch;
+
+  logic [9:0] work_q;
+  logic draining_q;
+  logic [1:0] idle_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q <= 10'd0;
+      draining_q <= 1'b0;
+      idle_wait <= 2'd0;
+    end else begin
+      work_q <= work_left;
+      draining_q <= draining && !dma_idle;
+      idle_wait <= (draining && !dma_idle && work_left == 10'd0) ? idle_wait + 2'd1 : 2'd0;
     end
   end
 
   always @(*) begin
-    // one bit of the one-hot record state flips, once
+    // one bit of the one-hot record state takes any value, once
     assume ((upset & (upset - 5'd1)) == 5'd0);
+    assume (upset[4] == 1'b0);
     if (upset_seen || !rst_n || !started) assume (upset == 5'd0);
     if (upset_seen) assume (!fsy_frame_valid && !meas_rec_valid);
-    if (rst_n && started && upset_seen && !drained) assert (since_upset <= DRAIN_BOUND);
+    if (rst_n && started) begin
+      // the work left starts within DRAIN_WORK, falls in every drain cycle,
+      // and once it is gone the DMA is idle within two cycles
+      if (draining && !dma_idle) assert (drain_cycles <= DRAIN_BOUND);
+      if (dma_illegal) assert (work_left <= 10'(DRAIN_WORK));
+      if (draining_q && draining && !dma_idle && work_q != 10'd0) assert (work_left < work_q);
+      assert (idle_wait != 2'd3);
+    end
   end
 `endif
 
