@@ -125,12 +125,12 @@ synth:
 	  $(SYNTH_OUT)/synth_large/gb_ttc_large.v
 
 # Formal proofs under dv/formal, each a proof file and task, FORMAL_JOBS at a
-# time. Each prints its result, engine, depth or induction and run time; a
-# failure, an undecided proof, a time-out or a run that cannot start fails
-# the target.
-FORMAL_PROOFS := vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code \
-  vote/vote.sby:trk_code vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound \
-  frame_sync/frame_sync.sby: meas/meas.sby: tx_fifo/tx_fifo.sby: dma/dma.sby:axi
+# time, the longest first. Each prints its result, engine, depth or induction
+# and run time; a failure, an undecided proof, a time-out or a run that cannot
+# start fails the target.
+FORMAL_PROOFS := dma/dma.sby:axi meas/meas.sby: srch/srch.sby:n64 tx_fifo/tx_fifo.sby: \
+  vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
+  vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby:
 FORMAL_JOBS ?= 2
 FORMAL_OUT := $(abspath build/formal)
 
