@@ -116,7 +116,9 @@ covers each finding. A finding whose test does not exist yet says so.
        of 64 words holding six 21-bit entries each, written with bit masks,
        and within a row every entry is read before it is overwritten.
      - ``srch`` (time-shared against direct aggregate at every N, chips 26
-       and 27 cycles apart).
+       and 27 cycles apart), ``make formal`` (``srch_n64``, the segment sums
+       and quarter squares against direct sums at N = 64, bounded at depth
+       32; the chain is not proved).
    * - DR-10
      - At N = 2, Z_1 reaches 7.4 M, over 22 bits, and an exact magnitude table
        for levels such as (1, 3) does not exist.
@@ -444,7 +446,7 @@ came with a test that failed on the tree before it.
        synthesis like the other voted registers.
      - ``meas_latch`` (300 single-copy flips against the model),
        ``top_seu_meas_small`` (60 flips at the top level with records
-       flowing).
+       flowing), ``make formal`` (``vote_meas``, k-induction).
    * - DR-39
      - The DMA read each frame slot twice, once for the CRC and once for the
        payload, so a slot upset between the reads (about 520 cycles for a
@@ -453,7 +455,8 @@ came with a test that failed on the tree before it.
      - One read per word. The CRC is formed on the payload read, and the
        record header is written last with the result in its status word.
      - ``dma`` (a bit flipped just after its word is read), ``dma_model``,
-       ``top_seu_buf_err_small``.
+       ``top_seu_buf_err_small``, ``make formal`` (``dma_axi``, payload
+       run then header run, bounded at depth 20).
    * - DR-40
      - A flip of the top bit of an empty decoder FIFO count read as a full
        FIFO and decoded four stale symbols.
@@ -487,3 +490,14 @@ came with a test that failed on the tree before it.
      - None needed in the design.
      - ``top_meas_wrap_small`` (deposited counter copies and a 40-sample
        period).
+   * - DR-44
+     - The formal proof of the FFT arbiter without an environment assumption
+       found that a weak search which asks again in the cycle after each of
+       its releases wins the free engine every time, so a waiting FLL request
+       can be held off without bound.
+     - Low
+     - None in the RTL. At SF 2,046 and above a weak bit's transforms end
+       about 36,200 cycles into a 54,600-cycle bit, so the search never asks
+       in the cycle after its release. The proved FLL grant bound states this
+       assumption.
+     - ``make formal`` (``fft_arb_bound``, PDR, with the assumption).
