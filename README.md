@@ -131,10 +131,10 @@ were not run again on it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Frequency lock | within ±156 Hz in at most 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | @FLL@ | `make target-fll` |
-| Detection | Pd ≥ 85 % over 400 trials at SF 12, N = 32, −18 dB chip SNR after frequency lock | @PD@ | `make target-pd` |
-| False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | @PFA@ | `make target-pd` |
-| Detection margin | reported only, −19 dB | @PD19@ | `make target-pd` |
+| Frequency lock | within ±156 Hz in at most 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | 96 of 96 trials (±800 kHz, half-bin offsets near the extremes and at random, uniform draws) inside ±156 Hz by update 7 | `make target-fll` |
+| Detection | Pd ≥ 85 % over 400 trials at SF 12, N = 32, −18 dB chip SNR after frequency lock | Pd 400/400 = 1.000 | `make target-pd` |
+| False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
+| Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
 | Area ratio | large standard-cell area < 1.6 × small | 2,700,055 µm² / 1,821,625 µm² = 1.482, with the weak-signal search in the large build | `make synth` |
 | Clock, slow corner | 81.92 MHz | @SLOW@ | `make pnr` |
