@@ -500,8 +500,9 @@ of the channel groups are checked by a scrub, which borrows the register read
 mux. The mux belongs to the bus in the setup cycle of a read and in the access
 cycle of a write, and each of the remaining cycles is a turn of the scrub.
 The scrub has a position that runs from 0 to 33 and wraps, the same for both
-channels and both builds, and moves on after each turn. In a turn it checks
-the word of each channel group whose number equals the position.
+channels and both builds, and moves on after each turn. In a turn it samples
+the word of each channel group whose number equals the position, with its
+parity bit, and it checks the sample in the next cycle.
 
 ``SEU_PARITY`` reports the failures:
 
@@ -518,13 +519,14 @@ Bits   Content
 
 An upset shows in the cycle after the clock edge that stores it. A word
 checked in every cycle has its error set at the end of that cycle. A channel
-word has its error set at the end of the first turn at its number, from that
-cycle on. With the bus idle every cycle is a turn, so this is at most 34
-cycles after the upset (on the 34th clock edge, when the position had just
-passed the word). The bus takes at most one cycle of each transfer and never
-more than two cycles in a row, so under any traffic the error is set at most
-69 cycles after the upset. An upset that is rewritten before the scrub reaches
-it is never reported. The error is cleared by a write of the word, whatever
+word has its error set at the end of the cycle after the first turn at its
+number, from that turn on. With the bus idle every cycle is a turn, so this is
+at most 35 cycles after the upset (on the 35th clock edge, when the position
+had just passed the word). The bus takes at most one cycle of each transfer
+and never more than two cycles in a row, so under any traffic the error is set
+at most 70 cycles after the upset. An upset that is rewritten before its error
+would be set is never reported, which includes a write of the word (or the
+commit of an active copy) in the turn that samples it or in the cycle after. The error is cleared by a write of the word, whatever
 the strobes, or for an active copy by the commit that copies its shadow. ``SEU_PARITY`` bits [4:0] clear once every failing word of
 the group has been rewritten. The first word is taken when an error appears
 while no group bit is set, and it is held, with bit 31, until every group bit

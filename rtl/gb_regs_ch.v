@@ -3,9 +3,9 @@
 // boundary while the channel tracks and at once in any other state. The copy
 // restarts the sync chain only if it changes the SF, frame or AOS word. Every
 // writable word carries a parity bit, taken on a write from write_parity,
-// which the parent computes once for the addressed word. One parity tree
-// checks the word that scrub_word names, through the read mux whenever the
-// parent gives the scrub its turn.
+// which the parent computes once for the addressed word. Whenever the parent
+// gives the scrub its turn, the word that scrub_word names is taken through
+// the read mux and registered, and one parity tree checks it in the next cycle.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -369,14 +369,50 @@ module gb_regs_ch #(
     scrub_sel = {parity_sel, scrub_active ? active_sel : ch_rdata};
   end
 
-  wire scrub_fail = ^scrub_sel;
+  // Scrub sample, checked one cycle later. Registering the word keeps the
+  // bus address out of the parity tree. A sample whose word is written in
+  // its own cycle is dropped, and a write in the next cycle wins through
+  // par_write, so a rewritten word is never reported.
+  reg               sample_valid_q;
+  reg [SCRUB_W-1:0] sample_word_q;
+  reg [   DATA_W:0] sample_q;
+  reg               sample_written;
+
+  always @(*) begin
+    sample_written = 1'b0;
+    for (index = 0; index < PAR_N; index = index + 1) begin
+      if (scrub_at == index) begin
+        sample_written = written[index];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_valid_q <= 1'b0;
+      sample_word_q  <= {SCRUB_W{1'b0}};
+      sample_q       <= {(DATA_W + 1) {1'b0}};
+    end else begin
+      sample_valid_q <= scrub_turn && !sample_written;
+      if (scrub_turn) begin
+        sample_word_q <= scrub_word;
+        sample_q      <= scrub_sel;
+      end
+    end
+  end
+
+  wire scrub_fail = ^sample_q;
+  wire [31:0] sample_at = {{(32 - SCRUB_W) {1'b0}}, sample_word_q};
 
   always @(*) begin
     fail = {PAR_N{1'b0}};
-    written = {PAR_N{1'b0}};
     for (index = 0; index < PAR_N; index = index + 1) begin
-      fail[index] = scrub_turn && scrub_fail && (scrub_at == index);
+      fail[index] = sample_valid_q && scrub_fail && (sample_at == index);
     end
+  end
+
+  always @(*) begin
+    written = {PAR_N{1'b0}};
     written[PAR_CTRL] = wr_ctrl;
     for (index = 0; index < SHADOW_N; index = index + 1) begin
       written[PAR_SHADOW+index] = shadow_write[index];

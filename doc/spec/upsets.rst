@@ -29,9 +29,9 @@ Classes of state
        are checked by a scrub, one word number a turn, and the others every
        cycle
      - a sticky error bit of the word group, the index of the first failing
-       word and the ``PARITY`` interrupt, within one scrub period for a
-       channel word. The unit keeps running on the word as it is, and a
-       rewrite clears the error. A parity error on a ring's base,
+       word and the ``PARITY`` interrupt, within one scrub period and one
+       cycle for a channel word. The unit keeps running on the word as it
+       is, and a rewrite clears the error. A parity error on a ring's base,
        size or read pointer halts the ring in the cycle it shows, as an AXI
        error does
    * - DMA write pointers, in-record burst addresses, owed-beat and
@@ -85,8 +85,10 @@ copies, which software cannot read, need a mux of their own. One parity tree
 then serves a channel in place of 34. Against a check of every word in every
 cycle this saved about 9,400 µm² of the register block in the large build and
 1,800 µm² in the small one, whose channel has 28 words (``make synth``). The
-scrub finds an upset within one scrub period, which the bus can stretch to
-about twice its idle length. The global and return-link
+scrub registers the word it takes from the mux and checks its parity in the
+next cycle, to keep the bus address out of the parity tree's timing path. It
+finds an upset within one scrub period and that one cycle, and the bus can
+stretch the period to about twice its idle length. The global and return-link
 words are few and narrow and keep a check in every cycle. The ring words
 keep one too, because the DMA forms its AXI addresses from them and must halt
 the ring in the cycle the upset shows, before a burst can use the wrong word.

@@ -1527,7 +1527,7 @@ module tb_regs;
       apb_write(d, regs_ch_enable(), 32'h0);
       checks++;
       if (!ctrl_fails(d, 0)) fail($sformatf("build %0d: CH_ENABLE write hid the CH_CTRL parity upset", d));
-      wait_scrub(d, 1);
+      wait_scrub(d, 2);
       if (exp_first[d] < 0) exp_first[d] = ctrl_entry;
       exp_par_err[d][ctrl_entry] = 1'b1;
       exp_irq[d][regs_irq_parity()] = 1'b1;
@@ -1575,13 +1575,14 @@ module tb_regs;
         automatic bit [31:0] original = exp_val[d][word];
         automatic int delay = 0;
         do b = $urandom_range(0, 31); while (!mask[b]);
-        // A channel word is upset either just after the scrub has checked it,
+        // A channel word is upset either just after the scrub has sampled it,
         // so that its error takes the whole period, or in the cycle of its
-        // check. The other words are checked in every cycle.
+        // sample. The sample is checked one cycle later, and the other words
+        // are checked in every cycle.
         if (scrubbed(d, i)) begin
           automatic int target = (i % 2 == 0) ? (par_word[d][i] + 1) % SCRUB_WORDS : par_word[d][i];
           wait_scrub(d, target);
-          delay = (par_word[d][i] - target + SCRUB_WORDS) % SCRUB_WORDS;
+          delay = (par_word[d][i] - target + SCRUB_WORDS) % SCRUB_WORDS + 1;
         end else begin
           @(posedge clk);
           #1;
@@ -1655,8 +1656,8 @@ module tb_regs;
     end
 
     // Under the heaviest bus load the scrub gets every other cycle, so a
-    // channel word upset just after its check is found in the first turn at
-    // its number, within the bound of 69 cycles.
+    // channel word upset just after its sample is found in the cycle after
+    // the first turn at its number, within the bound of 70 cycles.
     $display("parity under bus load");
     for (int d = 0; d < DUTS; d++) begin
       automatic int i = par_index(d, regs_ch_addr(0, regs_ofs_agc()), 0);
@@ -1679,7 +1680,7 @@ module tb_regs;
       checks++;
       $display("build %0d: CH_AGC upset found in the turn of cycle %0d, event in cycle %0d", d, first_turn,
                event_cycle);
-      if (first_turn < SCRUB_WORDS || event_cycle != first_turn + 1 || event_cycle > 69)
+      if (first_turn < SCRUB_WORDS || event_cycle != first_turn + 2 || event_cycle > 70)
         fail($sformatf("build %0d under bus load: first turn at the word in cycle %0d, event in cycle %0d", d,
                        first_turn, event_cycle));
       if (exp_first[d] < 0) exp_first[d] = i;

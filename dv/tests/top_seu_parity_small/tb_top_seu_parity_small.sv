@@ -26,13 +26,14 @@ module tb_top_seu_parity_small;
 
   int link;
 
-  // The scrub checks word w of a channel group in the cycle whose position
-  // is w, so an upset in a cycle at position p sets the error on edge
-  // (w - p) mod 34 + 1 after it. Other words are checked in every cycle.
+  // The scrub samples word w of a channel group in the cycle whose position
+  // is w and checks the sample in the next cycle, so an upset in a cycle at
+  // position p sets the error on edge (w - p) mod 34 + 2 after it. Other
+  // words are checked in every cycle.
   localparam int SCRUB_WORDS = 34;
 
   function automatic int scrub_delay(int word);
-    return (word - int'(`GB_REGS.scrub_q) + SCRUB_WORDS) % SCRUB_WORDS;
+    return (word - int'(`GB_REGS.scrub_q) + SCRUB_WORDS) % SCRUB_WORDS + 1;
   endfunction
 
   // the parity event on exactly the edge the rule gives, and on no other
@@ -162,13 +163,13 @@ module tb_top_seu_parity_small;
     ring_case(WORD_RING_SIZE, 10 + int'(seu_rand(6)));
     ring_case(WORD_RING_RPTR, 2 + int'(seu_rand(8)));
 
-    // shadow copy of CH_THETA, upset just after the scrub checked it, so
+    // shadow copy of CH_THETA, upset just after the scrub sampled it, so
     // that the error takes the whole scrub period, and repaired by a rewrite
     settle();
-    while (scrub_delay(WORD_SHADOW_THETA) != SCRUB_WORDS - 1) @(negedge clk);
+    while (scrub_delay(WORD_SHADOW_THETA) != SCRUB_WORDS) @(negedge clk);
     index = 32 * (WORD_SHADOW_THETA - 1) + int'(seu_rand(16));
     `SEU_FLIP(`GB_REGS_CH0.shadow_q, index);
-    expect_event(SCRUB_WORDS - 1, "shadow CH_THETA");
+    expect_event(SCRUB_WORDS, "shadow CH_THETA");
     repeat (2) @(posedge clk);
     expect_parity(parity_value(1 << PAR_GROUP_CH0, PAR_GROUP_CH0, WORD_SHADOW_THETA), "shadow CH_THETA");
     take_parity_irq("shadow CH_THETA");

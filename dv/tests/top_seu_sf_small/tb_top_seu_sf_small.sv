@@ -15,7 +15,7 @@ module tb_top_seu_sf_small;
   localparam int WORD_ACTIVE_SF = 12;
   localparam int SF_BIT = 4;
   localparam int REACTION = 3000;
-  localparam int SCRUB_CYCLES = 34;
+  localparam int SCRUB_CYCLES = 35;
   localparam real CYCLES_PER_CHIP = 81.92 / 3.069;
   localparam logic [31:0] LOCKS = (32'h1 << CH_STATUS_CODE_LOCK) | (32'h1 << CH_STATUS_CARR_LOCK) |
       (32'h1 << CH_STATUS_SYM_LOCK) | (32'h1 << CH_STATUS_FRAME_LOCK) | (32'h1 << CH_STATUS_NODE_LOCK);
@@ -96,7 +96,7 @@ module tb_top_seu_sf_small;
     $display("cycle %0d: active CH_SF bit %0d flipped", cycle, SF_BIT);
     repeat (4) @(posedge clk);
     if (sf_now != 0) fail($sformatf("symbol sync sees SF %0d after the upset, 0 expected", sf_now));
-    // the scrub reaches the word within 34 cycles with the bus idle
+    // the scrub reports the word within 35 cycles with the bus idle
     repeat (SCRUB_CYCLES - 4) @(posedge clk);
     apb.read(REG_SEU_PARITY, data);
     if (data !== (32'(1 << PAR_GROUP_CH0) | (32'(WORD_ACTIVE_SF) << SEU_PARITY_WORD_LSB) |
