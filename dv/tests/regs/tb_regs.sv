@@ -1693,6 +1693,46 @@ module tb_regs;
       apb_read_check(d, regs_irq_status());
     end
 
+    // A commit of an upset active copy in the cycle the scrub samples it, or
+    // in the cycle after, repairs it unreported. One cycle later the error
+    // is set for a cycle and the commit clears it again.
+    $display("commit against the scrub sample");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int i = par_index(d, regs_ch_addr(0, regs_ofs_srch()), 1);
+      automatic int word = par_word[d][i];
+      automatic bit [31:0] mask = tab_mask[d][par_addr[d][i]/4];
+      apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+      seq_state[d][2:0] = 3'(regs_seq_track());
+      for (int gap = 0; gap < 3; gap++) begin
+        automatic int event_edge = -1;
+        automatic int b;
+        do b = $urandom_range(0, 31); while (!mask[b]);
+        apb_write(d, regs_ch_addr(0, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        wait_scrub(d, word);
+        $assertoff;
+        flip(d, par_addr[d][i], 1, b);
+        for (int k = 0; k < SCRUB_WORDS + 4; k++) begin
+          if (k == gap) sym_boundary[d][0] = 1'b1;
+          @(posedge clk);
+          #1;
+          sym_boundary[d][0] = 1'b0;
+          if (k == 0) $asserton;
+          if (event_edge < 0 && reg_evt_parity[d]) event_edge = k + 1;
+        end
+        copy_active(d, 0);
+        checks++;
+        if (event_edge != ((gap == 2) ? 2 : -1))
+          fail($sformatf("build %0d commit %0d cycles after the sample: parity event on edge %0d", d, gap,
+                         event_edge));
+        if (gap == 2) exp_irq[d][regs_irq_parity()] = 1'b1;
+        check_outputs(d);
+        apb_read_check(d, regs_seu_parity());
+        apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+        apb_read_check(d, regs_irq_status());
+      end
+      seq_state[d][2:0] = 3'(regs_seq_idle());
+    end
+
     // every word once more, and the unmapped ones answer with PSLVERR
     $display("full map");
     for (int d = 0; d < DUTS; d++) begin
