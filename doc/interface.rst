@@ -519,16 +519,17 @@ Bits   Content
 
 An upset shows in the cycle after the clock edge that stores it. A word
 checked in every cycle has its error set at the end of that cycle. A channel
-word has its error set at the end of the cycle after the first turn at its
-number, from that turn on. With the bus idle every cycle is a turn, so this is
-at most 35 cycles after the upset (on the 35th clock edge, when the position
+word has its error set at the end of the cycle that follows the first turn at
+its number from the upset on. With the bus idle every cycle is a turn, so this
+is at most 35 cycles after the upset (on the 35th clock edge, when the position
 had just passed the word). The bus takes at most one cycle of each transfer
 and never more than two cycles in a row, so under any traffic the error is set
 at most 70 cycles after the upset. An upset that is rewritten before its error
-would be set is never reported, which includes a write of the word (or the
-commit of an active copy) in the turn that samples it or in the cycle after. The error is cleared by a write of the word, whatever
-the strobes, or for an active copy by the commit that copies its shadow. ``SEU_PARITY`` bits [4:0] clear once every failing word of
-the group has been rewritten. The first word is taken when an error appears
+is set is never reported, and this includes a write of the word (or the commit
+of an active copy) in the turn that samples it or in the cycle after. The
+error is cleared by a write of the word, whatever the strobes, or for an
+active copy by the commit that copies its shadow. ``SEU_PARITY`` bits [4:0]
+clear once every failing word of the group has been rewritten. The first word is taken when an error appears
 while no group bit is set, and it is held, with bit 31, until every group bit
 has cleared again. The ``PARITY`` interrupt is raised once for each word when
 its error appears.
