@@ -1527,7 +1527,7 @@ module tb_regs;
       apb_write(d, regs_ch_enable(), 32'h0);
       checks++;
       if (!ctrl_fails(d, 0)) fail($sformatf("build %0d: CH_ENABLE write hid the CH_CTRL parity upset", d));
-      wait_scrub(d, 1);
+      wait_scrub(d, 2);
       if (exp_first[d] < 0) exp_first[d] = ctrl_entry;
       exp_par_err[d][ctrl_entry] = 1'b1;
       exp_irq[d][regs_irq_parity()] = 1'b1;
@@ -1575,13 +1575,14 @@ module tb_regs;
         automatic bit [31:0] original = exp_val[d][word];
         automatic int delay = 0;
         do b = $urandom_range(0, 31); while (!mask[b]);
-        // A channel word is upset either just after the scrub has checked it,
+        // A channel word is upset either just after the scrub has sampled it,
         // so that its error takes the whole period, or in the cycle of its
-        // check. The other words are checked in every cycle.
+        // sample. The sample is checked one cycle later, and the other words
+        // are checked in every cycle.
         if (scrubbed(d, i)) begin
           automatic int target = (i % 2 == 0) ? (par_word[d][i] + 1) % SCRUB_WORDS : par_word[d][i];
           wait_scrub(d, target);
-          delay = (par_word[d][i] - target + SCRUB_WORDS) % SCRUB_WORDS;
+          delay = (par_word[d][i] - target + SCRUB_WORDS) % SCRUB_WORDS + 1;
         end else begin
           @(posedge clk);
           #1;
@@ -1655,8 +1656,8 @@ module tb_regs;
     end
 
     // Under the heaviest bus load the scrub gets every other cycle, so a
-    // channel word upset just after its check is found in the first turn at
-    // its number, within the bound of 69 cycles.
+    // channel word upset just after its sample is found in the cycle after
+    // the first turn at its number, within the bound of 70 cycles.
     $display("parity under bus load");
     for (int d = 0; d < DUTS; d++) begin
       automatic int i = par_index(d, regs_ch_addr(0, regs_ofs_agc()), 0);
@@ -1679,7 +1680,7 @@ module tb_regs;
       checks++;
       $display("build %0d: CH_AGC upset found in the turn of cycle %0d, event in cycle %0d", d, first_turn,
                event_cycle);
-      if (first_turn < SCRUB_WORDS || event_cycle != first_turn + 1 || event_cycle > 69)
+      if (first_turn < SCRUB_WORDS || event_cycle != first_turn + 2 || event_cycle > 70)
         fail($sformatf("build %0d under bus load: first turn at the word in cycle %0d, event in cycle %0d", d,
                        first_turn, event_cycle));
       if (exp_first[d] < 0) exp_first[d] = i;
@@ -1690,6 +1691,46 @@ module tb_regs;
       apb_read_check(d, regs_seu_parity());
       apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
       apb_read_check(d, regs_irq_status());
+    end
+
+    // A commit of an upset active copy in the cycle the scrub samples it, or
+    // in the cycle after, repairs it unreported. One cycle later the error
+    // is set for a cycle and the commit clears it again.
+    $display("commit against the scrub sample");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int i = par_index(d, regs_ch_addr(0, regs_ofs_srch()), 1);
+      automatic int word = par_word[d][i];
+      automatic bit [31:0] mask = tab_mask[d][par_addr[d][i]/4];
+      apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+      seq_state[d][2:0] = 3'(regs_seq_track());
+      for (int gap = 0; gap < 3; gap++) begin
+        automatic int event_edge = -1;
+        automatic int b;
+        do b = $urandom_range(0, 31); while (!mask[b]);
+        apb_write(d, regs_ch_addr(0, regs_ofs_ctrl()), 32'(regs_commit_bit()), 4'h1);
+        wait_scrub(d, word);
+        $assertoff;
+        flip(d, par_addr[d][i], 1, b);
+        for (int k = 0; k < SCRUB_WORDS + 4; k++) begin
+          if (k == gap) sym_boundary[d][0] = 1'b1;
+          @(posedge clk);
+          #1;
+          sym_boundary[d][0] = 1'b0;
+          if (k == 0) $asserton;
+          if (event_edge < 0 && reg_evt_parity[d]) event_edge = k + 1;
+        end
+        copy_active(d, 0);
+        checks++;
+        if (event_edge != ((gap == 2) ? 2 : -1))
+          fail($sformatf("build %0d commit %0d cycles after the sample: parity event on edge %0d", d, gap,
+                         event_edge));
+        if (gap == 2) exp_irq[d][regs_irq_parity()] = 1'b1;
+        check_outputs(d);
+        apb_read_check(d, regs_seu_parity());
+        apb_write(d, regs_irq_status(), 32'hFFFF_FFFF);
+        apb_read_check(d, regs_irq_status());
+      end
+      seq_state[d][2:0] = 3'(regs_seq_idle());
     end
 
     // every word once more, and the unmapped ones answer with PSLVERR
