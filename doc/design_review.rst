@@ -478,7 +478,7 @@ came with a test that failed on the tree before it.
        a spare dump word and one dump-scaling shift per dump.
      - Low
      - A scrub checks one channel word a cycle through the register read
-       path, with a flag within 34 cycles (69 under the heaviest bus
+       path, with a flag within 35 cycles (70 under the heaviest bus
        traffic). Ring words keep a check every cycle, because the DMA builds
        addresses from them. The loop scales every dump with one shifter.
      - ``regs``, ``top_seu_parity_small``, ``top_regs_small``,
@@ -501,3 +501,24 @@ came with a test that failed on the tree before it.
        in the cycle after its release. The proved FLL grant bound states this
        assumption.
      - ``make formal`` (``fft_arb_bound``, PDR, with the assumption).
+   * - DR-45
+     - The first layout of the complete receiver missed the slow corner by
+       0.19 ns in the large build, on paths from ``paddr`` through the
+       register read mux, which the scrub borrows, and the scrub's parity
+       tree into the parity status. The address never reaches the result,
+       but static timing sees the path.
+     - Medium
+     - The scrub registers its sample and checks the parity one cycle
+       later. A write or commit of the word in the sample cycle drops the
+       sample, and one in the cycle after still wins.
+     - ``regs`` (every word's flag cycle, and commits against the sample at
+       gaps 0, 1 and 2, in both simulators), ``top_seu_parity_small``,
+       ``make pnr``.
+   * - DR-46
+     - The first macro power grid of the layout left the array supply of the
+       64-word macros unconnected, because their array straps are only 19 µm
+       long and no Metal5 stripe crossed them.
+     - High
+     - Metal5 stripes at a 12.6 µm pitch, and the report check fails on any
+       part of the grid that is cut off.
+     - ``make pnr`` (the flow's power-grid check and ``pnr-check``).
