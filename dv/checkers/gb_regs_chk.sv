@@ -113,13 +113,14 @@ module gb_regs_chk #(
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch++) begin : g_ch
-      wire [95:0] timing = {reg_ch_sf[ch*32+:32], reg_ch_frame[ch*32+:32], reg_ch_aos[ch*32+:32]};
-
+      // The words are sampled from the ports themselves and not through a net
+      // of this loop, because the second simulator takes $stable of such a net from
+      // the first iteration's net.
       a_timing_moves_on_apply :
       assert property (@(posedge clk) disable iff (!rst_n) $past(
           rst_n
       ) |-> reg_commit_apply[ch] == !$stable(
-          timing
+          {reg_ch_sf[ch*32+:32], reg_ch_frame[ch*32+:32], reg_ch_aos[ch*32+:32]}
       ));
 
       a_apply_at_boundary_in_track :
