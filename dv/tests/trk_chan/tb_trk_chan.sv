@@ -382,7 +382,7 @@ module tb_trk_chan;
 
   // Dump rules for the arrivals and request of this cycle
   task automatic correlate(bit [2:0] arrived, chip_t chips[3], pair_t products[3]);
-    bit request, keep, ready, open, take, close;
+    bit request, keep, ready, open, take, close, held_unknown;
     int target;
     pair_t early_close, early_rest, late_out;
     request = (sym_boundary || count_req) && prompt_seen;
@@ -392,6 +392,9 @@ module tb_trk_chan;
     keep = early_has_held && early_held_index == wrap(prompt_last + 1);
     early_close = early_has_held ? add(early_acc, early_held) : early_acc;
     if (keep) early_close = early_acc;
+    // an unknown held chip may have another index, so keep is not known
+    held_unknown = early_has_held && !early_held.known;
+    if (held_unknown) early_close.known = 0;
     if (request) begin
       early_rest = keep ? early_held : zero();
       if (arrived[0]) begin
@@ -409,6 +412,7 @@ module tb_trk_chan;
       early_held_index = chips[0].index;
       early_has_held = 1;
     end
+    if (request && held_unknown) early_acc.known = 0;
 
     // late
     ready  = request && late_seen && late_last == prompt_last;
@@ -426,8 +430,11 @@ module tb_trk_chan;
       dump_exp[0] = hold_early;
       dump_exp[1] = hold_prompt;
       late_out = take ? add(late_acc, products[2]) : late_acc;
+      // an unknown chip may have another index, so take is not known
+      if (arrived[2] && !products[2].known) late_out.known = 0;
       dump_exp[2] = late_out;
       late_acc = (arrived[2] && !take) ? products[2] : zero();
+      if (arrived[2] && !products[2].known) late_acc.known = 0;
       late_wait = 0;
     end else begin
       if (open) late_wait = 1;
@@ -731,6 +738,19 @@ module tb_trk_chan;
     directed++;
   endtask
 
+  // A change of the spacing may give an extra early or late strobe in the
+  // next three cycles, which ends the chip in progress early and starts one
+  // with another index. The chips in progress and those of the next SETTLE
+  // cycles are therefore unknown, and so is every sum they may enter.
+  task automatic set_spacing(int value);
+    reg_spacing   = 5'(value);
+    strobe_skip   = 4;
+    unknown_until = cycle + SETTLE;
+    current[0].known = 0;
+    current[2].known = 0;
+    trk_model_set_spacing(value);
+  endtask
+
   // Gold code properties from the model's generator, taken from full loads
   task automatic check_gold();
     int code[LEN];
@@ -809,16 +829,10 @@ module tb_trk_chan;
     run(40000, 1);
 
     // narrow and wide spacing
-    reg_dump_len  = 10'd0;
-    reg_spacing   = 5'd0;
-    strobe_skip   = 4;
-    unknown_until = cycle + SETTLE;
-    trk_model_set_spacing(0);
+    reg_dump_len = 10'd0;
+    set_spacing(0);
     run(15000, 0);
-    reg_spacing   = 5'd26;
-    strobe_skip   = 4;
-    unknown_until = cycle + SETTLE;
-    trk_model_set_spacing(26);
+    set_spacing(26);
     run(15000, 1);
 
     // A slew of +1,023 chips in the cycle that carries out of chip 1,022 is
@@ -827,7 +841,10 @@ module tb_trk_chan;
     while (trk_model_pending()) step(0);
     quiet = 1;
     repeat (60000) begin
-      int epoch_now = trk_model_epoch();
+      // assigned apart from the declaration, which would make it a static
+      // variable set only once
+      int epoch_now;
+      epoch_now = trk_model_epoch();
       if (wrap_slews == 0 && !trk_model_pending() && trk_model_wraps_in(SLEW_ALIGN) != 0)
         wrap_slew_due = 1;
       step(0);
