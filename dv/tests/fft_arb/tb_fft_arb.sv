@@ -451,6 +451,31 @@ module tb_fft_arb;
     end
     while (fll_active) @(posedge clk);
 
+    // An engine run flag set while the memory is free is an illegal state. It
+    // is flagged for one cycle with a fault of both channels, because no job
+    // names an owner, and the next FLL job runs as before.
+    repeat (10) @(posedge clk);
+    start_grants = fll_done_jobs[0];
+    @(negedge clk);
+    u_fft.eng_run = 1'b1;
+    #1;
+    if (!u_fft.fft_illegal || u_fft.fft_fault != 2'b11) begin
+      $error("engine run upset: illegal %b fault %b", u_fft.fft_illegal, u_fft.fft_fault);
+      errors++;
+    end
+    @(negedge clk);
+    if (u_fft.fft_illegal || u_fft.eng_run || u_fft.fft_fault != 2'b00 || fft_busy) begin
+      $error("engine run upset not cleared: illegal %b run %b fault %b busy %b", u_fft.fft_illegal,
+             u_fft.eng_run, u_fft.fft_fault, fft_busy);
+      errors++;
+    end
+    @(posedge clk);
+    seq_fll_req <= 2'b01;
+    while (fll_done_jobs[0] == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+    $display("FLL job done after an engine run upset");
+
     $display("FLL jobs done %0d %0d, weak bits checked %0d", fll_done_jobs[0], fll_done_jobs[1], weak_checked);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
