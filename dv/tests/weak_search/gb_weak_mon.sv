@@ -56,6 +56,7 @@ module gb_weak_mon #(
 
   longint cyc = 0;
   bit started = 1'b0;
+  bit upset_expected = 1'b0;
 
   // per channel
   bit req_prev[NCH];
@@ -165,8 +166,8 @@ module gb_weak_mon #(
       for (int c = 0; c < NCH; c++)
         if ((served_start == c || served_start < 0) && (seq_abort[c] || !seq_weak_req[c])) stop_seen = 1'b1;
 
-      // upset outputs stay quiet
-      if (weak_illegal || weak_fault != '0) mon_fail($sformatf("illegal %b fault %b", weak_illegal, weak_fault));
+      // upset outputs stay quiet, except for an upset that the test deposits
+      if (!upset_expected && (weak_illegal || weak_fault != '0)) mon_fail($sformatf("illegal %b fault %b", weak_illegal, weak_fault));
 
       for (int c = 0; c < NCH; c++) begin
         // abort handshake

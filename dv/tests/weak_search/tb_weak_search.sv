@@ -122,6 +122,23 @@ module tb_weak_search;
     repeat (100) @(posedge clk);
     if (fft_busy) fail("FFT memory still held at the end");
 
+    // 5. a matched-filter pair waiting with none running, set while the
+    // search is idle, is an illegal state, flagged for one cycle with no
+    // channel faulted, as no channel asks for the search
+    @(negedge clk);
+    mon.upset_expected = 1'b1;
+    u_weak.u_pmf.pmf_waiting = 1'b1;
+    #1;
+    if (!weak_illegal || weak_fault != '0)
+      fail($sformatf("matched-filter upset: illegal %b fault %b", weak_illegal, weak_fault));
+    @(negedge clk);
+    if (weak_illegal || u_weak.u_pmf.pmf_waiting || weak_fault != '0)
+      fail($sformatf("matched-filter upset not cleared: illegal %b waiting %b fault %b", weak_illegal,
+                     u_weak.u_pmf.pmf_waiting, weak_fault));
+    mon.upset_expected = 1'b0;
+    repeat (20) @(posedge clk);
+    if (fft_busy) fail("FFT memory held after the matched-filter upset");
+
     $display("monitor: %0d searches, %0d visits, %0d stored, %0d skipped, %0d decisions, %0d cell checks",
              mon_searches, mon_visits, mon_stored, mon_skipped, mon_decisions, acc_checks);
     $display("         %0d point writes, %0d bin reads, %0d transforms, %0d done, %0d aborts", mon_writes, mon_reads,
