@@ -341,6 +341,8 @@ module tb_frame_sync;
   int mark1_a;
   int mark1_stall;
   int mark1_end;
+  int mark1_verify;
+  int drops0;
   int mark0_tail;
   int mark0_upset[4];
   int mark0_clean;
@@ -359,6 +361,15 @@ module tb_frame_sync;
         errors++;
       end
     end
+  end
+
+  // falls from VERIFY back to SEARCH on channel 1
+  logic [1:0] state1_q = 2'd0;
+  int verify_drops = 0;
+
+  always @(posedge clk) begin
+    state1_q <= dut.ctx_state[1];
+    if (rst_n && state1_q == 2'd1 && dut.ctx_state[1] == 2'd0) verify_drops <= verify_drops + 1;
   end
 
   // one upset in channel 0's context in the middle of a frame; the model
@@ -443,6 +454,12 @@ module tb_frame_sync;
     mark1_stall = tb_fs_length(1);
     for (int i = 0; i < 3; i++) void'(tb_fs_add_frame(1, 100, 8'h11, 5, 0, 0, 0));
     mark1_end = tb_fs_length(1);
+    // noise, then a search hit whose next marker fails the check
+    void'(tb_fs_add_noise(1, 150));
+    void'(tb_fs_add_frame(1, 100, 8'h11, 6, 0, 0, 0));
+    void'(tb_fs_add_frame(1, 100, 8'h11, 6, 4, 0, 0));
+    for (int i = 0; i < 3; i++) void'(tb_fs_add_frame(1, 100, 8'h11, 7, 0, 0, 0));
+    mark1_verify = tb_fs_length(1);
     tb_fs_invert(1, 0);
 
     configure(0, 64, 2, 4, 2, 8'h3C, 1, 0);
@@ -512,6 +529,18 @@ module tb_frame_sync;
     settle("upsets");
     if (illegal_seen != 4) begin
       $error("%0d illegal contexts reported, 4 upsets injected", illegal_seen);
+      errors++;
+    end
+
+    // The abort segment leaves channel 1 in VERIFY at the end of its stream,
+    // so the noise fails that check, and the frame with 4 marker errors fails
+    // the next one. The channel then locks on the frames after it.
+    drops0 = verify_drops;
+    send(1, mark1_verify);
+    settle("verify fail");
+    if (verify_drops - drops0 != 2 || fsy_lock[1] !== 1'b1) begin
+      $error("verify fail: %0d falls from VERIFY to SEARCH, lock %b, expected 2 and 1", verify_drops - drops0,
+             fsy_lock[1]);
       errors++;
     end
 
