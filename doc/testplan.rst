@@ -35,17 +35,17 @@ with its reason (kind ``cover``). Code that a test could reach is never
 excluded.
 
 The set holds 11 top-level tests (7 of the small build and 4 of the large
-one) and 15 unit tests, chosen so that the top-level runs reach the upset
+one) and 17 unit tests, chosen so that the top-level runs reach the upset
 classes, the return-link commits and the measurement triggers, and the unit
 tests reach the units that the top-level runs exercise poorly. Every test is
-its own testbench top, so each is built once. Two unit tests behave
-differently in the two simulators and are left out of the set until that is
-explained (``regs`` and ``trk_chan``, see the known issues).
+its own testbench top, so each is built once.
 
-On this tree ``make coverage`` measured 3,105 of 3,194 RTL lines (97.21 %)
+Before ``regs`` and ``trk_chan`` joined the set and ``frame_sync``,
+``fft_arb`` and ``weak_search`` gained the cases that reach the last cover
+bins, ``make coverage`` measured 3,105 of 3,194 RTL lines (97.21 %)
 and 1,427 of 1,484 branches (96.16 %) over both builds, with four lines
-excluded, and hit 143 of 148 cover bins. The five bins that no run hits are
-listed in the exclusion file and in the known issues. On a shared machine
+excluded, and hit 143 of 148 cover bins. The five bins it missed are the
+ones those cases reach, and the full target has not been run since. On a shared machine
 with a load average of about 20 the target took 21 minutes (26 builds and
 26 runs, at most two runs at once), and its processes used 52 minutes of
 CPU time, which is about 7 minutes on eight otherwise idle cores. Before the load rose, one top-level build
