@@ -137,8 +137,8 @@ were not run again on it.
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
 | Area ratio | large standard-cell area < 1.6 × small | 2,700,055 µm² / 1,821,625 µm² = 1.482, with the weak-signal search in the large build | `make synth` |
-| Clock, slow corner | 81.92 MHz | @SLOW@ | `make pnr` |
-| Clock, fast corner | 81.92 MHz | @FAST@ | `make pnr` |
+| Clock, slow corner | 81.92 MHz | met after layout: setup slack 0.537 ns (large) and 0.648 ns (small), hold slack 0.378 ns and 0.447 ns | `make pnr` |
+| Clock, fast corner | 81.92 MHz | met after layout: setup slack 1.862 ns (large) and 1.957 ns (small), hold slack 0.119 ns and 0.102 ns | `make pnr` |
 
 ### Layout
 
@@ -147,11 +147,30 @@ Both builds are laid out whole by the stock OpenROAD flow from
 `syn/gb_ttc.sdc`, with the SRAM macros placed by the flow's macro placer
 inside 20 µm halos. `syn/pnr/README.rst` describes the floorplan, the power
 grid over the macros and the checks, and `tools/README.rst` which tool runs
-each step. @PNRTREE@
+each step. Both builds were laid out whole, on this version, with
+`make pnr`; run times are from a machine shared with other jobs and vary two-fold
+from run to run. Cell area and utilization count every cell but fill and decap
+cells, and utilization is that area over the core area that the macros leave.
 
 | Figure | Large build | Small build | Make target |
 |---|---|---|---|
-@PNRTABLE@
+| Die | 2,800 × 2,800 µm (7.84 mm²) | 2,400 × 2,400 µm (5.76 mm²) | `make pnr-layout` |
+| Core | 7.60 mm² | 5.56 mm² | `make pnr-layout` |
+| SRAM macros | 10, 2.695 mm² | 9, 2.320 mm² | `make pnr-layout` |
+| Cells, without fill | 220,327, 3.199 mm² | 147,449, 2.103 mm² | `make pnr-layout` |
+| Utilization | 65.2 % | 65.0 % | `make pnr-layout` |
+| Setup slack, slow corner | 0.537 ns | 0.648 ns | `make pnr-check` |
+| Setup slack, fast corner | 1.862 ns | 1.957 ns | `make pnr-check` |
+| Hold slack, slow corner | 0.378 ns | 0.447 ns | `make pnr-check` |
+| Hold slack, fast corner | 0.119 ns | 0.102 ns | `make pnr-check` |
+| Router DRC violations | 0 | 0 | `make pnr-check` |
+| Nets without wires | 0 of 220,917 | 0 of 148,010 | `make pnr-check` |
+| Synthesis run time | 234 s | 170 s | `make pnr-synth` |
+| Layout run time, GDS merge included | 237 s | 143 s | `make pnr-layout` |
+| Equivalence, RTL to synthesized netlist | equivalent, 173 s | @EQS@ | `make pnr-equiv` |
+| Equivalence, synthesized to routed netlist | equivalent, 12 s | @EQR@ | `make pnr-equiv` |
+| Voted copies in the routed netlist | 27 of 27 | @COPIES@ | `make pnr-equiv` |
+| Gate-level chain test from unknown values | @GL@ | @GS@ | `make pnr-gates` |
 
 ### Area by unit
 
