@@ -167,9 +167,9 @@ cells, and utilization is that area over the core area that the macros leave.
 | Nets without wires | 0 of 220,917 | 0 of 148,010 | `make pnr-check` |
 | Synthesis run time | 234 s | 170 s | `make pnr-synth` |
 | Layout run time, GDS merge included | 237 s | 143 s | `make pnr-layout` |
-| Equivalence, RTL to synthesized netlist | equivalent, 173 s | @EQS@ | `make pnr-equiv` |
-| Equivalence, synthesized to routed netlist | equivalent, 12 s | @EQR@ | `make pnr-equiv` |
-| Voted copies in the routed netlist | 27 of 27 | @COPIES@ | `make pnr-equiv` |
+| Equivalence, RTL to synthesized netlist | equivalent, 173 s | equivalent, 55 s | `make pnr-equiv` |
+| Equivalence, synthesized to routed netlist | equivalent, 12 s | equivalent, 3 s | `make pnr-equiv` |
+| Voted copies in the routed netlist | 27 of 27 | 25 of 25 | `make pnr-equiv` |
 | Gate-level chain test from unknown values | @GL@ | @GS@ | `make pnr-gates` |
 
 ### Area by unit
