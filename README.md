@@ -170,7 +170,7 @@ cells, and utilization is that area over the core area that the macros leave.
 | Equivalence, RTL to synthesized netlist | equivalent, 173 s | equivalent, 55 s | `make pnr-equiv` |
 | Equivalence, synthesized to routed netlist | equivalent, 12 s | equivalent, 3 s | `make pnr-equiv` |
 | Voted copies in the routed netlist | 27 of 27 | 25 of 25 | `make pnr-equiv` |
-| Gate-level chain test from unknown values | @GL@ | @GS@ | `make pnr-gates` |
+| Gate-level chain test from unknown values | passed, control outputs known in all 5,164,759 cycles after reset, 1,245 s | passed, control outputs known in all 2,941,387 cycles after reset, 532 s | `make pnr-gates` |
 
 ### Area by unit
 
@@ -226,7 +226,13 @@ listed, with their estimates, in `dv/known_issues.txt`.
 
 | Figure | Measured | Make target |
 |---|---|---|
-@VERIF@
+| Tests | 87 test folders, the NumPy check of the model's FFT and the check of the register header against the register map all pass; none is listed as failing in `dv/known_issues.txt` | `make test` |
+| Second simulator | `dma_model` passes in Verilator 5.052, and so do the 28 tests of the coverage set | `make test-verilator`, `make coverage` |
+| Line coverage | @LINES@ | `make coverage` |
+| Branch coverage | @BRANCHES@ | `make coverage` |
+| Cover points | @BINS@ | `make coverage` |
+| Mutants | 42 deliberate faults of the mutant table: 38 killed by their tests, 3 proved equivalent (`make mutant-proofs`, rerun on this version) and 1 waived with its reason in `dv/mutants/waivers.txt` | `make mutants` |
+| Formal proofs | 12 proofs pass: 7 unbounded (PDR or k-induction) on the FFT arbiter, the frame sync's slot ownership and order, and the voted copies of the DMA, measurement latch, return link, tracking channel and DDC; 5 bounded, the DMA and AXI at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 and the return-link FIFO at 40. `doc/spec/formal.rst` gives each size and environment. The DMA's drain bound after an upset and the correlator's chain are not proved | `make formal` |
 
 ### Other figures
 
@@ -246,4 +252,10 @@ The requirements set no target for these.
 | Weak search at the top level † | −35 dB chip SNR: at an early-late spacing of 13 sixteenths of a chip handed over, TRACK and two frames in memory; at spacing 3 handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak-search area | 225,745 µm² of standard cells and its 257,609 µm² accumulator macro | `make synth` |
 
-@CI@
+In CI (`.ci/run`, on a clean clone with an empty HOME, on a machine shared
+with the layout run): lint took 6 s, elab 1 s, test 328 s, test-verilator
+14 s, mutants 123 s, formal 279 s and coverage @COVTIME@. `target_fll` and
+`target_pd` in `make test` are reduced forms of the target runs with three
+trials each. `dv/known_issues.txt` lists the known weaknesses, the proofs not
+made and the figures not rerun.
+
