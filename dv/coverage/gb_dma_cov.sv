@@ -2,7 +2,7 @@
 module gb_dma_cov (
     input logic clk,
     input logic rst_n,
-    input logic [4:0] state,
+    input logic [3:0] state,
     input logic [1:0] ring,
     input logic start,
     input logic drop,
@@ -12,13 +12,12 @@ module gb_dma_cov (
     input logic [31:0] record_bytes
 );
 
-  covergroup cg_dma with function sample (logic [4:0] now);
+  covergroup cg_dma with function sample (logic [3:0] now);
     cp_state: coverpoint now {
-      bins idle = {5'b00001};
-      bins crc = {5'b00010};
-      bins check = {5'b00100};
-      bins run = {5'b01000};
-      bins drain = {5'b10000};
+      bins idle = {4'b0001};
+      bins check = {4'b0010};
+      bins run = {4'b0100};
+      bins drain = {4'b1000};
     }
   endgroup
 
