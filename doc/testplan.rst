@@ -40,16 +40,11 @@ classes, the return-link commits and the measurement triggers, and the unit
 tests reach the units that the top-level runs exercise poorly. Every test is
 its own testbench top, so each is built once.
 
-Before ``regs`` and ``trk_chan`` joined the set and ``frame_sync``,
-``fft_arb`` and ``weak_search`` gained the cases that reach the last cover
-bins, ``make coverage`` measured 3,105 of 3,194 RTL lines (97.21 %)
-and 1,427 of 1,484 branches (96.16 %) over both builds, with four lines
-excluded, and hit 143 of 148 cover bins. The five bins it missed are the
-ones those cases reach, and the full target has not been run since. On a shared machine
-with a load average of about 20 the target took 21 minutes (26 builds and
-26 runs, at most two runs at once), and its processes used 52 minutes of
-CPU time, which is about 7 minutes on eight otherwise idle cores. Before the load rose, one top-level build
-(``top_chain_small``, four threads) took 32 s and its run 24 s.
+On this version ``make coverage`` measured 3,254 of 3,306 RTL lines
+(98.43 %) and 1,515 of 1,562 branches (96.99 %) over both builds, with four
+lines excluded, and hit all 147 cover bins of its 41 cover points. It took
+702 s with eight jobs on a machine shared with other work (28 builds and 28
+runs, the longest run, ``top_seu_seq_large``, 226 s).
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.
