@@ -110,11 +110,8 @@ ONLY_IN = {
         "GB_TTC_SEQ_TRACK": "as above",
         "GB_TTC_SEQ_HOLDOFF": "as above",
     },
-    (RTL_MAP, SW_HEADER): {
-        "SF_LSB": "CH_SF holds the SF alone, so the header gives no position",
-    },
+    (RTL_MAP, SW_HEADER): {},
     (TB_PACKAGE, SW_HEADER): {
-        "SF_LSB": "CH_SF holds the SF alone, so the header gives no position",
         "PAR_RING_WORDS": "the header gives the stride inside PAR_RING_BASE(r)",
     },
 }

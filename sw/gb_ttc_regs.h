@@ -155,8 +155,10 @@ extern "C" {
 #define GB_TTC_SEQ_HOLDOFF       6u
 
 /* shadowed channel registers, masks and reset values */
-#define GB_TTC_CH_SF_MASK        0x00007FFFu
-#define GB_TTC_CH_SF_RST         0x0000000Cu
+#define GB_TTC_CH_SF_MASK        0x00077FFFu
+#define GB_TTC_CH_SF_RST         0x0002000Cu
+#define GB_TTC_SF_LSB            0
+#define GB_TTC_SF_SYM_PASSES_LSB 16
 
 #define GB_TTC_CH_SRCH_MASK      0x00FFFF37u
 #define GB_TTC_CH_SRCH_RST       0x00082325u
