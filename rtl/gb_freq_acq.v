@@ -1,8 +1,9 @@
 // Frequency acquisition for the FLL of either channel. On a grant it squares
 // the next 16,384 samples of the channel's 5.12 Msps stream into the FFT
 // memory, runs one 16,384-point transform and reads every bin once to find the
-// strongest. The fraction of a bin comes from a 32-step comparison of the
-// neighbour powers, and the weighted step goes to the DDC before the job ends.
+// strongest. The squares share one multiplier over the 16 cycles of a sample,
+// and the fraction of a bin is found by a binary search over the 32 steps on a
+// second multiplier, which then also forms the weighted step for the DDC.
 module gb_freq_acq #(
     parameter NCH = 2
 ) (
@@ -53,14 +54,20 @@ module gb_freq_acq #(
   localparam ADDR_W = 14;
   localparam SQ_W = 34;
   localparam POW_W = 32;
+  localparam HALF_W = POW_W / 2;
   localparam SUM_W = POW_W + 14;
   localparam CMP_W = SUM_W + 7;
   localparam BIN_W = 15;
   localparam OFFS_W = 21;
   localparam STEP_W = OFFS_W + WEIGHT_W + 1;
   localparam M_W = 6;
+  localparam LSQ_W = 12;
+  localparam RSQ_W = 14;
   localparam LHS_W = 44;
   localparam RHS_W = 46;
+  localparam MUL_A_W = HALF_W + 1;
+  localparam MUL_B_W = RSQ_W;
+  localparam MUL_W = HALF_W + RSQ_W + 1;
   localparam [3:0] LOG2N = 4'd14;
   localparam [ADDR_W-1:0] LAST_POINT = 14'd16383;
   localparam signed [SQ_W-1:0] ROUND_HALF = 34'sd32768;
@@ -75,6 +82,32 @@ module gb_freq_acq #(
   localparam [2:0] ST_INTERP = 3'd5;
   localparam [2:0] ST_UPDATE = 3'd6;
   localparam [2:0] ST_REPORT = 3'd7;
+
+  // capture steps of one sample
+  localparam [2:0] CAP_IDLE = 3'd0;
+  localparam [2:0] CAP_II = 3'd1;
+  localparam [2:0] CAP_QQ = 3'd2;
+  localparam [2:0] CAP_IQ = 3'd3;
+  localparam [2:0] CAP_IM = 3'd4;
+
+  // interpolation stages, and the cycles of one probe in IT_TEST
+  localparam [1:0] IT_SIDE = 2'd0;
+  localparam [1:0] IT_TEST = 2'd1;
+  localparam [1:0] IT_OFFSET = 2'd2;
+  localparam [1:0] IT_WEIGHT = 2'd3;
+  localparam [2:0] PH_LSQ = 3'd0;
+  localparam [2:0] PH_RSQ = 3'd1;
+  localparam [2:0] PH_LHS_LOW = 3'd2;
+  localparam [2:0] PH_LHS_HIGH = 3'd3;
+  localparam [2:0] PH_RHS_LOW = 3'd4;
+  localparam [2:0] PH_RHS_HIGH = 3'd5;
+  localparam [2:0] PH_RHS_SUM = 3'd6;
+  localparam [2:0] PH_COMPARE = 3'd7;
+  localparam [2:0] PH_WEIGHT_LOW = 3'd0;
+  localparam [2:0] PH_WEIGHT_HIGH = 3'd1;
+  localparam [2:0] PH_WEIGHT_SUM = 3'd2;
+  localparam [M_W-1:0] FIRST_PROBE = 6'd32;
+  localparam [M_W-1:0] J_BELOW_TOP = 6'd31;
 
   localparam CHAN_W = 1;
 
@@ -98,34 +131,30 @@ module gb_freq_acq #(
   wire fqa_state_bad;
   wire fqa_busy = (fqa_state != ST_IDLE);
   wire fqa_kill = fqa_busy && fqa_abort;
+  wire fqa_stop = fqa_kill || fqa_state_bad;
   wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[ch_entry(fft_grant_chan)];
 
   // capture: square, round, clamp
   reg [ADDR_W:0] cap_taken;
   reg [ADDR_W-1:0] cap_written;
+  reg [2:0] cap_step;
   wire cap_in_valid = (fqa_state == ST_CAPTURE) && !fqa_state_bad && !cap_taken[ADDR_W] && ddc_fq_valid[ch_entry(
       fqa_chan
   )];
   wire signed [FQ_W-1:0] cap_i = ddc_fq_i[ch_entry(fqa_chan)*FQ_W+:FQ_W];
   wire signed [FQ_W-1:0] cap_q = ddc_fq_q[ch_entry(fqa_chan)*FQ_W+:FQ_W];
 
-  // The sample is registered ahead of the squares to keep the channel
-  // choice off the multiplier paths.
-  reg cap_valid_s0;
+  // The three products of a sample take turns on one multiplier, I*I, Q*Q
+  // and I*Q in the cycles after the sample is registered.
   reg signed [FQ_W-1:0] cap_i_s0;
   reg signed [FQ_W-1:0] cap_q_s0;
-  reg cap_valid_s1;
-  reg signed [2*FQ_W-1:0] cap_ii_s1;
-  reg signed [2*FQ_W-1:0] cap_qq_s1;
-  reg signed [2*FQ_W-1:0] cap_iq_s1;
+  reg signed [2*FQ_W-1:0] cap_product;
+  reg signed [2*FQ_W-1:0] cap_square;
+  reg cap_valid_s2;
+  reg [2*FQ_W-1:0] cap_point_s2;
 
-  always @(posedge clk) begin
-    cap_i_s0  <= cap_i;
-    cap_q_s0  <= cap_q;
-    cap_ii_s1 <= cap_i_s0 * cap_i_s0;
-    cap_qq_s1 <= cap_q_s0 * cap_q_s0;
-    cap_iq_s1 <= cap_i_s0 * cap_q_s0;
-  end
+  wire signed [FQ_W-1:0] cap_mul_a = (cap_step == CAP_QQ) ? cap_q_s0 : cap_i_s0;
+  wire signed [FQ_W-1:0] cap_mul_b = (cap_step == CAP_II) ? cap_i_s0 : cap_q_s0;
 
   function automatic [FQ_W-1:0] round_clamp;
     input signed [SQ_W-1:0] value;
@@ -138,17 +167,30 @@ module gb_freq_acq #(
     end
   endfunction
 
-  wire signed [SQ_W-1:0] cap_re_full = {{2{cap_ii_s1[2*FQ_W-1]}}, cap_ii_s1} - {{2{cap_qq_s1[2*FQ_W-1]}}, cap_qq_s1};
-  wire signed [SQ_W-1:0] cap_im_full = {cap_iq_s1[2*FQ_W-1], cap_iq_s1, 1'b0};
-
-  reg cap_valid_s2;
-  reg [2*FQ_W-1:0] cap_point_s2;
+  // I*I - Q*Q while Q*Q is in the product register, 2*I*Q a cycle later
+  wire signed [SQ_W-1:0] cap_re_full = {{2{cap_square[2*FQ_W-1]}}, cap_square} - {{2{cap_product[2*FQ_W-1]}}, cap_product};
+  wire signed [SQ_W-1:0] cap_im_full = {cap_product[2*FQ_W-1], cap_product, 1'b0};
 
   always @(posedge clk) begin
-    cap_point_s2 <= {round_clamp(cap_re_full), round_clamp(cap_im_full)};
+    if (cap_in_valid) begin
+      cap_i_s0 <= cap_i;
+      cap_q_s0 <= cap_q;
+    end
+    if (cap_step != CAP_IDLE) begin
+      cap_product <= cap_mul_a * cap_mul_b;
+    end
+    if (cap_step == CAP_QQ) begin
+      cap_square <= cap_product;
+    end
+    if (cap_step == CAP_IQ) begin
+      cap_point_s2[2*FQ_W-1:FQ_W] <= round_clamp(cap_re_full);
+    end
+    if (cap_step == CAP_IM) begin
+      cap_point_s2[FQ_W-1:0] <= round_clamp(cap_im_full);
+    end
   end
 
-  assign fqa_wr_valid = cap_valid_s2;
+  assign fqa_wr_valid = cap_valid_s2 && !fqa_state_bad;
   assign fqa_wr_addr = cap_written;
   assign fqa_wr_data = cap_point_s2;
   assign fqa_log2n = LOG2N;
@@ -163,7 +205,8 @@ module gb_freq_acq #(
   assign fqa_rd_valid = rd_issue;
   assign fqa_rd_addr  = rd_issued[ADDR_W-1:0];
 
-  // power per bin
+  // Power per bin. The two squares keep a multiplier each, because the
+  // search reads one bin a cycle and a shared one would double its time.
   wire signed [FQ_W-1:0] bin_re = fft_rd_data[31:16];
   wire signed [FQ_W-1:0] bin_im = fft_rd_data[15:0];
   reg pow_valid_s1;
@@ -201,23 +244,23 @@ module gb_freq_acq #(
   wire pk_new = pk_first_bin || (pow_s2 > pk_max);
 
   // fraction search
-  reg [M_W-1:0] it_m;
-  reg it_side;
-  reg it_equal;
-  reg [POW_W-1:0] it_near;
-  reg it_valid_s1;
-  reg [11:0] it_lsq_s1;
-  reg [13:0] it_rsq_s1;
-  reg it_valid_s2;
-  reg [27:0] it_lhs_low_s2;
-  reg [27:0] it_lhs_high_s2;
-  reg [29:0] it_rhs_low_s2;
-  reg [29:0] it_rhs_high_s2;
-  reg it_valid_s3;
-  reg [LHS_W-1:0] it_lhs_s3;
-  reg [RHS_W-1:0] it_rhs_s3;
+  reg [1:0] it_stage;
+  reg [2:0] it_phase;
+  reg [M_W-1:0] it_probe;
   reg [M_W-1:0] it_j;
-  reg [2:0] it_drain;
+  reg it_side;
+  reg [POW_W-1:0] it_near;
+  reg signed [MUL_W-1:0] it_product;
+  reg [LSQ_W-1:0] it_lsq;
+  reg [RSQ_W-1:0] it_rsq;
+  reg [LHS_W-1:0] it_lhs;
+  reg [RHS_W-1:0] it_rhs;
+
+  // The passing m always form the run 1..j, so j is found one bit at a time
+  // from the top, probing m = j | probe with one probe bit per pass.
+  wire [M_W-1:0] it_m = it_j | it_probe;
+  wire it_pass = ({{(RHS_W - LHS_W) {1'b0}}, it_lhs} <= it_rhs);
+  wire it_last_probe = it_probe[0] || (it_pass && it_probe[M_W-1]);
 
   // 2m - 1 and 129 - 2m for m = 1..32 fit in 6 and 7 bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -225,29 +268,45 @@ module gb_freq_acq #(
   wire [M_W+1:0] it_rest = 8'd129 - {1'b0, it_m, 1'b0};
   // verilator lint_on UNUSEDSIGNAL
 
-  // The 32-bit powers are multiplied in two 16-bit halves, and the halves are
-  // added in the next cycle.
-  always @(posedge clk) begin
-    it_lsq_s1 <= it_odd[M_W-1:0] * it_odd[M_W-1:0];
-    it_rsq_s1 <= it_rest[M_W:0] * it_rest[M_W:0];
-    it_lhs_low_s2 <= it_lsq_s1 * pk_max[15:0];
-    it_lhs_high_s2 <= it_lsq_s1 * pk_max[31:16];
-    it_rhs_low_s2 <= it_rsq_s1 * it_near[15:0];
-    it_rhs_high_s2 <= it_rsq_s1 * it_near[31:16];
-    it_lhs_s3 <= {it_lhs_high_s2, 16'd0} + {16'd0, it_lhs_low_s2};
-    it_rhs_s3 <= {it_rhs_high_s2, 16'd0} + {16'd0, it_rhs_low_s2};
-  end
-
   // update arithmetic
   wire signed [BIN_W-1:0] up_bin = {pk_bin[ADDR_W-1], pk_bin};
   wire signed [OFFS_W-1:0] up_offset = {up_bin, 6'd0} + (it_side ? -{{(OFFS_W - M_W) {1'b0}}, it_j} : {{(OFFS_W - M_W) {1'b0}}, it_j});
   reg signed [OFFS_W-1:0] up_offset_q;
-  // The weighted step is registered a cycle after the offset, which the
-  // interpolation waits for before UPDATE.
   reg signed [STEP_W-1:0] up_product_q;
 
+  // Shared multiplier operands. The 32-bit powers go in as 16-bit halves and
+  // the offset as its low 16 bits and its signed top, so the halves are added
+  // in the cycles after their products.
+  wire [MUL_A_W-1:0] it_weight_a = (it_phase == PH_WEIGHT_LOW) ? {1'b0, up_offset_q[HALF_W-1:0]} :
+      {{(MUL_A_W - OFFS_W + HALF_W) {up_offset_q[OFFS_W-1]}}, up_offset_q[OFFS_W-1:HALF_W]};
+  wire [MUL_A_W-1:0] it_test_a = (it_phase == PH_LSQ) ? {{(MUL_A_W - M_W) {1'b0}}, it_odd[M_W-1:0]} :
+      (it_phase == PH_RSQ) ? {{(MUL_A_W - M_W - 1) {1'b0}}, it_rest[M_W:0]} :
+      (it_phase == PH_LHS_LOW) ? {1'b0, pk_max[HALF_W-1:0]} :
+      (it_phase == PH_LHS_HIGH) ? {1'b0, pk_max[POW_W-1:HALF_W]} :
+      (it_phase == PH_RHS_LOW) ? {1'b0, it_near[HALF_W-1:0]} : {1'b0, it_near[POW_W-1:HALF_W]};
+  wire [MUL_B_W-1:0] it_test_b = (it_phase == PH_LSQ) ? {{(MUL_B_W - M_W) {1'b0}}, it_odd[M_W-1:0]} :
+      (it_phase == PH_RSQ) ? {{(MUL_B_W - M_W - 1) {1'b0}}, it_rest[M_W:0]} :
+      ((it_phase == PH_LHS_LOW) || (it_phase == PH_LHS_HIGH)) ? {{(MUL_B_W - LSQ_W) {1'b0}}, it_lsq} : it_rsq;
+  wire [MUL_A_W-1:0] it_mul_a = (it_stage == IT_WEIGHT) ? it_weight_a : it_test_a;
+  wire [MUL_B_W-1:0] it_mul_b = (it_stage == IT_WEIGHT) ? {{(MUL_B_W - WEIGHT_W) {1'b0}}, fqa_weight} : it_test_b;
+
   always @(posedge clk) begin
-    up_product_q <= up_offset_q * $signed({1'b0, fqa_weight});
+    it_product <= $signed(it_mul_a) * $signed({1'b0, it_mul_b});
+    if (it_stage == IT_TEST) begin
+      if (it_phase == PH_RSQ) it_lsq <= it_product[LSQ_W-1:0];
+      if (it_phase == PH_LHS_LOW) it_rsq <= it_product[RSQ_W-1:0];
+      if (it_phase == PH_LHS_HIGH)
+        it_lhs <= {{(LHS_W - LSQ_W - HALF_W) {1'b0}}, it_product[LSQ_W+HALF_W-1:0]};
+      if (it_phase == PH_RHS_LOW) it_lhs <= it_lhs + {it_product[LSQ_W+HALF_W-1:0], {HALF_W{1'b0}}};
+      if (it_phase == PH_RHS_HIGH)
+        it_rhs <= {{(RHS_W - RSQ_W - HALF_W) {1'b0}}, it_product[RSQ_W+HALF_W-1:0]};
+      if (it_phase == PH_RHS_SUM) it_rhs <= it_rhs + {it_product[RSQ_W+HALF_W-1:0], {HALF_W{1'b0}}};
+    end
+    if (it_stage == IT_WEIGHT) begin
+      if (it_phase == PH_WEIGHT_HIGH) up_product_q <= it_product[STEP_W-1:0];
+      if (it_phase == PH_WEIGHT_SUM)
+        up_product_q <= up_product_q + (it_product[STEP_W-1:0] <<< HALF_W);
+    end
   end
 
   wire signed [STEP_W-1:0] up_step = (up_product_q + 31'sd1) >>> 1;
@@ -286,9 +345,22 @@ module gb_freq_acq #(
   wire fqa_late_bad = ((fqa_state == ST_INTERP) || (fqa_state == ST_UPDATE) ||
                        (fqa_state == ST_REPORT)) && !rd_returned[ADDR_W];
   wire fqa_report_bad = (fqa_state == ST_REPORT) != fqa_updated;
+
+  // The sequencers of the two shared multipliers rest outside their own
+  // states. A probe is one bit, and j holds only bits above it, up to 32.
+  wire fqa_step_bad = (cap_step > CAP_IM) || ((cap_step != CAP_IDLE) && (fqa_state != ST_CAPTURE));
+  wire it_resting = (it_stage == IT_SIDE) && (it_phase == 3'd0) && (it_probe == {M_W{1'b0}});
+  wire it_probe_one = (it_probe != {M_W{1'b0}}) && ((it_probe & (it_probe - 1'b1)) == {M_W{1'b0}});
+  wire [M_W-1:0] it_j_room = ~(it_probe | (it_probe - 1'b1)) & J_BELOW_TOP;
+  wire it_j_legal = !it_j[M_W-1] || (it_j[M_W-2:0] == {(M_W - 1) {1'b0}});
+  wire it_test_bad = !it_probe_one || ((it_j & ~it_j_room) != {M_W{1'b0}});
+  wire it_late_bad = (it_probe != {M_W{1'b0}}) || !it_j_legal ||
+                     ((it_stage == IT_OFFSET) ? (it_phase != 3'd0) : (it_phase > PH_WEIGHT_SUM));
+  wire fqa_interp_bad = ((fqa_state != ST_INTERP) || (it_stage == IT_SIDE)) ? !it_resting :
+                        (it_stage == IT_TEST) ? it_test_bad : it_late_bad;
   assign fqa_state_bad = fqa_job_bad || fqa_capture_bad || fqa_xform_bad || fqa_search_bad ||
-                       fqa_late_bad || fqa_report_bad || !fqa_chan_known;
-  wire fqa_stop = fqa_kill || fqa_state_bad;
+                       fqa_late_bad || fqa_report_bad || fqa_step_bad || fqa_interp_bad ||
+                       !fqa_chan_known;
 
   // control
   always @(posedge clk or negedge rst_n) begin
@@ -302,8 +374,7 @@ module gb_freq_acq #(
       fqa_peak_log2 <= {PEAK_LOG2_W{1'b0}};
       cap_taken <= {(ADDR_W + 1) {1'b0}};
       cap_written <= {ADDR_W{1'b0}};
-      cap_valid_s0 <= 1'b0;
-      cap_valid_s1 <= 1'b0;
+      cap_step <= CAP_IDLE;
       cap_valid_s2 <= 1'b0;
       rd_issued <= {(ADDR_W + 1) {1'b0}};
       rd_returned <= {(ADDR_W + 1) {1'b0}};
@@ -318,15 +389,12 @@ module gb_freq_acq #(
       pk_need_right <= 1'b0;
       pk_final <= 1'b0;
       pk_sum <= {SUM_W{1'b0}};
-      it_m <= {M_W{1'b0}};
-      it_side <= 1'b0;
-      it_equal <= 1'b0;
-      it_near <= {POW_W{1'b0}};
-      it_valid_s1 <= 1'b0;
-      it_valid_s2 <= 1'b0;
-      it_valid_s3 <= 1'b0;
+      it_stage <= IT_SIDE;
+      it_phase <= 3'd0;
+      it_probe <= {M_W{1'b0}};
       it_j <= {M_W{1'b0}};
-      it_drain <= 3'd0;
+      it_side <= 1'b0;
+      it_near <= {POW_W{1'b0}};
       up_offset_q <= {OFFS_W{1'b0}};
       up_delta <= 32'd0;
       up_estimate <= 32'd0;
@@ -335,21 +403,16 @@ module gb_freq_acq #(
       up_dop_pulse <= 1'b0;
       up_upd_pulse <= 1'b0;
     end else begin
-      cap_valid_s0 <= cap_in_valid && !fqa_kill;
-      cap_valid_s1 <= cap_valid_s0 && !fqa_kill;
-      cap_valid_s2 <= cap_valid_s1 && !fqa_kill;
+      cap_valid_s2 <= (cap_step == CAP_IM) && !fqa_stop;
       pow_valid_s1 <= fft_rd_data_valid && (fqa_state == ST_SEARCH) && !fqa_kill;
       pow_valid_s2 <= pow_valid_s1 && !fqa_kill;
-      it_valid_s1  <= 1'b0;
-      it_valid_s2  <= it_valid_s1 && !fqa_kill;
-      it_valid_s3  <= it_valid_s2 && !fqa_kill;
       up_dop_pulse <= 1'b0;
       up_upd_pulse <= 1'b0;
 
       if (cap_in_valid) begin
         cap_taken <= cap_taken + 1'b1;
       end
-      if (cap_valid_s2 && fft_wr_ready) begin
+      if (fqa_wr_valid && fft_wr_ready) begin
         cap_written <= cap_written + 1'b1;
       end
       if (rd_issue && fft_rd_ready) begin
@@ -357,6 +420,15 @@ module gb_freq_acq #(
       end
       if (fft_rd_data_valid && (fqa_state == ST_SEARCH)) begin
         rd_returned <= rd_returned + 1'b1;
+      end
+
+      // capture sequence
+      if (fqa_stop || (cap_step == CAP_IM)) begin
+        cap_step <= CAP_IDLE;
+      end else if (cap_in_valid) begin
+        cap_step <= CAP_II;
+      end else if (cap_step != CAP_IDLE) begin
+        cap_step <= cap_step + 1'b1;
       end
 
       // peak, neighbours and wrap-around
@@ -382,14 +454,13 @@ module gb_freq_acq #(
         pk_final <= 1'b0;
       end
 
-      if (it_valid_s3 && ({{(RHS_W - LHS_W) {1'b0}}, it_lhs_s3} <= it_rhs_s3)) begin
-        it_j <= it_j + 1'b1;
-      end
-
       if (fqa_stop) begin
         fqa_state <= ST_IDLE;
         fqa_job <= 1'b0;
         fqa_updated <= 1'b0;
+        it_stage <= IT_SIDE;
+        it_phase <= 3'd0;
+        it_probe <= {M_W{1'b0}};
         if (!fqa_chan_known) fqa_chan <= 1'b0;
       end else begin
         case (fqa_state)
@@ -408,7 +479,7 @@ module gb_freq_acq #(
             end
           end
           ST_CAPTURE: begin
-            if (cap_valid_s2 && fft_wr_ready && (cap_written == LAST_POINT)) begin
+            if (fqa_wr_valid && fft_wr_ready && (cap_written == LAST_POINT)) begin
               fqa_state <= ST_START;
             end
           end
@@ -423,9 +494,6 @@ module gb_freq_acq #(
           ST_SEARCH: begin
             if (pk_final) begin
               fqa_state <= ST_INTERP;
-              it_m <= 6'd1;
-              it_j <= {M_W{1'b0}};
-              it_drain <= 3'd0;
               if (pk_bin == {ADDR_W{1'b0}}) begin
                 pk_left <= pk_prev;
               end
@@ -436,22 +504,45 @@ module gb_freq_acq #(
             end
           end
           ST_INTERP: begin
-            if (it_m == 6'd1 && it_drain == 3'd0) begin
-              it_side  <= (pk_right < pk_left);
-              it_equal <= (pk_right == pk_left);
-              it_near  <= (pk_right < pk_left) ? pk_left : pk_right;
-              it_drain <= 3'd1;
-            end else if (it_m != {M_W{1'b0}}) begin
-              it_valid_s1 <= !it_equal;
-              it_m <= (it_m == 6'd32) ? {M_W{1'b0}} : it_m + 1'b1;
-            end else if (it_drain != 3'd5) begin
-              it_drain <= it_drain + 1'b1;
-              if (it_drain == 3'd4) begin
-                up_offset_q <= up_offset;
-                up_accept   <= (up_peak_scaled >= up_sum_scaled);
+            // The neighbours settle as SEARCH ends, so the side is taken in
+            // the first cycle here. Equal neighbours leave j at 0.
+            if (it_stage == IT_SIDE) begin
+              it_side <= (pk_right < pk_left);
+              it_near <= (pk_right < pk_left) ? pk_left : pk_right;
+              it_j <= {M_W{1'b0}};
+              if (pk_right == pk_left) begin
+                it_stage <= IT_OFFSET;
+              end else begin
+                it_stage <= IT_TEST;
+                it_probe <= FIRST_PROBE;
               end
-            end else begin
-              fqa_state <= ST_UPDATE;
+            end
+
+            // one probe per eight cycles
+            if (it_stage == IT_TEST) begin
+              it_phase <= it_phase + 1'b1;
+              if (it_phase == PH_COMPARE) begin
+                if (it_pass) it_j <= it_m;
+                it_probe <= it_last_probe ? {M_W{1'b0}} : (it_probe >> 1);
+                if (it_last_probe) it_stage <= IT_OFFSET;
+              end
+            end
+
+            if (it_stage == IT_OFFSET) begin
+              up_offset_q <= up_offset;
+              up_accept <= (up_peak_scaled >= up_sum_scaled);
+              it_stage <= IT_WEIGHT;
+            end
+
+            // weighted step, two products and their sum
+            if (it_stage == IT_WEIGHT) begin
+              if (it_phase == PH_WEIGHT_SUM) begin
+                it_stage  <= IT_SIDE;
+                it_phase  <= 3'd0;
+                fqa_state <= ST_UPDATE;
+              end else begin
+                it_phase <= it_phase + 1'b1;
+              end
             end
           end
           ST_UPDATE: begin

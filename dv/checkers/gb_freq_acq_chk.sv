@@ -18,8 +18,44 @@ module gb_freq_acq_chk #(
     input logic [2:0] fqa_state,
     input logic up_accept,
     input logic fqa_illegal,
-    input logic [NCH-1:0] fqa_fault
+    input logic [NCH-1:0] fqa_fault,
+    input logic fqa_stop,
+    input logic cap_in_valid,
+    input logic [2:0] cap_step,
+    input logic [1:0] it_stage,
+    input logic [2:0] it_phase,
+    input logic [5:0] it_probe,
+    input logic [5:0] it_j,
+    input logic [31:0] pk_max,
+    input logic [31:0] pk_left,
+    input logic [31:0] pk_right,
+    input logic [8:0] fqa_weight,
+    input logic signed [20:0] up_offset_q,
+    input logic signed [30:0] up_product_q
 );
+
+  localparam logic [2:0] ST_INTERP = 3'd5;
+  localparam logic [2:0] ST_UPDATE = 3'd6;
+  localparam logic [1:0] IT_TEST = 2'd1;
+  localparam logic [1:0] IT_OFFSET = 2'd2;
+  localparam logic [2:0] PH_COMPARE = 3'd7;
+  // side, six probes of eight cycles, offset and three cycles of the step
+  localparam int INTERP_CYCLES = 53;
+
+  // j as the specification counts it, every m from 1 to 32
+  function automatic logic [5:0] j_count(input logic [31:0] p0, input logic [31:0] pl,
+                                         input logic [31:0] pr);
+    logic [31:0] pn;
+    logic [5:0] j;
+    pn = (pr > pl) ? pr : pl;
+    j  = '0;
+    if (pr != pl) begin
+      for (int m = 1; m <= 32; m++) begin
+        if (64'((2 * m - 1) * (2 * m - 1)) * p0 <= 64'((129 - 2 * m) * (129 - 2 * m)) * pn) j++;
+      end
+    end
+    return j;
+  endfunction
 
   // writes and start are never refused
   a_write_taken :
@@ -73,8 +109,39 @@ module gb_freq_acq_chk #(
   else $error("frequency acquisition not idle after an illegal state");
 
   a_no_start_when_illegal :
-  assert property (@(posedge clk) disable iff (!rst_n) fqa_illegal |-> !fqa_start && !fqa_rd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) fqa_illegal |-> !fqa_start && !fqa_rd_valid &&
+      !fqa_wr_valid)
   else $error("FFT request in an illegal state");
+
+  // shared capture multiplier: one sample at a time, written five cycles on
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_in_valid |-> cap_step == 3'd0)
+  else $error("sample arrived while the capture multiplier was busy");
+  a_capture_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_step != 3'd0) && (cap_step != 3'd4) && !fqa_stop |=> cap_step == $past(cap_step) + 3'd1);
+  a_capture_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_in_valid && !fqa_stop ##1 !fqa_stop [* 4] |=> fqa_wr_valid || fqa_illegal);
+
+  // shared interpolation multiplier: the probe walks down one bit per pass,
+  // the binary search ends on the count of the specification, and the job
+  // leaves INTERP within its cycle budget
+  a_probe_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fqa_state == ST_INTERP) && (it_stage == IT_TEST) && (it_phase == PH_COMPARE) && !fqa_stop |=>
+      (it_probe == '0) || (it_probe == $past(it_probe) >> 1));
+  a_fraction_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fqa_state == ST_INTERP) && (it_stage == IT_OFFSET) && !fqa_illegal |->
+      it_j == j_count(pk_max, pk_left, pk_right));
+  a_weighted_step :
+  assert property (@(posedge clk) disable iff (!rst_n) (fqa_state == ST_UPDATE) && !fqa_illegal |->
+      longint'(up_product_q) == longint'(up_offset_q) * longint'(fqa_weight));
+  a_interp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fqa_state == ST_INTERP) && ($past(fqa_state) != ST_INTERP) |-> ##[1:INTERP_CYCLES]
+      (fqa_state != ST_INTERP));
 
 endmodule
 
@@ -97,5 +164,18 @@ bind gb_freq_acq gb_freq_acq_chk #(
     .fqa_state(fqa_state),
     .up_accept(up_accept),
     .fqa_illegal(fqa_illegal),
-    .fqa_fault(fqa_fault)
+    .fqa_fault(fqa_fault),
+    .fqa_stop(fqa_stop),
+    .cap_in_valid(cap_in_valid),
+    .cap_step(cap_step),
+    .it_stage(it_stage),
+    .it_phase(it_phase),
+    .it_probe(it_probe),
+    .it_j(it_j),
+    .pk_max(pk_max),
+    .pk_left(pk_left),
+    .pk_right(pk_right),
+    .fqa_weight(fqa_weight),
+    .up_offset_q(up_offset_q),
+    .up_product_q(up_product_q)
 );
