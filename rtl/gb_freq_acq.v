@@ -336,8 +336,11 @@ module gb_freq_acq #(
   reg fqa_updated;
   wire fqa_chan_known = ({1'b0, fqa_chan} < NCH[CHAN_W:0]);
   wire fqa_job_bad = (fqa_state != ST_IDLE) != fqa_job;
-  wire fqa_capture_bad = (fqa_state == ST_CAPTURE) && cap_taken[ADDR_W] &&
-                         !(&cap_written[ADDR_W-1:2]);
+  // A captured sample is in flight from its step counter to its write, one
+  // at a time, so the samples taken are the points written plus that one.
+  wire cap_in_flight = (cap_step != CAP_IDLE) || cap_valid_s2;
+  wire fqa_capture_bad = (fqa_state == ST_CAPTURE) &&
+                         (cap_taken != {1'b0, cap_written} + {{ADDR_W{1'b0}}, cap_in_flight});
   wire fqa_xform_bad = ((fqa_state == ST_START) || (fqa_state == ST_XFORM)) &&
                        (!cap_taken[ADDR_W] || (rd_issued != {(ADDR_W + 1) {1'b0}}));
   wire fqa_search_bad = (fqa_state == ST_SEARCH) && (!cap_taken[ADDR_W] ||

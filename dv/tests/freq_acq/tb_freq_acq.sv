@@ -36,7 +36,7 @@ module tb_freq_acq;
   import "DPI-C" function int fqa_exp_peak();
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 8_000_000;
+  localparam int WATCHDOG = 10_000_000;
   localparam real BIN_HZ = 156.25;
   localparam real LSB_PER_BIN = 8192.0;
 
@@ -352,6 +352,59 @@ module tb_freq_acq;
     end
   endtask
 
+  // An upset of the step counter of a shared multiplier: cap_step from rest
+  // to 4 between two samples of a capture, or a second probe bit in the
+  // middle of a test of the fraction search, away from the probe's own step.
+  // The sequencer's abort follows, as after a state upset.
+  task automatic upset_step(input string name, input int chan, input bit in_search);
+    int ups;
+    int dops;
+    ups  = upd_count[chan];
+    dops = dop_count[chan];
+    fqa_set_tone(chan, 1000.0, 8000.0, 0.0, 5);
+    @(posedge clk);
+    seq_fll_req[chan] <= 1'b1;
+    while (!(fft_fll_grant && fft_grant_chan == chan)) @(posedge clk);
+    seq_fll_req[chan] <= 1'b0;
+    if (in_search) begin
+      @(negedge clk);
+      while (!(u_fqa.fqa_state == 3'd5 && u_fqa.it_stage == 2'd1 && u_fqa.it_probe == 6'd8 &&
+               u_fqa.it_phase == 3'd3)) @(negedge clk);
+    end else begin
+      repeat (2000 + $urandom_range(0, 2000)) @(posedge clk);
+      @(negedge clk);
+      while (u_fqa.cap_step != 3'd0 || u_fqa.cap_valid_s2) @(negedge clk);
+    end
+    upset_window = 1;
+    if (in_search) u_fqa.it_probe[0] = ~u_fqa.it_probe[0];
+    else u_fqa.cap_step[2] = ~u_fqa.cap_step[2];
+    #1;
+    if (fqa_illegal !== 1'b1 || fqa_fault !== (2'b01 << chan) || fqa_wr_valid || fqa_rd_valid) begin
+      $error("%s: illegal %b fault %b write %b read %b, expected 1, %b and no access", name, fqa_illegal,
+             fqa_fault, fqa_wr_valid, fqa_rd_valid, 2'b01 << chan);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    if (fqa_illegal !== 1'b0 || u_fqa.fqa_state !== 3'd0) begin
+      $error("%s: not idle a cycle after the check", name);
+      errors++;
+    end
+    upset_window = 0;
+    seq_abort[chan] <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (fft_busy) begin
+      $error("channel %0d: memory still held after the abort that followed the upset", chan);
+      errors++;
+    end
+    seq_abort[chan] <= 1'b0;
+    repeat (1000) @(posedge clk);
+    if (upd_count[chan] != ups || dop_count[chan] != dops) begin
+      $error("channel %0d: update after the upset", chan);
+      errors++;
+    end
+  endtask
+
   // abort while channel's job runs, checked for a clean release and no update
   task automatic abort_job(input int chan, input int wait_writes, input bit in_transform);
     int ups;
@@ -464,8 +517,12 @@ module tb_freq_acq;
     run_update(1, 12.0 * BIN_HZ, 8000.0, 0.0, 192, 8);
     upset_job("transform to report", 2, 0, 1000 + $urandom_range(0, 200000), 1'b1);
     run_update(0, 2.25 * BIN_HZ, 8000.0, 0.0, 192, 8);
-    if (illegal_seen != 4) begin
-      $error("%0d illegal states reported, 4 upsets injected", illegal_seen);
+    upset_step("capture step to 4", 1, 1'b0);
+    run_update(1, -3.75 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    upset_step("second probe bit", 0, 1'b1);
+    run_update(0, 9.5 * BIN_HZ, 8000.0, 0.0, 192, 8);
+    if (illegal_seen != 6) begin
+      $error("%0d illegal states reported, 6 upsets injected", illegal_seen);
       errors++;
     end
 
