@@ -397,6 +397,11 @@ The same pass adds up every bin into ``S = P[0] + ... + P[16383]``. The sum
 is exact and unsigned, 46 bits wide, because a power is at most 2^31 and there
 are 2^14 bins. Nothing is rounded or dropped.
 
+Both squares of a bin have a multiplier of their own. One read returns both
+parts, so they could share one over two cycles, but the search would then
+read a bin every other cycle and hold the engine 16,384 cycles longer, which
+would take a job to about 516,000 cycles.
+
 Interpolation
 ~~~~~~~~~~~~~
 
@@ -416,8 +421,16 @@ Otherwise ``j`` is the number of m in 1 .. 32 for which
    (2m - 1)^2 * P0 <= (129 - 2m)^2 * Pn
 
 which is the test ``d <= (2m - 1)/128`` at the midpoint between steps of 1/64
-bin. The passing m always form the run 1 .. j, and the engine tests one m per
-cycle. The fraction is ``delta = side * j / 64``.
+bin. The fraction is ``delta = side * j / 64``.
+
+The passing m always form the run 1 .. j, so we find j by a binary search
+instead of testing all 32 values. The first test is at m = 32, and a pass
+there gives j = 32. Otherwise j starts at 0, and m = j + 16, j + 8, j + 4,
+j + 2 and j + 1 are tested in turn, each pass moving j up to the m tested.
+For a tone at d = 0.3, m = 32 fails, 16 passes, 24 and 20 fail, and 18 and 19
+pass, so j = 19, the same count as the 32 single tests. Each test takes eight
+cycles on one shared multiplier (both squares, then the four 16-bit halves of
+the two products, then the sum and the comparison).
 
 Update and report
 ~~~~~~~~~~~~~~~~~
@@ -516,17 +529,44 @@ weakest signal update with a margin of 20.
 Timing
 ~~~~~~
 
-An FLL job takes the capture (16,384 samples, one every 16 cycles, so
-262,144 cycles), the transform (221,242 cycles), the read and search
-(16,384 cycles plus a pipeline of a few cycles), and about 40 cycles for the
-interpolation and the update, about 500,000 cycles or 6.1 ms in all.
+An FLL job takes about 500,000 cycles or 6.1 ms. The steps and their
+cycles are below, worst case, for neighbours that differ:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - grant to the first sample
+     - 1 to 16
+   * - the other 16,383 samples, one every 16 cycles
+     - 262,128
+   * - last sample to its write (three products on one multiplier)
+     - 5
+   * - last write to ``start``
+     - 1
+   * - transform, ``start`` to ``fft_done``
+     - 221,242
+   * - read and search, ``fft_done`` to INTERP (one bin a cycle)
+     - 16,390
+   * - interpolation and update, INTERP to ``fqa_release``
+     - 55
+   * - the whole job, grant to ``fqa_release``
+     - at most 499,837
+
+The 55 cycles after the search are 53 in INTERP (one for the side, six tests
+of eight cycles, one for the offset and three for the weighted step), one in
+UPDATE and one in REPORT. When the neighbours are equal, the tests are
+skipped and the 55 become 7. The freq_acq test (``make test``) asserts the
+five cycles from a sample to its write and the 53-cycle bound of INTERP.
 
 Upset check
 ~~~~~~~~~~~
 
 Every code of the state register names a state, so frequency acquisition
-checks its state against a job flag, an update flag and its sample and bin
-counters every cycle (``fqa_state_bad``). A state after the search needs every
+checks its state against a job flag, an update flag, its sample and bin
+counters and the step counters of its two shared multipliers every cycle
+(``fqa_state_bad``). A state after the search needs every
 bin returned, and REPORT, the one state that sends results, needs the update
 flag that UPDATE sets. So a flip from XFORM to REPORT, which would send the
 Doppler update of the last job, raises ``fqa_illegal`` (bit 3 of
@@ -548,5 +588,5 @@ Resources
      - 4 of 16x18 for the butterfly, 4 of 17x11 or 17x5 for the twiddle
    * - ``gb_freq_acq``
      - none
-     - 3 of 16x16 for the square, 2 of 16x16 for the power, 2 of 7x7 and 4
-       of 16x14 for the interpolation, 1 of 21x10 for the update
+     - 1 of 16x16 for the square, 2 of 16x16 for the power, 1 of 17x15 for
+       the interpolation and the update

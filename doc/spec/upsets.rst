@@ -253,7 +253,8 @@ IDLE, and must agree with the state. The counters must fit the state:
    * - state
      - illegal when
    * - CAPTURE
-     - all 16,384 samples are taken but fewer than 16,380 written
+     - the samples taken are not the points written plus the one in flight
+       (from its first multiplier step to its write)
    * - START, XFORM
      - the capture is not complete, or reads have been issued
    * - SEARCH
@@ -263,6 +264,31 @@ IDLE, and must agree with the state. The counters must fit the state:
      - not every bin has returned
    * - REPORT
      - not every bin has returned, or the update flag is clear
+
+The two shared multipliers are run by step counters of their own, which must
+fit the state as well. ``cap_step`` counts the four cycles of a captured
+sample (1 to 4) and rests at 0. The fraction search walks ``it_stage``
+through SIDE, TEST, OFFSET and WEIGHT, with ``it_phase`` counting the cycles
+of a test or of the weighted step, ``it_probe`` holding the bit of m under
+test and ``it_j`` the passing m so far. They rest at SIDE, phase 0 and no
+probe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - register
+     - illegal when
+   * - ``cap_step``
+     - above 4, or not 0 outside CAPTURE
+   * - ``it_stage``, ``it_phase``, ``it_probe``
+     - not at rest outside INTERP or in SIDE
+   * - the same, in TEST
+     - the probe is not exactly one bit, or ``it_j`` has a bit at or below
+       the probe bit or is 32
+   * - the same, in OFFSET and WEIGHT
+     - a probe is set, ``it_j`` is above 32, or the phase is above 0 in
+       OFFSET or above 2 in WEIGHT
 
 A second flag, ``fqa_updated``, is set as UPDATE hands over to REPORT and
 cleared as REPORT ends, and it must be set in REPORT and clear in every other
@@ -282,7 +308,10 @@ CAPTURE to XFORM after the last sample is taken but before it is written,
 leave a transform that never starts, and the job waits until the sequencer's
 limit ends it. XFORM to START starts nothing, because the engine refuses a
 start while it runs. SEARCH to INTERP or UPDATE while the last bins are in
-the pipeline (three cycles) finds the peak without those bins.
+the pipeline (three cycles) finds the peak without those bins. Every phase of
+a test is legal, so a flip of ``it_phase`` in TEST, or of a bit of ``it_j``
+above the probe, can move the fraction unseen. A flip of ``cap_step`` from 1
+or 2 to 3, or back, spoils one point of the capture.
 
 Loop processor
 ~~~~~~~~~~~~~~
