@@ -281,6 +281,7 @@ module gb_rx_chan #(
       .reg_srst(seq_chan_clear),
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_ch_sf[SF_LSB+:GB_SF_W]),
+      .reg_sym_passes(reg_ch_sf[SF_SYM_PASSES_LSB+:SF_SYM_PASSES_W]),
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
       .reg_frame_len(reg_ch_frame[FRAME_LEN_LSB+:GB_FRAME_LEN_W]),

@@ -1,11 +1,12 @@
-// Symbol synchronizer for one channel. Symbol edges are found by a histogram
+// Symbol synchronizer for one channel. Symbol edges are found by histograms
 // of sign changes between slot sums of the despread prompt, first over
-// min(SF,16) slots of the whole symbol and then again inside a window around
-// the winning slot boundary until the slots are one chip wide. The despread
-// chips are integrated and dumped on the edge, and each symbol is quantized
-// to 3 bits against a running mean of the symbol magnitude. In TRACK without
-// frame lock the sent symbols are counted in frame periods, and after the
-// programmed number of periods the edge is dropped and searched again.
+// min(SF,16) slots of the whole symbol and then inside ever narrower windows
+// around the winning slot, and the winner of each level is scanned one bin a
+// cycle after the level's last chip. The despread chips are integrated and
+// dumped on the edge, and each symbol is quantized to 3 bits against a running
+// mean of the symbol magnitude. In TRACK without frame lock the sent symbols
+// are counted in frame periods, and after the programmed number of periods
+// the edge is dropped and searched again.
 module gb_symsync #(
     parameter HIST_LOG2 = 6
 ) (
@@ -14,6 +15,7 @@ module gb_symsync #(
     input wire reg_srst,
     input wire reg_commit_apply,
     input wire [14:0] reg_sf,
+    input wire [2:0] reg_sym_passes,
     input wire [2:0] seq_state,
     input wire loop_carr_lock,
     input wire [10:0] reg_frame_len,
@@ -44,9 +46,17 @@ module gb_symsync #(
   localparam SLOTS = 16;
   localparam SLOT_IDX_W = 4;
   localparam SLOT_LEN_W = SF_W - SLOT_IDX_W + 1;
-  localparam HIST_W = HIST_LOG2 + 1;
-  localparam [HIST_W-1:0] PASSES = 1 << HIST_LOG2;
-  localparam [HIST_W-1:0] MIN_WIN = 1 << (HIST_LOG2 - 3);
+  localparam EXTRA_W = 3;
+  localparam [EXTRA_W-1:0] EXTRA_MAX = 3'd4;
+  localparam PASS_W = HIST_LOG2 + 4;
+  localparam HIST_W = PASS_W + 1;
+  localparam MIN_WIN_LOG2 = HIST_LOG2 - 3;
+  localparam DECIDE_W = 3;
+  localparam [DECIDE_W-1:0] DECIDE_IDLE = 3'd0;
+  localparam [DECIDE_W-1:0] DECIDE_SCAN = 3'd1;
+  localparam [DECIDE_W-1:0] DECIDE_WRAP = 3'd2;
+  localparam [DECIDE_W-1:0] DECIDE_BASE = 3'd3;
+  localparam [DECIDE_W-1:0] DECIDE_APPLY = 3'd4;
   localparam SCALED_W = SUM_W + 3;
   localparam [SF_W-1:0] SF_MIN = 15'd12;
   localparam [SF_W-1:0] SF_MAX = 15'd30690;
@@ -132,34 +142,42 @@ module gb_symsync #(
     end
   end
 
-  // soft symbol against the mean magnitude
+  // Soft symbol against the mean magnitude. The mean decays in the cycle of
+  // the soft symbol and takes |D| in the next, from dump_s1, which holds D
+  // until the next boundary.
   reg [MEAN_W-1:0] mean_q;
   reg valid_s2;
   reg [SOFT_W-1:0] soft_s2;
+  reg mean_add_s2;
   wire [MAG_W-1:0] mag = mean_q[MEAN_W-1:MEAN_SHIFT];
   wire signed [SCALED_W-1:0] mag1 = {{(SCALED_W - MAG_W) {1'b0}}, mag};
   wire signed [SCALED_W-1:0] mag2 = mag1 <<< 1;
   wire signed [SCALED_W-1:0] mag3 = mag1 + mag2;
   wire signed [SCALED_W-1:0] four_u = -({{(SCALED_W - SUM_W) {dump_s1[SUM_W-1]}}, dump_s1} <<< 2);
-  wire [SUM_W-1:0] dump_abs = dump_s1[SUM_W-1] ? -dump_s1 : dump_s1;
-  wire [MEAN_W:0] mean_sum = {1'b0, mean_q} + {{(MEAN_W + 1 - SUM_W) {1'b0}}, dump_abs};
-  wire [MEAN_W:0] mean_next = mean_sum - {{(MEAN_SHIFT + 1) {1'b0}}, mag};
+  wire dump_neg = dump_s1[SUM_W-1];
+  wire [SUM_W-1:0] dump_ones = dump_s1 ^ {SUM_W{dump_neg}};
+  wire [MEAN_W-1:0] mean_decay = mean_q - {{MEAN_SHIFT{1'b0}}, mag};
+  wire [MEAN_W-1:0] mean_grow = mean_q + {{(MEAN_W - SUM_W) {1'b0}}, dump_ones} + {{(MEAN_W - 1) {1'b0}}, dump_neg};
   wire [SOFT_W-1:0] soft_level = {2'b00, four_u >= -mag3} + {2'b00, four_u >= -mag2} + {2'b00, four_u >= -mag1} + {2'b00, four_u >= 0} + {2'b00, four_u >= mag1} + {2'b00, four_u >= mag2} + {2'b00, four_u >= mag3};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mean_q   <= {MEAN_W{1'b0}};
+      mean_q <= {MEAN_W{1'b0}};
       valid_s2 <= 1'b0;
-      soft_s2  <= {SOFT_W{1'b0}};
+      soft_s2 <= {SOFT_W{1'b0}};
+      mean_add_s2 <= 1'b0;
     end else if (restart) begin
-      mean_q   <= {MEAN_W{1'b0}};
+      mean_q <= {MEAN_W{1'b0}};
       valid_s2 <= 1'b0;
+      mean_add_s2 <= 1'b0;
     end else begin
       valid_s2 <= bnd_s1 & clean_s1;
+      mean_add_s2 <= bnd_s1;
       if (bnd_s1) begin
         soft_s2 <= soft_level;
-        mean_q  <= mean_next[MEAN_W-1:0];
+        mean_q  <= mean_decay;
       end
+      if (mean_add_s2) mean_q <= mean_grow;
     end
   end
 
@@ -173,6 +191,11 @@ module gb_symsync #(
   wire span_final = span_short | (span_q == SLOTS);
   wire [SLOT_IDX_W-1:0] last_slot = span_short ? span_rem - 1'b1 : {SLOT_IDX_W{1'b1}};
 
+  // passes of the level, more at the final level
+  wire [EXTRA_W-1:0] extra_set = (reg_sym_passes > EXTRA_MAX) ? EXTRA_MAX : reg_sym_passes;
+  wire [EXTRA_W-1:0] extra = span_final ? extra_set : {EXTRA_W{1'b0}};
+  wire [PASS_W-1:0] pass_last = {PASS_W{1'b1}} >> (EXTRA_MAX - extra);
+
   // pass through the window
   reg in_pass_q;
   reg [SLOT_IDX_W-1:0] slot_q;
@@ -185,12 +208,14 @@ module gb_symsync #(
   reg slot_diff_s1;
   reg [SLOT_IDX_W-1:0] slot_s1;
   reg pass_end_s1;
-  reg decide_s2;
-  reg [HIST_W-1:0] pass_count_q;
+  reg [PASS_W-1:0] pass_count_q;
   reg [HIST_W*SLOTS-1:0] hist_q;
+  reg [DECIDE_W-1:0] decide_q;
 
+  wire decide_idle = (decide_q == DECIDE_IDLE);
   wire pass_start = ~in_pass_q & (pos_q == base_q);
   wire in_window = in_pass_q | pass_start;
+  wire search_chip = chip & searching_q & in_window & decide_idle;
   wire [SLOT_IDX_W-1:0] slot_cur = pass_start ? {SLOT_IDX_W{1'b0}} : slot_q;
   wire [SLOT_LEN_W-1:0] first_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (span_rem != 0)};
   wire [SLOT_LEN_W-1:0] left_cur = pass_start ? first_len : slot_left_q;
@@ -201,46 +226,25 @@ module gb_symsync #(
   wire [SLOT_IDX_W-1:0] slot_after = slot_cur + 1'b1;
   wire [SLOT_LEN_W-1:0] next_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (slot_after < span_rem)};
   wire pass_ends = slot_ends & (slot_cur == last_slot);
+  wire level_done = pass_end_s1 & (pass_count_q >= pass_last);
 
-  // winner of the histogram, lowest slot on a tie
-  reg [SLOT_IDX_W-1:0] win_slot;
-  reg [HIST_W-1:0] win_count;
-  integer k;
-  always @(*) begin
-    win_slot  = {SLOT_IDX_W{1'b0}};
-    win_count = hist_q[0+:HIST_W];
-    for (k = 1; k < SLOTS; k = k + 1) begin
-      if (hist_q[k*HIST_W+:HIST_W] > win_count) begin
-        win_slot  = k[SLOT_IDX_W-1:0];
-        win_count = hist_q[k*HIST_W+:HIST_W];
-      end
-    end
-  end
-
-  // edge and next window from the winner
-  wire [SF_W-1:0] win_offset = slot_offset(win_slot, span_quot, span_rem);
-  wire [  SF_W:0] edge_raw = {1'b0, base_q} + {1'b0, win_offset};
-  wire [  SF_W:0] edge_wrap = edge_raw - {1'b0, sf};
-  wire [SF_W-1:0] edge_new = edge_wrap[SF_W] ? edge_raw[SF_W-1:0] : edge_wrap[SF_W-1:0];
+  // Decision. The scan shifts the histogram down one bin a cycle, so it is
+  // empty when the scan ends, and keeps the start of the scanned slot as
+  // b + o(k), summed from the slot lengths.
+  reg [SLOT_IDX_W-1:0] scan_slot_q;
+  reg [SF_W:0] scan_start_q;
+  reg [HIST_W-1:0] win_count_q;
+  reg [SF_W:0] win_edge_q;
+  reg [SF_W:0] win_base_q;
+  wire [HIST_W-1:0] scan_count = hist_q[0+:HIST_W];
+  wire [SLOT_LEN_W-1:0] scan_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (scan_slot_q < span_rem)};
+  wire [SF_W:0] edge_wrap = win_edge_q - {1'b0, sf};
   wire [SF_W-1:0] win_width = {{(SF_W - SLOT_LEN_W) {1'b0}}, first_len};
-  wire [  SF_W:0] base_raw = {1'b0, edge_new} - {1'b0, win_width};
-  wire [SF_W-1:0] base_new = base_raw[SF_W] ? base_raw[SF_W-1:0] + sf : base_raw[SF_W-1:0];
-  wire [SF_W-1:0] edge_new_last = (edge_new == 0) ? sf_last : edge_new - 1'b1;
-
-  function [SF_W-1:0] slot_offset;
-    input [SLOT_IDX_W-1:0] slot;
-    input [SLOT_LEN_W-1:0] quot;
-    input [SLOT_IDX_W-1:0] rem;
-    reg [SF_W-1:0] acc;
-    integer b;
-    begin
-      acc = {SF_W{1'b0}};
-      for (b = 0; b < SLOT_IDX_W; b = b + 1) begin
-        if (slot[b]) acc = acc + ({{(SF_W - SLOT_LEN_W) {1'b0}}, quot} << b);
-      end
-      slot_offset = acc + ((slot < rem) ? {{(SF_W - SLOT_IDX_W) {1'b0}}, slot} : {{(SF_W - SLOT_IDX_W) {1'b0}}, rem});
-    end
-  endfunction
+  wire [HIST_W-1:0] win_high = win_count_q >> (MIN_WIN_LOG2 + extra);
+  wire win_found = (win_high != 0);
+  wire [SF_W-1:0] win_edge = win_edge_q[SF_W-1:0];
+  wire [SF_W-1:0] edge_new_last = (win_edge == 0) ? sf_last : win_edge - 1'b1;
+  wire [SF_W-1:0] base_new = win_base_q[SF_W] ? win_base_q[SF_W-1:0] + sf : win_base_q[SF_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,9 +264,14 @@ module gb_symsync #(
       slot_diff_s1 <= 1'b0;
       slot_s1 <= {SLOT_IDX_W{1'b0}};
       pass_end_s1 <= 1'b0;
-      decide_s2 <= 1'b0;
-      pass_count_q <= {HIST_W{1'b0}};
+      pass_count_q <= {PASS_W{1'b0}};
       hist_q <= {HIST_W * SLOTS{1'b0}};
+      decide_q <= DECIDE_IDLE;
+      scan_slot_q <= {SLOT_IDX_W{1'b0}};
+      scan_start_q <= {(SF_W + 1) {1'b0}};
+      win_count_q <= {HIST_W{1'b0}};
+      win_edge_q <= {(SF_W + 1) {1'b0}};
+      win_base_q <= {(SF_W + 1) {1'b0}};
     end else if (restart | search_drop) begin
       edge_last_q <= sf_last;
       lock_q <= 1'b0;
@@ -274,14 +283,14 @@ module gb_symsync #(
       prev_ok_q <= 1'b0;
       slot_end_s1 <= 1'b0;
       pass_end_s1 <= 1'b0;
-      decide_s2 <= 1'b0;
-      pass_count_q <= {HIST_W{1'b0}};
+      pass_count_q <= {PASS_W{1'b0}};
       hist_q <= {HIST_W * SLOTS{1'b0}};
+      decide_q <= DECIDE_IDLE;
     end else begin
       // stage 0, slot sums
       slot_end_s1 <= 1'b0;
       pass_end_s1 <= 1'b0;
-      if (chip && searching_q && in_window) begin
+      if (search_chip) begin
         slot_end_s1 <= slot_ends;
         slot_diff_s1 <= compare_ok & (slot_sign != prev_sign_q);
         slot_s1 <= slot_cur;
@@ -302,32 +311,56 @@ module gb_symsync #(
       end
 
       // stage 1, histogram
-      decide_s2 <= 1'b0;
       if (slot_end_s1 && slot_diff_s1)
         hist_q[slot_s1*HIST_W+:HIST_W] <= hist_q[slot_s1*HIST_W+:HIST_W] + 1'b1;
-      if (pass_end_s1) begin
-        if (pass_count_q == PASSES - 1'b1) decide_s2 <= 1'b1;
-        pass_count_q <= pass_count_q + 1'b1;
-      end
+      if (pass_end_s1) pass_count_q <= level_done ? {PASS_W{1'b0}} : pass_count_q + 1'b1;
 
-      // stage 2, level decision
-      if (decide_s2) begin
-        pass_count_q <= {HIST_W{1'b0}};
-        hist_q <= {HIST_W * SLOTS{1'b0}};
-        in_pass_q <= 1'b0;
-        prev_ok_q <= 1'b0;
-        if (win_count >= MIN_WIN) begin
-          edge_last_q <= edge_new_last;
-          level0_q <= 1'b0;
-          if (span_final) begin
-            lock_q <= 1'b1;
-            searching_q <= 1'b0;
-          end else begin
-            span_q <= {win_width[SF_W-2:0], 1'b0};
-            base_q <= base_new;
+      // level decision, lowest slot on a tie
+      case (decide_q)
+        DECIDE_IDLE: begin
+          if (level_done) begin
+            decide_q <= DECIDE_SCAN;
+            scan_slot_q <= {SLOT_IDX_W{1'b0}};
+            scan_start_q <= {1'b0, base_q};
+            win_count_q <= {HIST_W{1'b0}};
+            win_edge_q <= {1'b0, base_q};
           end
         end
-      end
+        DECIDE_SCAN: begin
+          if (scan_count > win_count_q) begin
+            win_count_q <= scan_count;
+            win_edge_q  <= scan_start_q;
+          end
+          hist_q <= hist_q >> HIST_W;
+          scan_start_q <= scan_start_q + {{(SF_W + 1 - SLOT_LEN_W) {1'b0}}, scan_len};
+          scan_slot_q <= scan_slot_q + 1'b1;
+          if (scan_slot_q == {SLOT_IDX_W{1'b1}}) decide_q <= DECIDE_WRAP;
+        end
+        DECIDE_WRAP: begin
+          if (!edge_wrap[SF_W]) win_edge_q <= edge_wrap;
+          decide_q <= DECIDE_BASE;
+        end
+        DECIDE_BASE: begin
+          win_base_q <= win_edge_q - {1'b0, win_width};
+          decide_q   <= DECIDE_APPLY;
+        end
+        DECIDE_APPLY: begin
+          prev_ok_q <= 1'b0;
+          decide_q  <= DECIDE_IDLE;
+          if (win_found) begin
+            edge_last_q <= edge_new_last;
+            level0_q <= 1'b0;
+            if (span_final) begin
+              lock_q <= 1'b1;
+              searching_q <= 1'b0;
+            end else begin
+              span_q <= {win_width[SF_W-2:0], 1'b0};
+              base_q <= base_new;
+            end
+          end
+        end
+        default: decide_q <= DECIDE_IDLE;
+      endcase
     end
   end
 
@@ -368,7 +401,7 @@ module gb_symsync #(
   end
 
   // the Q arm carries no data
-  wire unused_q = ^trk_desp_q | mean_next[MEAN_W];
+  wire unused_q = ^trk_desp_q;
 
   assign sym_boundary = bnd_s1;
   assign sym_valid = valid_s2;

@@ -40,6 +40,10 @@ Ports
      - in
      - 15
      - spreading factor in chips per symbol, taken as SF clamped to 12 to 30,690
+   * - ``reg_sym_passes``
+     - in
+     - 3
+     - ``CH_SF.SYM_PASSES`` of the active word, passes of the final search level
    * - ``seq_state``
      - in
      - 3
@@ -94,12 +98,13 @@ Restart and chip position
 Symbol sync is restarted by ``reg_srst``, by ``reg_commit_apply`` and in
 every cycle in which ``seq_state`` is neither PULL_IN nor TRACK. A restart
 clears every item of state listed below (the chip position, the edge, the
-refinement level and its histogram, the symbol sum, the mean magnitude and
-``sym_lock``). Chips that arrive while a restart is active are ignored.
+refinement level and its histogram, a level decision in progress, the symbol
+sum, the mean magnitude and ``sym_lock``). Chips that arrive while a restart
+is active are ignored.
 
 In PULL_IN the edge search is also held while ``loop_carr_lock`` is low. The
-hold clears the edge, the level, the histogram and ``sym_lock`` as a restart
-does, but the chip position, the symbol sum and the boundaries go on, because
+hold clears the edge, the level, the histogram, a decision in progress and
+``sym_lock`` as a restart does, but the chip position, the symbol sum and the boundaries go on, because
 the loop dumps on those boundaries. The symbol in progress when the hold
 begins is not sent, and after the hold the first search level waits for
 position 0, as the later levels wait for theirs. The carrier phase at the handoff is
@@ -141,7 +146,8 @@ Every accepted chip is processed in three steps, in this order:
 #. If the chip is at position ``(e - 1) mod SF``, with ``e`` as it stood
    before this chip, a boundary occurs (see below).
 #. The chip is given to the edge search, which may end a level and move
-   ``e`` and set ``sym_lock``. The change takes effect from the next chip.
+   ``e`` and set ``sym_lock``. At the chip rates in use the change takes
+   effect from the next chip (see the decision timing below).
 
 Edge search
 ~~~~~~~~~~~
@@ -183,8 +189,24 @@ moves to ``e = (b + o(k*)) mod SF`` and, if ``span <= 16``, the search stops
 and ``sym_lock`` is set. Otherwise the next level begins with the next
 chip.
 
-``H`` is 64 passes (the module parameter ``HIST_LOG2 = 6``). Unit tests run
-with ``HIST_LOG2 = 4``. The levels for a few spreading factors are:
+Every level whose span is above 16 counts ``H = 64`` passes. The final
+level, the one with ``span <= 16`` (at SF 12 the only level), counts
+``H_f = 64 * 2^min(SYM_PASSES, 4)`` passes, so 64, 128, 256, 512 or 1,024.
+``SYM_PASSES`` is ``reg_sym_passes`` (``CH_SF`` bits 18:16, reset 2), and
+values 5 to 7 count as 4. The ``H/8`` test of the final level uses its own
+count, ``H_f/8``. More passes at the final level make a lock on a wrong chip
+rarer at low chip SNR, and the lock takes correspondingly longer. A commit
+that changes ``SYM_PASSES`` changes the active ``CH_SF`` word, so it restarts
+symbol sync.
+
+In the unit, ``H = 2^HIST_LOG2`` and ``H_f = 2^(HIST_LOG2 + min(SYM_PASSES,
+4))``. The product has ``HIST_LOG2 = 6``, and the unit tests run with
+``HIST_LOG2 = 4``. A histogram bin has ``HIST_LOG2 + 5`` bits, enough for
+1,024 passes. The pass count is tested as at or past the level's last pass,
+because an upset of ``SYM_PASSES`` can lower the limit below a count already
+reached. The level then ends with the next pass.
+
+The levels for a few spreading factors are:
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +221,49 @@ with ``HIST_LOG2 = 4``. The levels for a few spreading factors are:
      - 2,046, 256, 32, 4
    * - 30,690
      - 30,690, 3,838, 480, 60, 8
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+The winner of a level is found over several cycles after the level's last
+chip, because a 16-way maximum followed by the offset and wrap arithmetic does
+not fit in one clock cycle. With the last chip in cycle ``c``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - step
+   * - ``c + 1``
+     - the last transition is added to the histogram
+   * - ``c + 2`` to ``c + 17``
+     - the 16 bins are scanned one a cycle from bin 0, also when ``S < 16``,
+       keeping the first largest count and ``b + o(k)`` of its slot
+   * - ``c + 18``
+     - the edge is wrapped to ``e = (b + o(k*)) mod SF``
+   * - ``c + 19``
+     - the next base ``e - w`` is formed
+   * - ``c + 20``
+     - the base is wrapped, and ``e``, the next window, the level and
+       ``sym_lock`` are written
+
+So the decision takes 20 cycles, and a chip in cycle ``c + 21`` or later sees
+its result. At the chip rates in use, one chip every 26 or 27 cycles, the next
+chip comes in cycle ``c + 26`` or later, so the new edge takes effect from the
+next chip, as in the steps above. The histogram is emptied by the scan.
+
+The port allows a chip every 4 cycles, and then up to five chips (in cycles
+``c + 4`` to ``c + 20``) arrive during a decision. They are counted for the
+chip position, the symbol sum and the boundaries with the old edge and the old
+``sym_lock``, and the search ignores them. A level that waits for position
+``b`` starts with the first chip at ``b`` from cycle ``c + 21`` on. For
+example, at SF 12 with a chip every 4 cycles, a level 0 that is repeated
+because its winner was below ``H/8`` misses the pass that would start with the
+chip in cycle ``c + 4`` and begins one symbol later.
+
+A restart, the PULL_IN hold and the recovery pulse win over a decision in
+progress. They clear it with the rest of the search state, and no part of its
+result is written.
 
 Soft symbols
 ~~~~~~~~~~~~

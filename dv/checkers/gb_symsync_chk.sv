@@ -12,7 +12,13 @@ module gb_symsync_chk (
     input logic sym_boundary,
     input logic sym_valid,
     input logic sym_lock,
-    input logic sym_resync
+    input logic sym_resync,
+    input logic search_clear,
+    input logic level_done,
+    input logic [2:0] decide_q,
+    input logic slot_end_s1,
+    input logic [14:0] edge_last_q,
+    input logic [175:0] hist_q
 );
 
   localparam logic [2:0] TRACK = 3'd5;
@@ -70,6 +76,48 @@ module gb_symsync_chk (
 
   c_lock :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sym_lock));
+
+  // Edge decision: 20 cycles after the level's last chip, one cycle of the
+  // last count and 19 of scan and arithmetic, unless a restart, the hold or
+  // the recovery clears it.
+  localparam logic [2:0] DECIDE_IDLE = 3'd0;
+  localparam logic [2:0] DECIDE_WRAP = 3'd2;
+  localparam logic [2:0] DECIDE_APPLY = 3'd4;
+  logic deciding;
+
+  assign deciding = decide_q != DECIDE_IDLE;
+
+  a_decide_length :
+  assert property (@(posedge clk) disable iff (!rst_n || search_clear)
+      level_done |=> deciding [* 19] ##1 !deciding)
+  else $error("edge decision not 20 cycles long");
+
+  a_decide_start :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding && !$past(deciding) |-> $past(level_done))
+  else $error("edge decision without the end of a level");
+
+  a_decide_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding |-> !slot_end_s1)
+  else $error("histogram count during an edge decision");
+
+  a_decide_hist_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_q == DECIDE_WRAP |-> hist_q == '0)
+  else $error("histogram not empty after the scan");
+
+  a_edge_from_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_last_q != $past(edge_last_q) |-> $past(decide_q == DECIDE_APPLY || search_clear))
+  else $error("edge moved outside a decision");
+
+  a_lock_from_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sym_lock) |-> $past(decide_q == DECIDE_APPLY))
+  else $error("symbol lock set outside a decision");
+
+  c_chip_in_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) deciding && trk_desp_valid);
+
+  c_decision_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) deciding && search_clear);
 
   // Recovery: the pulse follows the R * P-th symbol sent in an unbroken run
   // of counted cycles. The run is counted here as one number. A change of the
@@ -154,5 +202,11 @@ bind gb_symsync gb_symsync_chk u_symsync_chk (
     .sym_boundary(sym_boundary),
     .sym_valid(sym_valid),
     .sym_lock(sym_lock),
-    .sym_resync(sym_resync)
+    .sym_resync(sym_resync),
+    .search_clear(restart | search_drop),
+    .level_done(level_done),
+    .decide_q(decide_q),
+    .slot_end_s1(slot_end_s1),
+    .edge_last_q(edge_last_q),
+    .hist_q(176'(hist_q))
 );

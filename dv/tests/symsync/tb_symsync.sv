@@ -1,5 +1,6 @@
 // Symbol sync against the model, with the symbol edge at a random chip, and
-// the recovery from a wrong edge against the counting rule of the specification
+// the recovery from a wrong edge against the counting rule of the specification.
+// +sym_passes=N sets the pass count of the final level (0 by default).
 module tb_symsync;
 
   import "DPI-C" function void tb_sym_restart(
@@ -17,8 +18,8 @@ module tb_symsync;
   import "DPI-C" function int tb_sym_level();
 
   localparam int HIST_LOG2 = 4;
-  localparam int CHIP_GAP = 4;
-  localparam int WATCHDOG = 40_000_000;
+  localparam int CHIP_CYCLES = 26;
+  localparam int WATCHDOG = 250_000_000;
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] FREQ_ACQ = 3'd1;
   localparam logic [2:0] PULL_IN = 3'd4;
@@ -29,6 +30,7 @@ module tb_symsync;
   logic reg_srst = 1'b0;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
+  logic [2:0] reg_sym_passes = 3'd0;
   logic [2:0] seq_state = IDLE;
   logic loop_carr_lock = 1'b1;
   logic [10:0] reg_frame_len = 11'd1024;
@@ -51,6 +53,7 @@ module tb_symsync;
       .reg_srst(reg_srst),
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
+      .reg_sym_passes(reg_sym_passes),
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
       .reg_frame_len(reg_frame_len),
@@ -144,7 +147,9 @@ module tb_symsync;
   // symbol and the recovery pulse the cycles after. A carrier lock change
   // given with the chip takes effect in the chip's own cycle. A commit asked
   // for at the recovery is placed in the cycle of the soft symbol that makes
-  // the count due, or in the cycle of the pulse.
+  // the count due, or in the cycle of the pulse. Chips come every CHIP_CYCLES
+  // cycles, the rate in use, so the lock is checked after the edge decision of
+  // the chip's level is done.
   task automatic chip(int value, int lock_with_chip = -1);
     int count_in, out, lock_before;
     bit due, commit_valid, commit_pulse;
@@ -192,7 +197,7 @@ module tb_symsync;
       commit_on_due = 1'b0;
       commit_on_pulse = 1'b0;
     end
-    repeat (CHIP_GAP - 3) @(negedge clk);
+    repeat (CHIP_CYCLES - 4) @(negedge clk);
     reg_commit_apply = 1'b0;
     if (sym_lock != (tb_sym_lock() != 0))
       fail($sformatf("lock %0d, model %0d", sym_lock, tb_sym_lock()));
@@ -235,7 +240,7 @@ module tb_symsync;
     return (stream_chip + stream_sf - stream_edge) % stream_sf;
   endfunction
 
-  task automatic next_chip(int lock_with_chip = -1);
+  function automatic int stream_value();
     int value, pos;
     pos = stream_pos();
     if (pos == 0) data = ($urandom_range(0, 1) != 0) ? 1 : -1;
@@ -244,7 +249,11 @@ module tb_symsync;
     value = data * stream_amp + 2 * $signed($urandom_range(0, stream_noise)) - stream_noise;
     if (value > 15) value = 15;
     if (value < -15) value = -15;
-    chip(value, lock_with_chip);
+    return value;
+  endfunction
+
+  task automatic next_chip(int lock_with_chip = -1);
+    chip(stream_value(), lock_with_chip);
     stream_chip++;
   endtask
 
@@ -366,6 +375,68 @@ module tb_symsync;
     check_lock($sformatf("SF %0d in TRACK, lock toggled", sf));
     $display("SF %0d edge %0d: TRACK after %0d chips of PULL_IN, lock after %0d more chips", sf,
              true_edge, pull_in_chips, n);
+  endtask
+
+  // A chip every 4 cycles, the fastest the port allows, so that chips arrive
+  // during every edge decision. The model is not fed, because it takes every
+  // decision within the chip. The search ignores the chips of a decision and
+  // must still lock on the true edge, and from then on every boundary must
+  // follow the last chip of a symbol and every soft symbol have its sign.
+  // With clear 0 or 1 the first decision is cleared in its third cycle by the
+  // PULL_IN hold or by a commit, and must leave no lock behind.
+  task automatic fast_chip(output bit boundary, output bit deciding);
+    int value;
+    value = stream_value();
+    @(negedge clk);
+    trk_desp_valid = 1'b1;
+    trk_desp_i = value[4:0];
+    trk_desp_q = 5'd1;
+    deciding = u_dut.decide_q != 0;
+    @(negedge clk);
+    trk_desp_valid = 1'b0;
+    boundary = sym_boundary;
+    @(negedge clk);
+    if (sym_valid && (sym_soft >= 4) != (data_at_edge < 0))
+      fail($sformatf("SF %0d, fast chips: soft %0d for data %0d", stream_sf, sym_soft, data_at_edge));
+    @(negedge clk);
+    stream_chip++;
+  endtask
+
+  task automatic fast_case(int sf, int true_edge, int symbols, int clear = -1);
+    int chips = 0, in_decision = 0, misplaced = 0, pos;
+    bit boundary, deciding;
+    start_case(sf, true_edge, 5, 4, 1'b1);
+    if (clear >= 0) begin
+      while (u_dut.decide_q == 0 && chips < sf * 400 && errors <= 10) begin
+        fast_chip(boundary, deciding);
+        chips++;
+      end
+      @(negedge clk);
+      if (clear == 0) loop_carr_lock = 1'b0;
+      else reg_commit_apply = 1'b1;
+      @(negedge clk);
+      loop_carr_lock   = 1'b1;
+      reg_commit_apply = 1'b0;
+      if (u_dut.decide_q != 0) fail($sformatf("SF %0d: decision kept through a clear", sf));
+      repeat (20) @(negedge clk);
+      if (sym_lock) fail($sformatf("SF %0d: lock from a cleared decision", sf));
+    end
+    while (!sym_lock && chips < sf * 400 && errors <= 10) begin
+      fast_chip(boundary, deciding);
+      in_decision += deciding;
+      chips++;
+    end
+    if (!sym_lock) fail($sformatf("SF %0d, fast chips: no symbol lock after %0d chips", sf, chips));
+    if (in_decision == 0) fail($sformatf("SF %0d, fast chips: no chip during a decision", sf));
+    for (int n = 0; n < symbols * sf && errors <= 10; n++) begin
+      pos = stream_pos();
+      fast_chip(boundary, deciding);
+      if (boundary != (pos == sf - 1)) misplaced++;
+    end
+    if (misplaced != 0) fail($sformatf("SF %0d, fast chips: %0d boundaries off the true edge", sf, misplaced));
+    $display("SF %0d edge %0d, a chip every 4 cycles%s: lock after %0d chips, %0d of them during decisions",
+             sf, true_edge, clear < 0 ? "" : clear == 0 ? ", first decision held" : ", first decision committed",
+             chips, in_decision);
   endtask
 
   // Symbols sent since the last restart of the tests' own counts
@@ -528,6 +599,8 @@ module tb_symsync;
 
   initial begin
     int true_edge;
+    int sym_passes;
+    if ($value$plusargs("sym_passes=%d", sym_passes)) reg_sym_passes = sym_passes[2:0];
     void'($urandom(7));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -555,6 +628,14 @@ module tb_symsync;
     level_drop_case(2046, true_edge, 2, 2046 * 3 + 500);
     track_case(100, 63, 1'b1, 500);
     track_case(100, 63, 1'b0, 737);
+
+    // chips faster than in use, into the decisions
+    fast_case(12, 7, 40);
+    fast_case(100, 30, 8);
+    true_edge = $urandom_range(0, 2045);
+    fast_case(2046, true_edge, 4);
+    fast_case(12, 2, 20, 0);
+    fast_case(12, 9, 20, 1);
 
     // recovery from a wrong edge
     begin

@@ -18,7 +18,7 @@ module tb_symsync_snr;
 
   // the design's histogram depth, not the shorter one of the other unit test
   localparam int HIST_LOG2 = 6;
-  localparam int CHIP_GAP = 4;
+  localparam int CHIP_CYCLES = 26;
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] PULL_IN = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
@@ -28,6 +28,7 @@ module tb_symsync_snr;
   logic reg_srst = 1'b0;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
+  logic [2:0] reg_sym_passes = 3'd0;
   logic [2:0] seq_state = IDLE;
   logic [10:0] reg_frame_len = 11'd1024;
   logic [3:0] reg_resync = 4'd8;
@@ -48,6 +49,7 @@ module tb_symsync_snr;
       .reg_srst(reg_srst),
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
+      .reg_sym_passes(reg_sym_passes),
       .seq_state(seq_state),
       .loop_carr_lock(1'b1),
       .reg_frame_len(reg_frame_len),
@@ -108,7 +110,9 @@ module tb_symsync_snr;
   endfunction
 
   // One chip into the design and the model, outputs compared the cycles
-  // after. A due recovery drops the model's edge before the next chip.
+  // after. A due recovery drops the model's edge before the next chip. Chips
+  // come every CHIP_CYCLES cycles, the rate in use, so the lock is checked
+  // after the edge decision of the chip's level is done.
   task automatic chip(int value);
     int boundaries, out, locked;
     bit due;
@@ -133,7 +137,7 @@ module tb_symsync_snr;
       sss_model_hold();
       pulses_expected++;
     end
-    repeat (CHIP_GAP - 3) @(negedge clk);
+    repeat (CHIP_CYCLES - 4) @(negedge clk);
     if (sym_lock != (sss_model_lock() != 0)) fail($sformatf("lock %0d, model %0d", sym_lock, sss_model_lock()));
   endtask
 
