@@ -281,6 +281,17 @@ never moves the word of an attempt in progress. ``CH_CTRL`` bit 3 reads zero. Th
 small build stores ``ACQ_SEL`` and ``WEAK_FALLBACK`` as written, but it has no
 weak search, so software must not select it there.
 
+``CH_SF`` bits 14:0 hold the spreading factor and bits 18:16 ``SYM_PASSES``,
+which sets how long symbol sync looks at the final level of its edge search,
+the level that places the edge to one chip. That level counts
+64·2^min(``SYM_PASSES``, 4) symbols, so 64, 128, 256, 512 or 1,024, and
+values 5 to 7 count as 4. The earlier levels of a long symbol keep 64 each.
+More passes make a lock on a wrong chip rarer at low SNR and delay the lock by
+as many symbols. For example, at SF 12 the reset value 2 gives lock about 256
+symbols after the search starts, against 64 with ``SYM_PASSES`` = 0. Both
+fields take effect at a commit, and a commit that changes either one restarts
+symbol sync. The tracking specification gives the search.
+
 ``CH_FRAME`` bits 29:26 hold ``RESYNC``, the limit of the symbol-sync
 recovery. While the channel is in TRACK with symbol sync locked and frame sync
 not locked, the channel counts frame periods of 2·(8L + 32) coded symbols,
