@@ -229,13 +229,12 @@ module gb_symsync #(
   wire level_done = pass_end_s1 & (pass_count_q >= pass_last);
 
   // Decision. The scan shifts the histogram down one bin a cycle, so it is
-  // empty when the scan ends, and keeps the start of the scanned slot as
-  // b + o(k), summed from the slot lengths.
+  // empty when the scan ends. scan_sum_q holds b + o(k) of the scanned slot,
+  // summed from the slot lengths, and after the scan the next base e - w.
   reg [SLOT_IDX_W-1:0] scan_slot_q;
-  reg [SF_W:0] scan_start_q;
+  reg [SF_W:0] scan_sum_q;
   reg [HIST_W-1:0] win_count_q;
   reg [SF_W:0] win_edge_q;
-  reg [SF_W:0] win_base_q;
   wire [HIST_W-1:0] scan_count = hist_q[0+:HIST_W];
   wire [SLOT_LEN_W-1:0] scan_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (scan_slot_q < span_rem)};
   wire [SF_W:0] edge_wrap = win_edge_q - {1'b0, sf};
@@ -244,7 +243,7 @@ module gb_symsync #(
   wire win_found = (win_high != 0);
   wire [SF_W-1:0] win_edge = win_edge_q[SF_W-1:0];
   wire [SF_W-1:0] edge_new_last = (win_edge == 0) ? sf_last : win_edge - 1'b1;
-  wire [SF_W-1:0] base_new = win_base_q[SF_W] ? win_base_q[SF_W-1:0] + sf : win_base_q[SF_W-1:0];
+  wire [SF_W-1:0] base_new = scan_sum_q[SF_W] ? scan_sum_q[SF_W-1:0] + sf : scan_sum_q[SF_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,10 +267,9 @@ module gb_symsync #(
       hist_q <= {HIST_W * SLOTS{1'b0}};
       decide_q <= DECIDE_IDLE;
       scan_slot_q <= {SLOT_IDX_W{1'b0}};
-      scan_start_q <= {(SF_W + 1) {1'b0}};
+      scan_sum_q <= {(SF_W + 1) {1'b0}};
       win_count_q <= {HIST_W{1'b0}};
       win_edge_q <= {(SF_W + 1) {1'b0}};
-      win_base_q <= {(SF_W + 1) {1'b0}};
     end else if (restart | search_drop) begin
       edge_last_q <= sf_last;
       lock_q <= 1'b0;
@@ -321,7 +319,7 @@ module gb_symsync #(
           if (level_done) begin
             decide_q <= DECIDE_SCAN;
             scan_slot_q <= {SLOT_IDX_W{1'b0}};
-            scan_start_q <= {1'b0, base_q};
+            scan_sum_q <= {1'b0, base_q};
             win_count_q <= {HIST_W{1'b0}};
             win_edge_q <= {1'b0, base_q};
           end
@@ -329,10 +327,10 @@ module gb_symsync #(
         DECIDE_SCAN: begin
           if (scan_count > win_count_q) begin
             win_count_q <= scan_count;
-            win_edge_q  <= scan_start_q;
+            win_edge_q  <= scan_sum_q;
           end
           hist_q <= hist_q >> HIST_W;
-          scan_start_q <= scan_start_q + {{(SF_W + 1 - SLOT_LEN_W) {1'b0}}, scan_len};
+          scan_sum_q <= scan_sum_q + {{(SF_W + 1 - SLOT_LEN_W) {1'b0}}, scan_len};
           scan_slot_q <= scan_slot_q + 1'b1;
           if (scan_slot_q == {SLOT_IDX_W{1'b1}}) decide_q <= DECIDE_WRAP;
         end
@@ -341,7 +339,7 @@ module gb_symsync #(
           decide_q <= DECIDE_BASE;
         end
         DECIDE_BASE: begin
-          win_base_q <= win_edge_q - {1'b0, win_width};
+          scan_sum_q <= win_edge_q - {1'b0, win_width};
           decide_q   <= DECIDE_APPLY;
         end
         DECIDE_APPLY: begin
