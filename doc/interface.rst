@@ -287,7 +287,7 @@ the level that places the edge to one chip. That level counts
 64·2^min(``SYM_PASSES``, 4) symbols, so 64, 128, 256, 512 or 1,024, and
 values 5 to 7 count as 4. The earlier levels of a long symbol keep 64 each.
 More passes make a lock on a wrong chip rarer at low SNR and delay the lock by
-as many symbols. For example, at SF 12 the reset value 2 gives lock about 256
+as many symbols. For example, at SF 12 ``SYM_PASSES`` = 2 gives lock about 256
 symbols after the search starts, against 64 with ``SYM_PASSES`` = 0. Both
 fields take effect at a commit, and a commit that changes either one restarts
 symbol sync. The tracking specification gives the search.

@@ -192,7 +192,7 @@ chip.
 Every level whose span is above 16 counts ``H = 64`` passes. The final
 level, the one with ``span <= 16`` (at SF 12 the only level), counts
 ``H_f = 64 * 2^min(SYM_PASSES, 4)`` passes, so 64, 128, 256, 512 or 1,024.
-``SYM_PASSES`` is ``reg_sym_passes`` (``CH_SF`` bits 18:16, reset 2), and
+``SYM_PASSES`` is ``reg_sym_passes`` (``CH_SF`` bits 18:16), and
 values 5 to 7 count as 4. The ``H/8`` test of the final level uses its own
 count, ``H_f/8``. More passes at the final level make a lock on a wrong chip
 rarer at low chip SNR, and the lock takes correspondingly longer. A commit
