@@ -184,9 +184,10 @@ paths meet the clock before the layout sizes their cells. With that aim, the
 pipeline stages and the fixes of this version, the standard cells grew by
 4.9 % in the large build and 4.3 % in the small one against the previous
 table (2,580,813 µm² and 1,742,503 µm²). Symbol sync grew the most, from
-about 55,000 µm² to about 94,000 µm² a channel. Its edge-search paths are
-among those that still miss the aim before cell sizing, and the growth was
-not traced further (`dv/known_issues.txt`).
+about 55,000 µm² to about 94,000 µm² a channel, because its one-cycle edge
+decision and mean update missed the aim and were built for speed. Both have
+since been pipelined, and `make synth` then gives about 49,000 µm² a channel
+for symbol sync; the table is from before that change.
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
