@@ -104,8 +104,8 @@ is active are ignored.
 
 In PULL_IN the edge search is also held while ``loop_carr_lock`` is low. The
 hold clears the edge, the level, the histogram, a decision in progress and
-``sym_lock`` as a restart does, but the chip position, the symbol sum and the boundaries go on, because
-the loop dumps on those boundaries. The symbol in progress when the hold
+``sym_lock`` as a restart does, but the chip position, the symbol sum and the
+boundaries go on, because the loop dumps on those boundaries. The symbol in progress when the hold
 begins is not sent, and after the hold the first search level waits for
 position 0, as the later levels wait for theirs. The carrier phase at the handoff is
 arbitrary, so until the carrier loop locks the data can sit on the Q arm, and
@@ -186,8 +186,8 @@ count, the lowest ``k`` on a tie. If its count is below ``H/8`` the
 histogram is cleared and the level is repeated with the same window,
 because without transitions there is nothing to learn. Otherwise the edge
 moves to ``e = (b + o(k*)) mod SF`` and, if ``span <= 16``, the search stops
-and ``sym_lock`` is set. Otherwise the next level begins with the next
-chip.
+and ``sym_lock`` is set. Otherwise the next level begins with the first
+chip after the decision.
 
 Every level whose span is above 16 counts ``H = 64`` passes. The final
 level, the one with ``span <= 16`` (at SF 12 the only level), counts
