@@ -133,10 +133,20 @@ module gb_srch_corr_formal #(
     t_q_q <= u_corr.srch_t_q_s3;
   end
 
+  // the row read comes with the sums of the first tap cycle
+  logic first_s2;
+  logic first_s3;
+
+  always @(posedge clk) begin
+    first_s2 <= u_corr.srch_run && u_corr.srch_k == 5'd0;
+    first_s3 <= first_s2;
+  end
+
   wire [6:0] seg_s3 = u_corr.srch_seg_s3;
   wire [1:0] count_s3 = u_corr.srch_count_s3;
 
   always @(*) begin
+    if (after_reset) assert (srch_row_read == first_s3);
     if (taken && !u_corr.srch_run && !u_corr.srch_valid_s2 && !u_corr.srch_valid_s3 && !srch_q_valid)
       assert (next_segment == 8'(SEGMENTS + 1));
     if (started && u_corr.srch_valid_s3) begin
