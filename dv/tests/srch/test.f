@@ -6,4 +6,5 @@
 ../../model/gb_rx_stim.c
 ../../model/gb_rx_code.c
 ../../checkers/gb_srch_corr_chk.sv
+../../checkers/gb_srch_chain_chk.sv
 tb_srch.sv
