@@ -116,9 +116,13 @@ covers each finding. A finding whose test does not exist yet says so.
        of 64 words holding six 21-bit entries each, written with bit masks,
        and within a row every entry is read before it is overwritten.
      - ``srch`` (time-shared against direct aggregate at every N, chips 26
-       and 27 cycles apart), ``make formal`` (``srch_n64``, the segment sums
-       and quarter squares against direct sums at N = 64, bounded at depth
-       32; the chain is not proved).
+       and 27 cycles apart), ``make formal``: ``srch_chain_n1`` to
+       ``srch_chain_n64`` (every row update against the recursion over the
+       memory map, with every entry read before it is overwritten, by
+       k-induction at every N), ``srch_n1`` to ``srch_n32`` (segment sums
+       against direct sums, k-induction), ``srch_n64`` (bounded at depth 32)
+       and ``srch_square``. The specification of the formal proofs shows how
+       they add up to the direct aggregate.
    * - DR-10
      - At N = 2, Z_1 reaches 7.4 M, over 22 bits, and an exact magnitude table
        for levels such as (1, 3) does not exist.
@@ -126,7 +130,9 @@ covers each finding. A finding whose test does not exist yet says so.
      - Store a quarter of the squared magnitude, which is exact. The
        specification lists the rounded magnitude table, and widths follow the
        worst case.
-     - ``srch`` with full-scale inputs at every N.
+     - ``srch`` with full-scale inputs at every N, and ``make formal``
+       (``srch_square`` shows \|T\|²/4 exact in 23 bits for every segment
+       sum up to the full scale of 3,840).
    * - DR-11
      - Single-dwell Pd is 0.959 at -18 dB and K = 4. Requiring both of two
        verification dwells gives 0.88, too low to pass 400 trials with

@@ -13,8 +13,8 @@ written as concurrent assertions in checkers bound to the units
 (``gb_dma_order_chk``, ``gb_frame_sync_order_chk``, ``gb_fft_arb_order_chk``,
 ``gb_meas_order_chk`` and ``gb_srch_corr_chk`` in ``dv/checkers``), which run
 with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
-``weak_arb``, ``meas_latch`` and ``srch``. The search checker covers every N,
-while its proof covers one.
+``weak_arb``, ``meas_latch`` and ``srch``. The search has a second checker,
+``gb_srch_chain_chk``, which follows the chain recursion in the ``srch`` test.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
@@ -84,14 +84,39 @@ Proofs
        that slot and returns it once, and every record taken ends as one
        record event or one drop on its ring
      - bounded, depth 20
+   * - ``srch`` tasks ``n1`` to ``n32``
+     - ``gb_srch_corr``
+     - In every tap cycle of a run the code register holds the run's code
+       turned by 16 chips a cycle, the adder tree holds the direct sum of
+       the cycle's 16 products and the accumulator the direct sum of the
+       segment so far. Every segment sum handed to the squarers equals the
+       direct sum T_j over the newest M chip samples and code chips (j-1)M
+       to jM-1, the segments leave numbered 1 to N in the 16 tap cycles, and
+       the row read comes with the sums of the first tap cycle
+     - unbounded, k-induction at depth 3
    * - ``srch`` task ``n64``
      - ``gb_srch_corr``
      - Every segment sum handed to the squarers equals the direct sum T_j over
        the newest M chip samples and code chips (j-1)M to jM-1, the segments
-       of a run leave numbered 1 to N, all N of them, and every |T_j|²/4
-       equals the sum of the squares of the halved parts of the sums of the
-       cycle before
+       of a run leave numbered 1 to N, all N of them, the row read comes with
+       the sums of the first tap cycle, and every \|T_j\|²/4 equals the sum of
+       the squares of the halved parts of the sums of the cycle before
      - bounded, depth 32, one whole run
+   * - ``srch`` task ``square``
+     - ``gb_srch_corr``
+     - At any N, for even segment sums of magnitude at most 3,840 in all three
+       slots, every \|T\|²/4 equals (Re T/2)² + (Im T/2)² exactly and leaves
+       one cycle after the sums with their segment number and count
+     - bounded, depth 2
+   * - ``srch_chain`` tasks ``n1`` to ``n64``
+     - ``gb_srch_chain``
+     - The update of row r for chip t writes Z_j(t) = Z_(j-1)(t-M) + q_j(t)
+       into entry j of the row, at the word and lane that the memory map of
+       the search specification gives, and leaves every other entry as it
+       was. R_N(t) = Z_(N-1)(t-M) + q_N(t) leaves exactly once, one cycle
+       after the group that holds segment N. The memory is written only
+       during a row update and is not accessed while an abort blocks it
+     - unbounded, k-induction at depth 20, or 26 at N = 64
    * - ``dma`` task ``drain``
      - ``gb_dma``
      - After one upset of the record state, and with no new records, the
@@ -138,16 +163,30 @@ so the wrappers bound the environment instead:
   register group upset in any cycle. In ``gb_meas`` the groups are the sample
   counter, the sequence number, the drop count, the queue head and the last
   slot (DR-38).
-* ``srch``: N = 64, so M = 4, which is the smallest segment the unit allows
-  and the mode with three segments per cycle and 12 taps. The window of chip
-  samples, the code register and every datapath register without a reset
-  start free. One run starts in the first cycle after reset, and no chip,
-  code bit or clear arrives while its taps run, as in the search unit. The
-  correlator has no parameter for L or N, so the proof runs the unit at its
-  full 256 chips and fixes ``srch_nlog2`` instead.
+* ``srch``: one task for each N. The window of chip samples, the code
+  register and every datapath register without a reset start free. In tasks
+  ``n1`` to ``n32`` runs start at any time on an empty pipeline, and no chip,
+  code bit or clear arrives while a run is in flight, as in the search unit.
+  Task ``n64`` has one run, in the first cycle after reset, with no chip,
+  code bit or clear while its taps run. Task ``square`` starts from free
+  segment sums in range and has no clear. The correlator has no parameter
+  for L, so every task runs the unit at its full 256 chips and fixes
+  ``srch_nlog2``, except ``square``, which leaves it free.
+* ``srch_chain``: one task for each N, with free \|T\|²/4 values. The wrapper
+  drives the chain as the correlator does: row reads at least 26 cycles
+  apart, as chips are, each followed by the groups of segments 1 to N in the
+  cycles the correlator gives them (one segment every M/16 cycles up to
+  N = 16, two per cycle at N = 32 and three per cycle for 22 cycles at
+  N = 64). A pass starts only between row updates. A clear or a reset can
+  come in any cycle, and after it no row is read before a pass starts. An
+  abort blocks the RAM only together with a clear. The chain RAM is replaced
+  by a model that keeps two neighbouring words at a free but fixed address
+  and returns free values for every other read, so the proof covers every
+  pair of words with any contents. The helper invariants on the row
+  position and the write path name registers of the unit.
 
-Depth of the bounded proofs
----------------------------
+Depth of the proofs
+-------------------
 
 The ``meas`` depth of 30 cycles takes the two-slot queue through every fill
 and drain order and the periodic counter through more than three periods,
@@ -164,9 +203,19 @@ and starts the first frame with the read of its first word. Later words are
 read about 744 cycles apart at SF 12, so the read order beyond the first word
 is not reached.
 
+The ``srch`` tasks ``n1`` to ``n32`` close by induction because the wrapper
+checks the run in every tap cycle rather than at its end. It takes the
+window and the code as the run starts and builds the direct sum itself, 16
+products at a time, indexed by chip as in the search specification. The
+tap multiplexers, the code rotation, the adder tree and the accumulator are
+compared with it in every cycle, so the solver never adds the 128 or 256
+products of a long segment at once. This split is what a bounded proof of
+the whole run lacked, and at N = 2 that proof was still in the solver after
+five minutes.
+
 The ``srch`` depth of 32 cycles holds one whole run at N = 64. The run is
 requested in cycle 1, its 22 tap cycles are cycles 4 to 25 and its last three
-|T|²/4 values leave in cycle 28, so the last cycles check that all 64
+\|T\|²/4 values leave in cycle 28, so the last cycles check that all 64
 segments came out. A later run starts from the same reset values of its
 control registers, with an empty pipeline and with window, code and the
 other datapath registers in some state the free start already covers, so
@@ -181,10 +230,44 @@ PDR has to find by itself, and it did not close in the time that ``make
 formal`` allows. The ``dma`` test drains the DMA after an upset in
 simulation.
 
-The chain half of the aggregate, Z_j(t) = Z_(j-1)(t-M) + |T_j(t)|²/4 through
-the chain memory, is not proved formally, and nor are the segment sums at N
-other than 64. The same proof had not finished after two minutes at N = 16
-and three at N = 32, and at N = 2, with 128 products to a segment, it was
-still in the solver after five. The ``srch`` test
-compares R_N with the direct N-segment sum of the model bit for bit at every
-N, and ``gb_srch_corr_chk`` checks every segment sum and |T|²/4 there.
+The ``square`` task needs depth 2 only. The squarers and the adder of
+\|T\|²/4 sit one register stage after the segment sums, which start free, so
+the second cycle already checks every pair of sums in range.
+
+The ``srch_chain`` depth of 20 cycles, or 26 at N = 64, is longer than a row
+update from its row read to the cycle that checks the memory, which is 18
+cycles, or 24 at N = 64. So every check in the induction step sees its row
+update from the row read on, and the only invariants needed are the row
+position and an empty write path between rows.
+
+Aggregate of the search
+-----------------------
+
+The search proofs together give the aggregate at every N, at the unit's full
+L of 256 chips. Take chip t of a pass, from chip 1 on. It updates row
+r = (t-1) mod M, and since the rows advance by one for every chip and wrap
+at M, the previous update of row r was for chip t-M. The ``srch_chain``
+proof shows that the update of chip t writes Z_j(t) = Z_(j-1)(t-M) + q_j(t)
+into entry j of row r, with Z_0 = 0, leaves every other entry alone, and
+gives R_N(t) = Z_(N-1)(t-M) + q_N(t). The RAM returns what was last written
+to a word, as the model in the proof does. By induction over j, entry j of
+row r then holds
+
+  Z_j(t) = sum over i = 1 to j of q_i(t-(j-i)·M)
+
+once chip t-(j-1)·M belongs to the pass, so R_N(t) is the direct N-segment
+sum for every hypothesis (t of 256 or more). The chain adds in 21 bits, but
+no Z_j with j < N exceeds 1,843,200 and R_N stays below 2^23 (see the widths
+in the search specification), so nothing wraps.
+
+Tasks ``n1`` to ``n32`` and ``n64`` of ``srch`` prove the segment sums and
+task ``square`` the quarter squares, so q_j(t) = \|T_j(t)\|²/4 with T_j(t)
+the direct sum over the window and the code at chip t. The same tasks show
+the schedule that the chain wrapper drives, which is the segment numbers
+and counts of every tap cycle, the row read with the sums of the first tap
+cycle and \|T\|²/4 one cycle after the sums. Row reads 26 or more cycles apart
+come from the chip spacing of the search unit and are not proved here. So
+R_N equals the direct N-segment sum bit for bit at every N. The one limit is
+N = 64, where the segment sums are proved for one run after reset by a
+bounded proof rather than by induction. The ``srch`` test also compares R_N
+with the direct sum of the model at every N.
