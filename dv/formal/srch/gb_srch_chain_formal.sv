@@ -108,7 +108,6 @@ module gb_srch_chain_formal #(
       placed <= 1'b1;
       row_next <= 8'd0;
       if (gap < 5'(CHIP_GAP)) gap <= gap + 5'd1;
-      if (busy) cycle <= cycle + 6'd1;
     end else if (srch_row_read) begin
       busy <= 1'b1;
       cycle <= 6'd1;

@@ -232,7 +232,7 @@ listed, with their estimates, in `dv/known_issues.txt`.
 | Branch coverage | 1,515 of 1,562 branches (96.99 %) over both builds; required 90 % | `make coverage` |
 | Cover points | 147 of 147 cover bins in 41 cover points hit | `make coverage` |
 | Mutants | 42 deliberate faults of the mutant table: 38 killed by their tests, 3 proved equivalent (`make mutant-proofs`, rerun on this version) and 1 waived with its reason in `dv/mutants/waivers.txt` | `make mutants` |
-| Formal proofs | 12 proofs pass: 7 unbounded (PDR or k-induction) on the FFT arbiter, the frame sync's slot ownership and order, and the voted copies of the DMA, measurement latch, return link, tracking channel and DDC; 5 bounded, the DMA and AXI at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 and the return-link FIFO at 40. `doc/spec/formal.rst` gives each size and environment. The DMA's drain bound after an upset and the correlator's chain are not proved | `make formal` |
+| Formal proofs | 26 proofs: 20 unbounded (PDR or k-induction) on the FFT arbiter, the frame sync's slot ownership and order, the voted copies of the DMA, measurement latch, return link, tracking channel and DDC, the search correlator's segment sums at N = 1 to 32 (k-induction at depth 3, 18 to 61 s each) and the search chain's row update at every N (k-induction at depth 20, 9 to 79 s each, and at depth 26 for N = 64, 166 s); 6 bounded, the DMA and AXI at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 (50 s), its quarter squares at 2 (2 s) and the return-link FIFO at 40. Together the search proofs give the aggregate R_N as the direct N-segment sum at every N. In the last run of `make formal` (FORMAL_JOBS=2, 683 s on a shared machine) 25 passed and the DMA and AXI proof reached the 420 s time-out in its last step; run alone it passed in 356 s. `doc/spec/formal.rst` gives each size and environment. The DMA's drain bound after an upset is not proved | `make formal` |
 
 ### Other figures
 
