@@ -14,7 +14,9 @@ written as concurrent assertions in checkers bound to the units
 ``gb_meas_order_chk`` and ``gb_srch_corr_chk`` in ``dv/checkers``), which run
 with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
 ``weak_arb``, ``meas_latch`` and ``srch``. The search has a second checker,
-``gb_srch_chain_chk``, which follows the chain recursion in the ``srch`` test.
+``gb_srch_chain_chk``, which compares R_N with the chain recursion in the
+``srch`` test. The chain's properties of single memory words are stated in
+its proof only.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
