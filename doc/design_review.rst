@@ -496,11 +496,15 @@ came with a test that failed on the tree before it.
        its releases wins the free engine every time, so a waiting FLL request
        can be held off without bound.
      - Low
-     - None in the RTL. At SF 2,046 and above a weak bit's transforms end
-       about 36,200 cycles into a 54,600-cycle bit, so the search never asks
-       in the cycle after its release. The proved FLL grant bound states this
-       assumption.
-     - ``make formal`` (``fft_arb_bound``, PDR, with the assumption).
+     - A weak request in the cycle after the weak search's own release is
+       refused while an FLL request that waited through the release is still
+       live, and that request is granted two cycles after the release. At most
+       four jobs then hold the engine ahead of an FLL grant. In operation the
+       rule never acts, because at SF 2,046 and above a weak bit's transforms
+       end about 36,200 cycles into a 54,600-cycle bit.
+     - ``fft_arb`` (a weak search that asks in the cycle after each release
+       while both channels wait), ``make formal`` (``fft_arb_bound``, PDR,
+       without the assumption).
    * - DR-45
      - The first layout of the complete receiver missed the slow corner by
        0.19 ns in the large build, on paths from ``paddr`` through the

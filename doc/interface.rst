@@ -620,6 +620,9 @@ same cycle                                  one granted last gets the engine,
                                             since reset. After any FLL job, a
                                             waiting weak-search job gets one
                                             whole bit first.
+A weak-search request in the cycle after    The request is refused and the bit
+the weak search's own release, while an     is lost to the weak search. The FLL
+FLL request has waited through the release  grant pulses in the next cycle.
 Both channels request the code search       Round robin over whole searches.
 A measurement trigger and an FFT request    Independent. The trigger latches
 in the same cycle                           every channel in one cycle, whatever

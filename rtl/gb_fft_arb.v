@@ -2,7 +2,10 @@
 // release. The weak search can only take the memory at a bit start, so its
 // request is granted in its own cycle or refused, and a refusal during an FLL
 // job makes the next free slot its own until the weak search takes a bit or
-// releases. FLL requests are served round-robin, channel 0 first after reset.
+// releases. A weak request in the cycle after the weak search's own release
+// yields to an FLL request that waited through that release, which bounds the
+// wait of every FLL request. FLL requests are served round-robin, channel 0
+// first after reset.
 module gb_fft_arb #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -44,9 +47,14 @@ module gb_fft_arb #(
   // requests
   wire [NCH-1:0] arb_fll_live = seq_fll_req & ~seq_abort;
   wire arb_fll_pending = |arb_fll_live;
-  wire arb_weak_live = (WEAK_EN != 0) && weak_req;
   wire arb_free = !arb_own_fll && !arb_own_weak;
   wire arb_owner_abort = arb_own_fll && seq_abort[ch_entry(arb_grant_chan)];
+
+  // A weak search that asked again in the cycle after each of its releases
+  // would otherwise win the free engine every time and hold off the FLL
+  // requests without bound.
+  reg arb_weak_yield;
+  wire arb_weak_live = (WEAK_EN != 0) && weak_req && !(arb_weak_yield && arb_fll_pending);
 
   reg arb_weak_wait;
   reg [WAIT_W-1:0] arb_wait_count;
@@ -110,6 +118,17 @@ module gb_fft_arb #(
       end else if (arb_own_weak && weak_release) begin
         arb_own_weak <= 1'b0;
       end
+    end
+  end
+
+  // FLL requests waiting through a weak release
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_weak_yield <= 1'b0;
+    end else if (fft_bad) begin
+      arb_weak_yield <= 1'b0;
+    end else begin
+      arb_weak_yield <= arb_own_weak && weak_release && !arb_weak_grant && arb_fll_pending;
     end
   end
 

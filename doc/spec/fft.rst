@@ -300,7 +300,13 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    cycle of the weak search's own ``release`` voids the release. Otherwise the
    request is refused and that bit is lost to the weak search. In the small
    build ``weak_req`` is ignored.
-3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
+3. A ``weak_req`` in the cycle after the weak search's own ``weak_release``
+   is refused when some channel c had ``seq_fll_req[c]`` high and
+   ``seq_abort[c]`` low in the release cycle and still has in the cycle of
+   the request. The memory then goes to that channel by rule 5. Without this
+   rule a weak search that asked again right after each release would win the
+   free memory every time and hold off the FLL requests without bound.
+4. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
    granted, so the weak search gets the next bit. The mark is cleared at the
    end of a cycle with a weak grant or with ``weak_release``. The weak search
@@ -308,14 +314,24 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    holds no job, so the mark never outlives the search that set it. A
    time-out after 2^20 free cycles also clears the mark. It only ends a mark
    set by an upset, and is never reached in operation.
-4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
+5. Otherwise, when the memory is free, no ``weak_req`` is granted and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
    choice is round-robin: the search starts at the channel after the last one
    granted, and at channel 0 after reset. ``fft_fll_grant`` pulses in the
    cycle after the decision, with the channel on ``fft_grant_chan``, and the
    job is held from that cycle.
 
-An abort therefore never holds an FLL job back. If the weak search stops in
+The FLL requests therefore wait a bounded time. From the first cycle in
+which channel c has ``seq_fll_req[c]`` high and ``seq_abort[c]`` low, at most
+four jobs hold the memory before its grant, and they come in this order at
+worst: the job in progress, a weak job, an FLL job of the other channel and a
+second weak job. Apart from the cycle between a release and the next
+decision, the memory is free between them only while the weak search waits
+for its next bit start after a refusal (rule 4). An FLL request that was
+waiting in the cycle of a weak job's release is granted two cycles after it,
+unless the other channel goes first by the round robin.
+
+An abort never holds an FLL job back. If the weak search stops in
 cycle *a* (the abort of its channel rises, its request falls, or it finds an
 illegal value), the mark is gone after cycle *a*. A channel whose
 ``seq_fll_req`` is high and whose abort is low is then decided in cycle
@@ -327,10 +343,10 @@ freed, because a search that was refused keeps requesting until the bits of
 its dwell are stored.
 
 ``fft_busy`` is high from the grant cycle up to and including the cycle of the
-release. Because ``weak_req`` wins against FLL requests that arrive in the same
-cycle, and an FLL grant blocks a weak request in the cycle after, the two kinds
-of job never overlap. The release of one job and a grant never fall in one
-cycle.
+release. Because a ``weak_req`` that is not refused by rule 3 wins against
+FLL requests in the same cycle, and an FLL grant blocks a weak request in the
+cycle after, the two kinds of job never overlap. The release of one job and a
+grant never fall in one cycle.
 
 Abort
 -----

@@ -46,8 +46,10 @@ Proofs
        a live request on a free engine. A weak job keeps the memory until its
        own release. After a weak bit is refused during an FLL job, no FLL job
        starts before the next weak grant, and the next weak request on an
-       engine that no FLL job holds is granted (DR-1). A held FLL request is
-       granted within 57 cycles
+       engine that no FLL job holds is granted (DR-1). An FLL request that
+       is live through a weak release and in the cycle after it is granted
+       two cycles after the release. A held FLL request is granted within 57
+       cycles, whatever the weak search asks (DR-44)
      - unbounded (PDR), both safety and bound
    * - ``frame_sync``
      - ``gb_frame_sync``
@@ -122,12 +124,11 @@ so the wrappers bound the environment instead:
   unit, so it names internal registers.
 * ``fft_arb``: two channels and the weak search. A job is released by its
   owner within 6 cycles of its grant, weak bit starts come at least 4 cycles
-  apart, a refused weak search asks again within 13 cycles, and a weak
-  request never follows the weak search's own release in the next cycle. In the unit this holds because a bit lasts about 54,600
-  cycles at SF 2,046 and its transforms end about 36,200 cycles into the next
-  bit. The arbiter's 2^20-cycle time-out is outside the proof. The FLL bound
-  of 57 cycles is tight at these sizes (56 fails) and grows to 65 with jobs
-  of 8 cycles.
+  apart and a refused weak search asks again within 13 cycles. The weak
+  search may ask in the cycle after its own release. The arbiter's
+  2^20-cycle time-out is outside the proof. The FLL bound of 57 cycles is
+  tight at these sizes (56 fails) and grows to 65 with jobs of 8 cycles (64
+  fails).
 * ``meas``: both channels, every field input driven from one free value per
   cycle, periods up to 8 cycles, and while periodic records run the other
   two sources are off.

@@ -57,6 +57,13 @@ module gb_fft_arb_order_chk #(
       arb_own_weak && !weak_release && !fft_bad |=> arb_own_weak)
   else $error("weak job lost the memory before its release");
 
+  // DR-44: an FLL request live through a weak release goes first
+  a_fll_after_weak_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_own_weak && weak_release && !arb_weak_grant && |(seq_fll_req & ~seq_abort) && !fft_bad ##1
+      |(seq_fll_req & ~seq_abort) && !fft_bad |=> arb_fll_grant)
+  else $error("FLL request held off by a weak request after the weak release");
+
   // DR-1: after a refusal in an FLL job the weak search gets the next turn
   a_weak_turn_after_fll :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -61,6 +61,8 @@ module gb_fft_arb_formal #(
   logic [7:0] weak_gap;
   logic weak_refused;
   logic [7:0] fll_wait[NCH];
+  logic yield_q;
+  logic yield_qq;
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -71,6 +73,9 @@ module gb_fft_arb_formal #(
     own_weak_q <= arb_own_weak;
     own_fll_q <= arb_own_fll;
     weak_release_q <= weak_release;
+    yield_q <= rst_n && !fft_bad && arb_own_weak && weak_release && !arb_weak_grant &&
+               |(seq_fll_req & ~seq_abort);
+    yield_qq <= rst_n && !fft_bad && yield_q && |(seq_fll_req & ~seq_abort);
   end
 
   // job length and weak request spacing
@@ -115,9 +120,6 @@ module gb_fft_arb_formal #(
     if (job_age >= JOB_MAX && arb_own_fll) assume (fqa_release || arb_owner_abort());
     if (job_age >= JOB_MAX && arb_own_weak) assume (weak_release);
     if (weak_req) assume (weak_gap >= BIT_MIN - 1);
-    // A weak job ends with the transforms of its last bit, well inside a bit,
-    // so no bit start follows its release at once.
-    if (weak_req) assume (!weak_release_q);
     // A refused weak search asks again at its next bit start, so the
     // arbiter's 2^20-cycle time-out is outside this proof.
     if (weak_refused && weak_gap >= BIT_MAX) assume (weak_req);
@@ -146,6 +148,8 @@ module gb_fft_arb_formal #(
       // a grant goes to a live request on a free engine
       assert (!arb_fll_grant || (!own_weak_q && !weak_grant_q && !own_fll_q));
       assert (!arb_fll_grant || (req_q[arb_grant_chan] && !abort_q[arb_grant_chan]));
+      // an FLL request live through a weak release is granted two cycles after it
+      assert (!yield_qq || arb_fll_grant || fft_bad || $past(fft_bad));
       // DR-1: a weak job keeps the memory until its own release
       assert (!own_weak_q || arb_own_weak || $past(weak_release) || $past(fft_bad));
     end
@@ -164,6 +168,7 @@ module gb_fft_arb_formal #(
       cover (arb_fll_grant && arb_grant_chan == 1'b1);
       cover (arb_weak_grant && weak_refused);
       cover (arb_fll_grant && fll_wait[0] > 8'd10);
+      cover (weak_req && weak_release_q && own_weak_q && !arb_weak_grant && !arb_own_fll);
     end
   end
 `endif

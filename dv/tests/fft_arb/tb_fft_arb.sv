@@ -1,4 +1,4 @@
-// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests and aborts
+// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests, aborts and the FLL grant bound
 `timescale 1ns/1ps
 
 module tb_fft_arb;
@@ -12,6 +12,7 @@ module tb_fft_arb;
   localparam int WATCHDOG = 3_000_000;
   localparam int BIT_CYCLES = 3000;
   localparam int WAIT_LIMIT = 1 << 20;
+  localparam int JOB_BOUND = 4;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -213,8 +214,16 @@ module tb_fft_arb;
 
   reg fll_with_weak = 1'b0;
 
+  // An eager weak search asks in the cycle after each of its releases, and
+  // one bit after a refusal.
+  reg weak_eager = 1'b0;
+  longint eager_next = -1;
+
   always @(posedge clk) begin
-    if (weak_on && (cycle % BIT_CYCLES) == 0) begin
+    if (weak_eager) begin
+      if (weak_release || cycle == eager_next) weak_bit++;
+      weak_req <= weak_release || cycle == eager_next;
+    end else if (weak_on && (cycle % BIT_CYCLES) == 0) begin
       weak_bit++;
       weak_req <= 1'b1;
       if (fll_with_weak) begin
@@ -262,6 +271,7 @@ module tb_fft_arb;
         join_none
       end else begin
         weak_refused++;
+        if (weak_eager) eager_next <= cycle + BIT_CYCLES;
         if (weak_owns) begin
           weak_release <= 1'b1;
           weak_owns <= 1'b0;
@@ -305,6 +315,51 @@ module tb_fft_arb;
       $error("weak grant during an FLL job");
       errors++;
     end
+  end
+
+  // FLL grant bound: at most JOB_BOUND jobs, the one in progress included,
+  // hold the engine while a channel waits
+  bit fll_waiting[NCH];
+  int fll_wait_jobs[NCH];
+  int fll_worst_jobs = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NCH; c++) begin
+      if (fft_fll_grant && fft_grant_chan == c) begin
+        if (fll_waiting[c] && fll_wait_jobs[c] > JOB_BOUND) begin
+          $error("channel %0d granted after %0d jobs", c, fll_wait_jobs[c]);
+          errors++;
+        end
+        if (fll_waiting[c] && fll_wait_jobs[c] > fll_worst_jobs) fll_worst_jobs = fll_wait_jobs[c];
+        fll_waiting[c] = 1'b0;
+      end else if (!seq_fll_req[c] || seq_abort[c]) begin
+        fll_waiting[c] = 1'b0;
+      end else if (!fll_waiting[c]) begin
+        fll_waiting[c] = 1'b1;
+        fll_wait_jobs[c] = fft_busy ? 1 : 0;
+      end else if (fft_fll_grant || (weak_req && fft_weak_grant && !weak_owns)) begin
+        fll_wait_jobs[c]++;
+      end
+    end
+  end
+
+  // An FLL request that waited through a weak job's release is granted two
+  // cycles after it, whatever the weak search asks in the cycle between.
+  longint yield_release = -1;
+  int yields_seen = 0;
+  int eager_fll_grants = 0;
+
+  always @(posedge clk) begin
+    if (weak_eager && weak_release && |(seq_fll_req & ~seq_abort)) yield_release <= cycle;
+    if (weak_eager && yield_release >= 0 && cycle == yield_release + 1 && weak_req && !fft_weak_grant)
+      yields_seen++;
+    if (weak_eager && yield_release >= 0 && cycle == yield_release + 2) begin
+      if (!fft_fll_grant) begin
+        $error("no FLL grant two cycles after the weak release at cycle %0d", yield_release);
+        errors++;
+      end
+    end
+    if (weak_eager && fft_fll_grant) eager_fll_grants++;
   end
 
   task automatic expect_order(input int first, input int count);
@@ -366,6 +421,40 @@ module tb_fft_arb;
     repeat (BIT_CYCLES) @(posedge clk);
     if (fft_busy) begin
       $error("memory still held after the weak search stopped");
+      errors++;
+    end
+
+    // eager weak search with both channels waiting: every FLL request is
+    // granted within the job bound and right after the weak release
+    start_grants = grant_log.size();
+    t0 = cycle;
+    eager_next <= cycle + 2;
+    weak_eager <= 1'b1;
+    seq_fll_req <= 2'b11;
+    while (eager_fll_grants < 6 && cycle - t0 < 200000) @(posedge clk);
+    if (eager_fll_grants < 6) begin
+      $error("eager weak search: %0d FLL grants in %0d cycles", eager_fll_grants, cycle - t0);
+      errors++;
+    end
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+    while (weak_owns || weak_busy_job || weak_req) @(posedge clk);
+    weak_eager <= 1'b0;
+    eager_next <= -1;
+    @(posedge clk);
+    weak_stop <= 1'b1;
+    @(posedge clk);
+    weak_stop <= 1'b0;
+    repeat (5) @(posedge clk);
+    $display("eager weak search: %0d FLL grants, %0d weak requests yielded, worst wait %0d jobs, %0d cycles",
+             eager_fll_grants, yields_seen, fll_worst_jobs, cycle - t0);
+    if (yields_seen < 3) begin
+      $error("eager weak search: only %0d requests in the cycle after a release met a waiting FLL request",
+             yields_seen);
+      errors++;
+    end
+    if (fft_busy || weak_waiting) begin
+      $error("eager weak search left the memory held or the weak search waiting");
       errors++;
     end
 
