@@ -184,7 +184,7 @@ Features
        ``top_seu_dma_tmr_large``, ``top_seu_dma_drain_small``,
        ``top_seu_buf_err_small``, ``top_seu_seq_large``,
        ``top_seu_units_large``, ``top_seu_sf_small``, ``top_seu_tx_small``,
-       ``tx_hold_vote``, ``rx_upset``
+       ``top_seu_fft_large``, ``tx_hold_vote``, ``rx_upset``
      - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
        ``cg_upset_range``, ``cg_upset_vote``
 

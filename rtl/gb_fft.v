@@ -523,6 +523,7 @@ module gb_fft #(
   // legal values of the engine control
   assign eng_bad = (eng_issuing && !eng_run) || (eng_run && !eng_owned) ||
                    ((pipe_valid != 6'd0) && !eng_run) || (iss_gap == 2'd3) ||
+                   (eng_run && !eng_issuing && (pipe_valid == 6'd0)) ||
                    (eng_log2n < LOG_MIN) || (eng_log2n > LOG_MAX) ||
                    (eng_issuing && (iss_stage >= eng_log2n));
 

@@ -30,6 +30,8 @@ module gb_fft_arb #(
 );
 
   localparam WAIT_W = 20;
+  localparam HOLD_W = 22;
+  localparam FLL_HOLD_MSB = 20;
   localparam CHAN_W = 1;
   localparam integer LAST_INT = NCH - 1;
   localparam [CHAN_W-1:0] LAST_CHAN = LAST_INT[CHAN_W-1:0];
@@ -59,11 +61,20 @@ module gb_fft_arb #(
   reg arb_weak_wait;
   reg [WAIT_W-1:0] arb_wait_count;
   reg [CHAN_W-1:0] arb_next_chan;
+  reg [HOLD_W-1:0] arb_hold_count;
+
+  // An FLL job ends within about 500,000 cycles, and a weak job that an FLL
+  // request waits for ends within two bits. An owner past these limits has
+  // lost its client to an upset and would hold the engine for ever, so the
+  // limits are checked with the legal values.
+  wire arb_fll_stuck = arb_own_fll && (arb_hold_count[HOLD_W-1:FLL_HOLD_MSB] != 0);
+  wire arb_weak_stuck = arb_own_weak && (&arb_hold_count);
 
   // legal values of the ownership state
   wire arb_chan_bad = (NCH == 1) && ((arb_grant_chan != 1'b0) || (arb_next_chan != 1'b0));
   assign arb_bad = (arb_own_fll && arb_own_weak) || (arb_fll_grant && !arb_own_fll) ||
-                   (arb_own_fll && arb_chan_bad) || ((WEAK_EN == 0) && arb_own_weak);
+                   (arb_own_fll && arb_chan_bad) || ((WEAK_EN == 0) && arb_own_weak) ||
+                   arb_fll_stuck || arb_weak_stuck;
 
   // A weak request in the weak job's own release cycle continues the job and
   // the release is void, because the bit it starts would otherwise be lost.
@@ -118,6 +129,19 @@ module gb_fft_arb #(
       end else if (arb_own_weak && weak_release) begin
         arb_own_weak <= 1'b0;
       end
+    end
+  end
+
+  // job hold time
+  wire arb_hold_run = arb_own_fll || (arb_own_weak && arb_fll_pending);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_hold_count <= {HOLD_W{1'b0}};
+    end else if (fft_bad || arb_fll_go || arb_weak_grant || !arb_hold_run) begin
+      arb_hold_count <= {HOLD_W{1'b0}};
+    end else begin
+      arb_hold_count <= arb_hold_count + 1'b1;
     end
   end
 

@@ -333,7 +333,10 @@ module gb_ttc_core #(
 
   // upset checks, one bit a unit in SEU_ILLEGAL order
   wire [SEU_UNIT_W-1:0] core_illegal;
-  wire [NCH-1:0] core_fault = fft_fault | fqa_fault | srch_fault | weak_fault | loop_fault
+  // Only a channel in FREQ_ACQ or WEAK_SEARCH can hold an FFT job, so an FFT
+  // fault that names every channel leaves the tracking channels alone.
+  wire [NCH-1:0] fft_fault_held = fft_fault & (seq_fll_req | seq_weak_req);
+  wire [NCH-1:0] core_fault = fft_fault_held | fqa_fault | srch_fault | weak_fault | loop_fault
       | vit_fault | fsy_fault;
 
   // registers and interrupts

@@ -367,14 +367,25 @@ The ownership state of the arbiter and the control state of the engine are
 checked for legal values every cycle. Illegal values are two owners at once,
 a grant pulse without an FLL owner, a channel index beyond the last channel, a
 weak owner in a build without the weak search, an engine that runs or issues
-without an owner or without running, a pipeline busy while the engine is
-stopped, a stage gap count of 3, a transform size outside 7 to 14, and a stage
-index at or beyond the transform size. In the cycle of an illegal value
-``fft_illegal`` pulses, no job is granted, and in the next cycle the arbiter
-and the engine are idle, the job has ended without ``fft_done`` and the
-waiting mark of the weak search is cleared. ``fft_fault[c]`` pulses with it
-for the channel of an FLL job, and for every channel when the weak search
-held the memory or no single owner can be named. The owner's sequencer then
+without an owner or without running, an engine that runs with nothing left to
+issue and an empty pipeline, a pipeline busy while the engine is stopped, a
+stage gap count of 3, a transform size outside 7 to 14, and a stage index at
+or beyond the transform size. A job that holds the memory too long is illegal
+too: an FLL job held for 2^20 cycles, about twice the longest FLL job, and a
+weak job held for 2^22 cycles since its last grant while an FLL request waits.
+A weak job with an FLL request waiting ends within two bits, 1.7 million
+cycles at SF 30,690. These limits end an owner whose client lost its job to
+an upset, which would otherwise hold the memory for ever.
+
+In the cycle of an illegal value ``fft_illegal`` pulses, no job is granted,
+and in the next cycle the arbiter and the engine are idle, the job has ended
+without ``fft_done`` and the waiting mark of the weak search is cleared.
+``fft_fault[c]`` pulses with it for the channel of an FLL job, and for every
+channel when the weak search held the memory or no single owner can be
+named. The core passes ``fft_fault[c]`` on to the sequencer only while
+channel c is in FREQ_ACQ or WEAK_SEARCH (``seq_fll_req[c]`` or
+``seq_weak_req[c]`` high), the only states in which it can hold an FFT job,
+so an FFT upset never restarts a tracking channel. The owner's sequencer then
 aborts and reacquires as after a loss of lock.
 
 Frequency acquisition

@@ -502,6 +502,10 @@ These top-level tests are written for the cases above:
      - upsets
    * - ``top_seu_seq_large``
      - illegal states in the code search and in one channel's sequencer
+   * - ``top_seu_fft_large``
+     - the engine's transform size and run flag, and the arbiter's weak owner,
+       while channel 1 acquires and channel 0 tracks, and an FLL owner set in
+       the idle arbiter that only the hold limit ends
    * - ``top_seu_dma_drain_small``
      - the DMA state made illegal in mid-burst
    * - ``top_seu_dma_tmr_large``

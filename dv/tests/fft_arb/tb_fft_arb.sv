@@ -9,10 +9,11 @@ module tb_fft_arb;
   import "DPI-C" function int arb_vec_out(input int index);
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 3_000_000;
+  localparam int WATCHDOG = 5_000_000;
   localparam int BIT_CYCLES = 3000;
   localparam int WAIT_LIMIT = 1 << 20;
   localparam int JOB_BOUND = 4;
+  localparam int HOLD_LIMIT = 1 << 20;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -564,6 +565,62 @@ module tb_fft_arb;
     seq_fll_req <= 2'b00;
     while (fll_active) @(posedge clk);
     $display("FLL job done after an engine run upset");
+
+    // The run flag set while an FLL job captures would stop the engine
+    // taking writes for ever. It is illegal with nothing issued or in the
+    // pipeline, and the job's channel alone is faulted.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = fll_done_jobs[1];
+    seq_fll_req <= 2'b10;
+    while (!fll_active) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    u_fft.eng_run = 1'b1;
+    #1;
+    if (!u_fft.fft_illegal || u_fft.fft_fault != 2'b10) begin
+      $error("engine run upset in a capture: illegal %b fault %b, owner %b channel %0d", u_fft.fft_illegal,
+             u_fft.fft_fault, u_fft.arb_own_fll, u_fft.fft_grant_chan);
+      errors++;
+    end
+    seq_abort <= 2'b10;
+    while (fll_active) @(posedge clk);
+    repeat (3) @(posedge clk);
+    seq_abort <= 2'b00;
+    if (fft_busy || u_fft.eng_run) begin
+      $error("engine run upset in a capture not cleared: busy %b run %b", fft_busy, u_fft.eng_run);
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    seq_fll_req <= 2'b10;
+    while (fll_done_jobs[1] == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+    $display("FLL job done after an engine run upset in a capture");
+
+    // An FLL owner set by an upset on a free engine has no client to release
+    // it. The hold limit of 2^20 cycles ends it as an illegal state, with a
+    // fault of the channel it names, and the waiting request is granted.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = grant_log.size();
+    @(negedge clk);
+    u_fft.u_arb.arb_own_fll = 1'b1;
+    t0 = cycle;
+    seq_fll_req <= 2'b01;
+    while (!u_fft.fft_illegal && cycle - t0 < 64'd1200000) @(negedge clk);
+    $display("phantom FLL owner of channel %0d ended after %0d cycles, fault %b", u_fft.fft_grant_chan, cycle - t0,
+             u_fft.fft_fault);
+    if (!u_fft.fft_illegal || cycle - t0 < HOLD_LIMIT - 2 || cycle - t0 > HOLD_LIMIT + 2 ||
+        u_fft.fft_fault != 2'(1 << u_fft.fft_grant_chan)) begin
+      $error("phantom FLL owner: illegal %b after %0d cycles, fault %b", u_fft.fft_illegal, cycle - t0,
+             u_fft.fft_fault);
+      errors++;
+    end
+    while (grant_log.size() == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
 
     $display("FLL jobs done %0d %0d, weak bits checked %0d", fll_done_jobs[0], fll_done_jobs[1], weak_checked);
     if (errors == 0) $display("TEST PASSED");
