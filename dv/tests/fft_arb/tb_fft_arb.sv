@@ -1,4 +1,4 @@
-// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests, aborts and the FLL grant bound
+// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests, aborts, the FLL grant bound and the hold limits
 `timescale 1ns/1ps
 
 module tb_fft_arb;
@@ -9,11 +9,12 @@ module tb_fft_arb;
   import "DPI-C" function int arb_vec_out(input int index);
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 5_000_000;
+  localparam int WATCHDOG = 10_000_000;
   localparam int BIT_CYCLES = 3000;
   localparam int WAIT_LIMIT = 1 << 20;
   localparam int JOB_BOUND = 4;
   localparam int HOLD_LIMIT = 1 << 20;
+  localparam int WEAK_HOLD_LIMIT = (1 << 22) - 1;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -615,6 +616,28 @@ module tb_fft_arb;
     if (!u_fft.fft_illegal || cycle - t0 < HOLD_LIMIT - 2 || cycle - t0 > HOLD_LIMIT + 2 ||
         u_fft.fft_fault != 2'(1 << u_fft.fft_grant_chan)) begin
       $error("phantom FLL owner: illegal %b after %0d cycles, fault %b", u_fft.fft_illegal, cycle - t0,
+             u_fft.fft_fault);
+      errors++;
+    end
+    while (grant_log.size() == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+
+    // A weak owner set by an upset is never released by the idle weak
+    // search. It is illegal once an FLL request has waited 2^22 - 1 cycles
+    // for it, and every channel is faulted because no channel can be named.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = grant_log.size();
+    @(negedge clk);
+    u_fft.u_arb.arb_own_weak = 1'b1;
+    t0 = cycle;
+    seq_fll_req <= 2'b10;
+    while (!u_fft.fft_illegal && cycle - t0 < 64'd4500000) @(negedge clk);
+    $display("phantom weak owner ended after %0d cycles, fault %b", cycle - t0, u_fft.fft_fault);
+    if (!u_fft.fft_illegal || cycle - t0 < WEAK_HOLD_LIMIT - 2 || cycle - t0 > WEAK_HOLD_LIMIT + 3 ||
+        u_fft.fft_fault != 2'b11) begin
+      $error("phantom weak owner: illegal %b after %0d cycles, fault %b", u_fft.fft_illegal, cycle - t0,
              u_fft.fft_fault);
       errors++;
     end
