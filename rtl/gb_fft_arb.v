@@ -30,7 +30,7 @@ module gb_fft_arb #(
 );
 
   localparam WAIT_W = 20;
-  localparam HOLD_W = 22;
+  localparam HOLD_W = 23;
   localparam FLL_HOLD_MSB = 20;
   localparam CHAN_W = 1;
   localparam integer LAST_INT = NCH - 1;
@@ -68,7 +68,7 @@ module gb_fft_arb #(
   // lost its client to an upset and would hold the engine for ever, so the
   // limits are checked with the legal values.
   wire arb_fll_stuck = arb_own_fll && (arb_hold_count[HOLD_W-1:FLL_HOLD_MSB] != 0);
-  wire arb_weak_stuck = arb_own_weak && (&arb_hold_count);
+  wire arb_weak_stuck = arb_own_weak && arb_hold_count[HOLD_W-1];
 
   // legal values of the ownership state
   wire arb_chan_bad = (NCH == 1) && ((arb_grant_chan != 1'b0) || (arb_next_chan != 1'b0));

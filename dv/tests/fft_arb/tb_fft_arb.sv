@@ -14,7 +14,7 @@ module tb_fft_arb;
   localparam int WAIT_LIMIT = 1 << 20;
   localparam int JOB_BOUND = 4;
   localparam int HOLD_LIMIT = 1 << 20;
-  localparam int WEAK_HOLD_LIMIT = (1 << 22) - 1;
+  localparam int WEAK_HOLD_LIMIT = 1 << 22;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -624,8 +624,8 @@ module tb_fft_arb;
     while (fll_active) @(posedge clk);
 
     // A weak owner set by an upset is never released by the idle weak
-    // search. It is illegal once an FLL request has waited 2^22 - 1 cycles
-    // for it, and every channel is faulted because no channel can be named.
+    // search. It is illegal once an FLL request has waited 2^22 cycles for
+    // it, and every channel is faulted because no channel can be named.
     repeat (10) @(posedge clk);
     while (fll_active || fft_busy) @(posedge clk);
     start_grants = grant_log.size();
