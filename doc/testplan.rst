@@ -142,7 +142,8 @@ Features
        ``trk_pull_in_sf12``, ``trk_pull_in_sf2046``,
        ``trk_pull_in_sf2046_weak``, ``top_track_sf12_small``,
        ``top_track_sf30690_large``, ``top_los_relock_small``,
-       ``top_los_reacq_small``, ``top_seq_srst_large``
+       ``top_los_reacq_small``, ``top_seq_srst_large``,
+       ``top_track_stall_small``
      - ``cg_seq``
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,

@@ -80,6 +80,7 @@ module gb_chan_seq #(
   localparam COUNT_W = LIMIT_W + 1;
   localparam LOCK_COUNT_W = FLL_LOCK_COUNT_W + 1;
   localparam TICK_MAX = (WEAK_TICK_LOG2 > TICK_LOG2) ? WEAK_TICK_LOG2 : TICK_LOG2;
+  localparam STALL_W = 21;
   localparam TIMER_W = TICK_MAX + COUNT_W;
 
   // code wrap in chips
@@ -133,6 +134,8 @@ module gb_chan_seq #(
   reg search_fail_q;
   reg evt_track_q;
   reg evt_lock_loss_q;
+  reg [9:0] chip_q;
+  reg [STALL_W-1:0] stall_q;
   reg evt_search_fail_q;
   reg evt_holdoff_q;
   reg slew_valid_q;
@@ -170,6 +173,25 @@ module gb_chan_seq #(
   wire [TIMER_W-1:0] pull_in_end = {{(TIMER_W - COUNT_W) {1'b0}}, limit_pull_in} << TICK_LOG2;
   wire [TIMER_W-1:0] holdoff_end = {{(TIMER_W - COUNT_W) {1'b0}}, limit_holdoff} << TICK_LOG2;
   wire [TIMER_W-1:0] weak_end = {{(TIMER_W - COUNT_W) {1'b0}}, limit_weak} << WEAK_TICK_LOG2;
+
+  // A code rate of 0 stops the chips, and with them the dumps and the lock
+  // detectors, so TRACK would never end. A code phase that has not moved for
+  // 2^20 cycles counts as a loss of lock.
+  wire code_stalled = stall_q[STALL_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_q  <= 10'd0;
+      stall_q <= {STALL_W{1'b0}};
+    end else begin
+      chip_q <= trk_code_chip;
+      if ((state_q != GB_SEQ_TRACK) || (trk_code_chip != chip_q)) begin
+        stall_q <= {STALL_W{1'b0}};
+      end else if (!code_stalled) begin
+        stall_q <= stall_q + 1'b1;
+      end
+    end
+  end
 
   // The weak search is open only in a build that has it and at an active SF
   // of 2,046 or more. Otherwise every route into it takes the N-segment path.
@@ -331,7 +353,7 @@ module gb_chan_seq #(
             end
           end
           GB_SEQ_TRACK: begin
-            if (!both_locks) begin
+            if (!both_locks || code_stalled) begin
               take = 1'b1;
               next_state = reacq_state;
               next_evt_lock_loss = 1'b1;

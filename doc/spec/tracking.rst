@@ -132,8 +132,11 @@ restarts it.
 
 A commit in TRACK still waits as long as no despread chips arrive, which
 happens only while the code rate (``reg_code_fcw`` plus the loop's offset) is
-0. The loops then see no dumps either and keep their lock, so only a soft
-reset or clearing ``CH_CTRL.ENABLE`` ends that state.
+0. The loops then see no dumps either and would keep their lock, so the
+sequencer ends TRACK as after a loss of lock once the prompt code phase
+(``trk_code_chip``) has not moved for 2^20 cycles (12.8 ms, about 40,000
+chip periods at the nominal rate). The commit then applies at once, because
+the channel is no longer in TRACK.
 
 Every accepted chip is processed in three steps, in this order:
 
@@ -977,7 +980,8 @@ no abort.
      - reacquisition
      - ``seq_evt_lock_loss``, centre set
    * - TRACK
-     - code lock or carrier lock low
+     - code lock or carrier lock low, or ``trk_code_chip`` unchanged for
+       2^20 cycles
      - reacquisition
      - ``seq_evt_lock_loss``, no centre set
    * - HOLDOFF
