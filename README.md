@@ -231,7 +231,7 @@ listed, with their estimates, in `dv/known_issues.txt`.
 | Line coverage | 3,254 of 3,306 RTL lines (98.43 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; required 90 % | `make coverage` |
 | Branch coverage | 1,515 of 1,562 branches (96.99 %) over both builds; required 90 % | `make coverage` |
 | Cover points | 147 of 147 cover bins in 41 cover points hit | `make coverage` |
-| Mutants | 46 deliberate faults of the mutant table. Of the 42 drawn rows, 38 were killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 1 waived with its reason in `dv/mutants/waivers.txt`, in the run before the last four rows were added. Those four, on the FFT arbiter's yield and hold limits, the engine's run check and the core's FFT fault mask, were run with the FFT rows alone (`MUTANT_UNITS="gb_fft_arb gb_fft gb_ttc_core"`), and all five of that run were killed | `make mutants` |
+| Mutants | 47 deliberate faults of the mutant table. Of the 42 drawn rows, 38 were killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 1 waived with its reason in `dv/mutants/waivers.txt`, in the run before the last five rows were added. Those five, on the FFT arbiter's yield and hold limits, the engine's run check, the core's FFT fault mask and the sequencer's stall check, were run with the other rows of their units alone (`MUTANT_UNITS="gb_fft_arb gb_fft gb_ttc_core"` and `MUTANT_UNITS=gb_chan_seq`), and all seven of those runs were killed | `make mutants` |
 | Formal proofs | 12 proofs pass: 7 unbounded (PDR or k-induction) on the FFT arbiter, the frame sync's slot ownership and order, and the voted copies of the DMA, measurement latch, return link, tracking channel and DDC; 5 bounded, the DMA and AXI at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 and the return-link FIFO at 40. `doc/spec/formal.rst` gives each size and environment. The DMA's drain bound after an upset and the correlator's chain are not proved | `make formal` |
 
 ### Other figures
