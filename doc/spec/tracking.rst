@@ -134,7 +134,7 @@ A commit in TRACK still waits as long as no despread chips arrive, which
 happens only while the code rate (``reg_code_fcw`` plus the loop's offset) is
 0. The loops then see no dumps either and would keep their lock, so the
 sequencer ends TRACK as after a loss of lock once the prompt code phase
-(``trk_code_chip``) has not moved for 2^20 cycles (12.8 ms, about 40,000
+(``trk_code_chip``) has not moved for 2^20 cycles (12.8 ms, about 39,000
 chip periods at the nominal rate). The commit then applies at once, because
 the channel is no longer in TRACK.
 
