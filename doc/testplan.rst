@@ -142,7 +142,8 @@ Features
        ``trk_pull_in_sf12``, ``trk_pull_in_sf2046``,
        ``trk_pull_in_sf2046_weak``, ``top_track_sf12_small``,
        ``top_track_sf30690_large``, ``top_los_relock_small``,
-       ``top_los_reacq_small``, ``top_seq_srst_large``
+       ``top_los_reacq_small``, ``top_seq_srst_large``,
+       ``top_track_stall_small``
      - ``cg_seq``
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
@@ -184,7 +185,7 @@ Features
        ``top_seu_dma_tmr_large``, ``top_seu_dma_drain_small``,
        ``top_seu_buf_err_small``, ``top_seu_seq_large``,
        ``top_seu_units_large``, ``top_seu_sf_small``, ``top_seu_tx_small``,
-       ``tx_hold_vote``, ``rx_upset``
+       ``top_seu_fft_large``, ``tx_hold_vote``, ``rx_upset``
      - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
        ``cg_upset_range``, ``cg_upset_vote``
 

@@ -300,7 +300,13 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    cycle of the weak search's own ``release`` voids the release. Otherwise the
    request is refused and that bit is lost to the weak search. In the small
    build ``weak_req`` is ignored.
-3. A ``weak_req`` refused while an FLL job holds the memory marks the weak
+3. A ``weak_req`` in the cycle after the weak search's own ``weak_release``
+   is refused when some channel c had ``seq_fll_req[c]`` high and
+   ``seq_abort[c]`` low in the release cycle and still has in the cycle of
+   the request. The memory then goes to that channel by rule 5. Without this
+   rule a weak search that asked again right after each release would win the
+   free memory every time and hold off the FLL requests without bound.
+4. A ``weak_req`` refused while an FLL job holds the memory marks the weak
    search as waiting. While it waits and the memory is free, no FLL job is
    granted, so the weak search gets the next bit. The mark is cleared at the
    end of a cycle with a weak grant or with ``weak_release``. The weak search
@@ -308,14 +314,24 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    holds no job, so the mark never outlives the search that set it. A
    time-out after 2^20 free cycles also clears the mark. It only ends a mark
    set by an upset, and is never reached in operation.
-4. Otherwise, when the memory is free, no ``weak_req`` arrives and some
+5. Otherwise, when the memory is free, no ``weak_req`` is granted and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
    choice is round-robin: the search starts at the channel after the last one
    granted, and at channel 0 after reset. ``fft_fll_grant`` pulses in the
    cycle after the decision, with the channel on ``fft_grant_chan``, and the
    job is held from that cycle.
 
-An abort therefore never holds an FLL job back. If the weak search stops in
+The FLL requests therefore wait a bounded time. From the first cycle in
+which channel c has ``seq_fll_req[c]`` high and ``seq_abort[c]`` low, at most
+four jobs hold the memory before its grant, and they come in this order at
+worst: the job in progress, a weak job, an FLL job of the other channel and a
+second weak job. Apart from the cycle between a release and the next
+decision, the memory is free between them only while the weak search waits
+for its next bit start after a refusal (rule 4). An FLL request that was
+waiting in the cycle of a weak job's release is granted two cycles after it,
+unless the other channel goes first by the round robin.
+
+An abort never holds an FLL job back. If the weak search stops in
 cycle *a* (the abort of its channel rises, its request falls, or it finds an
 illegal value), the mark is gone after cycle *a*. A channel whose
 ``seq_fll_req`` is high and whose abort is low is then decided in cycle
@@ -327,10 +343,10 @@ freed, because a search that was refused keeps requesting until the bits of
 its dwell are stored.
 
 ``fft_busy`` is high from the grant cycle up to and including the cycle of the
-release. Because ``weak_req`` wins against FLL requests that arrive in the same
-cycle, and an FLL grant blocks a weak request in the cycle after, the two kinds
-of job never overlap. The release of one job and a grant never fall in one
-cycle.
+release. Because a ``weak_req`` that is not refused by rule 3 wins against
+FLL requests in the same cycle, and an FLL grant blocks a weak request in the
+cycle after, the two kinds of job never overlap. The release of one job and a
+grant never fall in one cycle.
 
 Abort
 -----
@@ -351,14 +367,25 @@ The ownership state of the arbiter and the control state of the engine are
 checked for legal values every cycle. Illegal values are two owners at once,
 a grant pulse without an FLL owner, a channel index beyond the last channel, a
 weak owner in a build without the weak search, an engine that runs or issues
-without an owner or without running, a pipeline busy while the engine is
-stopped, a stage gap count of 3, a transform size outside 7 to 14, and a stage
-index at or beyond the transform size. In the cycle of an illegal value
-``fft_illegal`` pulses, no job is granted, and in the next cycle the arbiter
-and the engine are idle, the job has ended without ``fft_done`` and the
-waiting mark of the weak search is cleared. ``fft_fault[c]`` pulses with it
-for the channel of an FLL job, and for every channel when the weak search
-held the memory or no single owner can be named. The owner's sequencer then
+without an owner or without running, an engine that runs with nothing left to
+issue and an empty pipeline, a pipeline busy while the engine is stopped, a
+stage gap count of 3, a transform size outside 7 to 14, and a stage index at
+or beyond the transform size. A job that holds the memory too long is illegal
+too: an FLL job held for 2^20 cycles, about twice the longest FLL job, and a
+weak job held for 2^22 cycles since its last grant while an FLL request waits.
+A weak job with an FLL request waiting ends within two bits, 1.7 million
+cycles at SF 30,690. These limits end an owner whose client lost its job to
+an upset, which would otherwise hold the memory for ever.
+
+In the cycle of an illegal value ``fft_illegal`` pulses, no job is granted,
+and in the next cycle the arbiter and the engine are idle, the job has ended
+without ``fft_done`` and the waiting mark of the weak search is cleared.
+``fft_fault[c]`` pulses with it for the channel of an FLL job, and for every
+channel when the weak search held the memory or no single owner can be
+named. The core passes ``fft_fault[c]`` on to the sequencer only while
+channel c is in FREQ_ACQ or WEAK_SEARCH (``seq_fll_req[c]`` or
+``seq_weak_req[c]`` high), the only states in which it can hold an FFT job,
+so an FFT upset never restarts a tracking channel. The owner's sequencer then
 aborts and reacquires as after a loss of lock.
 
 Frequency acquisition

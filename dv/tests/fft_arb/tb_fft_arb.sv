@@ -1,4 +1,4 @@
-// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests and aborts
+// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests, aborts, the FLL grant bound and the hold limits
 `timescale 1ns/1ps
 
 module tb_fft_arb;
@@ -9,9 +9,12 @@ module tb_fft_arb;
   import "DPI-C" function int arb_vec_out(input int index);
 
   localparam int NCH = 2;
-  localparam int WATCHDOG = 3_000_000;
+  localparam int WATCHDOG = 10_000_000;
   localparam int BIT_CYCLES = 3000;
   localparam int WAIT_LIMIT = 1 << 20;
+  localparam int JOB_BOUND = 4;
+  localparam int HOLD_LIMIT = 1 << 20;
+  localparam int WEAK_HOLD_LIMIT = 1 << 22;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -213,8 +216,16 @@ module tb_fft_arb;
 
   reg fll_with_weak = 1'b0;
 
+  // An eager weak search asks in the cycle after each of its releases, and
+  // one bit after a refusal.
+  reg weak_eager = 1'b0;
+  longint eager_next = -1;
+
   always @(posedge clk) begin
-    if (weak_on && (cycle % BIT_CYCLES) == 0) begin
+    if (weak_eager) begin
+      if (weak_release || cycle == eager_next) weak_bit++;
+      weak_req <= weak_release || cycle == eager_next;
+    end else if (weak_on && (cycle % BIT_CYCLES) == 0) begin
       weak_bit++;
       weak_req <= 1'b1;
       if (fll_with_weak) begin
@@ -262,6 +273,7 @@ module tb_fft_arb;
         join_none
       end else begin
         weak_refused++;
+        if (weak_eager) eager_next <= cycle + BIT_CYCLES;
         if (weak_owns) begin
           weak_release <= 1'b1;
           weak_owns <= 1'b0;
@@ -305,6 +317,51 @@ module tb_fft_arb;
       $error("weak grant during an FLL job");
       errors++;
     end
+  end
+
+  // FLL grant bound: at most JOB_BOUND jobs, the one in progress included,
+  // hold the engine while a channel waits
+  bit fll_waiting[NCH];
+  int fll_wait_jobs[NCH];
+  int fll_worst_jobs = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NCH; c++) begin
+      if (fft_fll_grant && fft_grant_chan == c) begin
+        if (fll_waiting[c] && fll_wait_jobs[c] > JOB_BOUND) begin
+          $error("channel %0d granted after %0d jobs", c, fll_wait_jobs[c]);
+          errors++;
+        end
+        if (fll_waiting[c] && fll_wait_jobs[c] > fll_worst_jobs) fll_worst_jobs = fll_wait_jobs[c];
+        fll_waiting[c] = 1'b0;
+      end else if (!seq_fll_req[c] || seq_abort[c]) begin
+        fll_waiting[c] = 1'b0;
+      end else if (!fll_waiting[c]) begin
+        fll_waiting[c] = 1'b1;
+        fll_wait_jobs[c] = fft_busy ? 1 : 0;
+      end else if (fft_fll_grant || (weak_req && fft_weak_grant && !weak_owns)) begin
+        fll_wait_jobs[c]++;
+      end
+    end
+  end
+
+  // An FLL request that waited through a weak job's release is granted two
+  // cycles after it, whatever the weak search asks in the cycle between.
+  longint yield_release = -1;
+  int yields_seen = 0;
+  int eager_fll_grants = 0;
+
+  always @(posedge clk) begin
+    if (weak_eager && weak_release && |(seq_fll_req & ~seq_abort)) yield_release <= cycle;
+    if (weak_eager && yield_release >= 0 && cycle == yield_release + 1 && weak_req && !fft_weak_grant)
+      yields_seen++;
+    if (weak_eager && yield_release >= 0 && cycle == yield_release + 2) begin
+      if (!fft_fll_grant) begin
+        $error("no FLL grant two cycles after the weak release at cycle %0d", yield_release);
+        errors++;
+      end
+    end
+    if (weak_eager && fft_fll_grant) eager_fll_grants++;
   end
 
   task automatic expect_order(input int first, input int count);
@@ -366,6 +423,40 @@ module tb_fft_arb;
     repeat (BIT_CYCLES) @(posedge clk);
     if (fft_busy) begin
       $error("memory still held after the weak search stopped");
+      errors++;
+    end
+
+    // eager weak search with both channels waiting: every FLL request is
+    // granted within the job bound and right after the weak release
+    start_grants = grant_log.size();
+    t0 = cycle;
+    eager_next <= cycle + 2;
+    weak_eager <= 1'b1;
+    seq_fll_req <= 2'b11;
+    while (eager_fll_grants < 6 && cycle - t0 < 200000) @(posedge clk);
+    if (eager_fll_grants < 6) begin
+      $error("eager weak search: %0d FLL grants in %0d cycles", eager_fll_grants, cycle - t0);
+      errors++;
+    end
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+    while (weak_owns || weak_busy_job || weak_req) @(posedge clk);
+    weak_eager <= 1'b0;
+    eager_next <= -1;
+    @(posedge clk);
+    weak_stop <= 1'b1;
+    @(posedge clk);
+    weak_stop <= 1'b0;
+    repeat (5) @(posedge clk);
+    $display("eager weak search: %0d FLL grants, %0d weak requests yielded, worst wait %0d jobs, %0d cycles",
+             eager_fll_grants, yields_seen, fll_worst_jobs, cycle - t0);
+    if (yields_seen < 3) begin
+      $error("eager weak search: only %0d requests in the cycle after a release met a waiting FLL request",
+             yields_seen);
+      errors++;
+    end
+    if (fft_busy || weak_waiting) begin
+      $error("eager weak search left the memory held or the weak search waiting");
       errors++;
     end
 
@@ -475,6 +566,84 @@ module tb_fft_arb;
     seq_fll_req <= 2'b00;
     while (fll_active) @(posedge clk);
     $display("FLL job done after an engine run upset");
+
+    // The run flag set while an FLL job captures would stop the engine
+    // taking writes for ever. It is illegal with nothing issued or in the
+    // pipeline, and the job's channel alone is faulted.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = fll_done_jobs[1];
+    seq_fll_req <= 2'b10;
+    while (!fll_active) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    u_fft.eng_run = 1'b1;
+    #1;
+    if (!u_fft.fft_illegal || u_fft.fft_fault != 2'b10) begin
+      $error("engine run upset in a capture: illegal %b fault %b, owner %b channel %0d", u_fft.fft_illegal,
+             u_fft.fft_fault, u_fft.arb_own_fll, u_fft.fft_grant_chan);
+      errors++;
+    end
+    seq_abort <= 2'b10;
+    while (fll_active) @(posedge clk);
+    repeat (3) @(posedge clk);
+    seq_abort <= 2'b00;
+    if (fft_busy || u_fft.eng_run) begin
+      $error("engine run upset in a capture not cleared: busy %b run %b", fft_busy, u_fft.eng_run);
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    seq_fll_req <= 2'b10;
+    while (fll_done_jobs[1] == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+    $display("FLL job done after an engine run upset in a capture");
+
+    // An FLL owner set by an upset on a free engine has no client to release
+    // it. The hold limit of 2^20 cycles ends it as an illegal state, with a
+    // fault of the channel it names, and the waiting request is granted.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = grant_log.size();
+    @(negedge clk);
+    u_fft.u_arb.arb_own_fll = 1'b1;
+    t0 = cycle;
+    seq_fll_req <= 2'b01;
+    while (!u_fft.fft_illegal && cycle - t0 < 64'd1200000) @(negedge clk);
+    $display("phantom FLL owner of channel %0d ended after %0d cycles, fault %b", u_fft.fft_grant_chan, cycle - t0,
+             u_fft.fft_fault);
+    if (!u_fft.fft_illegal || cycle - t0 < HOLD_LIMIT - 2 || cycle - t0 > HOLD_LIMIT + 2 ||
+        u_fft.fft_fault != 2'(1 << u_fft.fft_grant_chan)) begin
+      $error("phantom FLL owner: illegal %b after %0d cycles, fault %b", u_fft.fft_illegal, cycle - t0,
+             u_fft.fft_fault);
+      errors++;
+    end
+    while (grant_log.size() == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
+
+    // A weak owner set by an upset is never released by the idle weak
+    // search. It is illegal once an FLL request has waited 2^22 cycles for
+    // it, and every channel is faulted because no channel can be named.
+    repeat (10) @(posedge clk);
+    while (fll_active || fft_busy) @(posedge clk);
+    start_grants = grant_log.size();
+    @(negedge clk);
+    u_fft.u_arb.arb_own_weak = 1'b1;
+    t0 = cycle;
+    seq_fll_req <= 2'b10;
+    while (!u_fft.fft_illegal && cycle - t0 < 64'd4500000) @(negedge clk);
+    $display("phantom weak owner ended after %0d cycles, fault %b", cycle - t0, u_fft.fft_fault);
+    if (!u_fft.fft_illegal || cycle - t0 < WEAK_HOLD_LIMIT - 2 || cycle - t0 > WEAK_HOLD_LIMIT + 3 ||
+        u_fft.fft_fault != 2'b11) begin
+      $error("phantom weak owner: illegal %b after %0d cycles, fault %b", u_fft.fft_illegal, cycle - t0,
+             u_fft.fft_fault);
+      errors++;
+    end
+    while (grant_log.size() == start_grants) @(posedge clk);
+    seq_fll_req <= 2'b00;
+    while (fll_active) @(posedge clk);
 
     $display("FLL jobs done %0d %0d, weak bits checked %0d", fll_done_jobs[0], fll_done_jobs[1], weak_checked);
     if (errors == 0) $display("TEST PASSED");
