@@ -176,25 +176,22 @@ module gb_dma_formal (
   end
 
   // AXI slave: B only for bursts whose last beat is in, and bounded stalls
-  logic [7:0] bursts_done;
-  logic [7:0] b_seen;
+  logic [2:0] b_pending;
   logic [2:0] aw_stall;
   logic [2:0] w_stall;
   logic [2:0] b_stall;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bursts_done <= 8'd0;
-      b_seen <= 8'd0;
+      b_pending <= 3'd0;
       aw_stall <= 3'd0;
       w_stall <= 3'd0;
       b_stall <= 3'd0;
     end else begin
-      bursts_done <= bursts_done + {7'd0, wvalid && wready && wlast};
-      b_seen <= b_seen + {7'd0, bvalid};
+      b_pending <= b_pending + {2'd0, wvalid && wready && wlast} - {2'd0, bvalid};
       aw_stall <= (awvalid && !awready) ? aw_stall + 3'd1 : 3'd0;
       w_stall <= (wvalid && !wready) ? w_stall + 3'd1 : 3'd0;
-      b_stall <= (bursts_done != b_seen && !bvalid) ? b_stall + 3'd1 : 3'd0;
+      b_stall <= (b_pending != 3'd0 && !bvalid) ? b_stall + 3'd1 : 3'd0;
     end
   end
 
@@ -236,7 +233,7 @@ module gb_dma_formal (
     end
     if (fsy_fb_ack) assume (dma_fb_req);
     // AXI slave
-    if (bvalid) assume (bursts_done != b_seen);
+    if (bvalid) assume (b_pending != 3'd0);
     if (aw_stall >= STALL_MAX) assume (awready);
     if (w_stall >= STALL_MAX) assume (wready);
     if (b_stall >= STALL_MAX) assume (bvalid);
@@ -281,7 +278,7 @@ module gb_dma_formal (
     end
   end
 
-`ifndef DRAIN
+`ifdef AXI_RULES
   always @(*) begin
     if (rst_n && started) begin
       assert (awlen[7:4] == 4'd0);
@@ -292,6 +289,64 @@ module gb_dma_formal (
       // the last beat of a burst is its length-th
       if (wvalid && len_count != 4'd0) assert (wlast == (beat + 5'd1 == len_queue[len_head]));
       if (len_count != 4'd0) assert (beat < len_queue[len_head]);
+    end
+  end
+`endif
+
+`ifdef QUEUE_HELPERS
+  // ---------------------------------------------------------------------
+  // Induction helpers. The W queue of the DMA holds the lengths of the bursts
+  // on AW whose beats are not all out, and the owed count is their sum less
+  // the beats sent, plus a burst waiting on AW. They name the queue's voted
+  // outputs, not the copies, so that a new vote leaves them valid.
+
+  wire [2:0] queue_count = u_dma.u_queue.len_count;
+  wire [1:0] queue_head = u_dma.u_queue.len_rd_ptr;
+  wire [1:0] queue_tail = u_dma.u_queue.len_wr_ptr;
+  wire [4:0] queue_beat = u_dma.u_queue.w_beat;
+  wire [6:0] queue_owed = u_dma.owed;
+  wire [2:0] queue_outstanding = u_dma.outstanding;
+  wire [4:0] pending_len = u_dma.aw_len;
+  logic [4:0] queue_len[4];
+  logic [8:0] queue_sum;
+
+  always @(*) begin
+    for (int entry = 0; entry < 4; entry++) begin
+      queue_len[entry] = u_dma.u_queue.len_q[2'(queue_head + 2'(entry))];
+    end
+    queue_sum = awvalid ? {4'd0, pending_len} : 9'd0;
+    for (int entry = 0; entry < 4; entry++) begin
+      if (3'(entry) < queue_count) queue_sum = queue_sum + {4'd0, queue_len[entry]};
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (queue_count <= 3'd4);
+      assert (queue_count[1:0] == 2'(queue_tail - queue_head));
+      for (int entry = 0; entry < 4; entry++) begin
+        if (3'(entry) < queue_count) assert (queue_len[entry] >= 5'd1 && queue_len[entry] <= 5'd16);
+      end
+      if (queue_count != 3'd0) assert (queue_beat < queue_len[0]);
+      else assert (queue_beat == 5'd0);
+      if (awvalid) assert (pending_len >= 5'd1 && pending_len <= 5'd16);
+      assert ({2'd0, queue_owed} + {4'd0, queue_beat} == queue_sum);
+      assert ({1'b0, queue_outstanding} + {3'd0, awvalid} <= 4'd4);
+      assert (queue_count <= queue_outstanding);
+      assert (b_pending == queue_outstanding - queue_count);
+      assert (aw_stall <= 3'(STALL_MAX) && w_stall <= 3'(STALL_MAX) && b_stall <= 3'(STALL_MAX));
+      if (aw_stall != 3'd0) assert (awvalid);
+      if (b_stall != 3'd0) assert (b_pending != 3'd0);
+`ifdef AXI_RULES
+      // the port model of the W queue follows the DMA's own
+      assert (len_count == {1'b0, queue_count});
+      assert (len_count[2:0] == 3'(len_tail - len_head));
+      assert (outstanding == {1'b0, queue_outstanding});
+      assert (beat == queue_beat);
+      for (int entry = 0; entry < 4; entry++) begin
+        if (3'(entry) < queue_count) assert (len_queue[3'(len_head + 3'(entry))] == queue_len[entry]);
+      end
+`endif
     end
   end
 `endif
@@ -374,7 +429,7 @@ module gb_dma_formal (
     end
   end
 
-`ifndef DRAIN
+`ifdef RING_RULES
   always @(*) begin
     if (rst_n && started && awvalid) begin
       assert (awaddr >= ring_base(0));
@@ -412,7 +467,7 @@ module gb_dma_formal (
 
   always @(*) begin
     if (rst_n && started) begin
-`ifndef DRAIN
+`ifdef RECORD_RULES
       assert (!(dma_frame_ready && dma_meas_ready));
       if (dma_frame_done) assert (owned[done_index]);
       if (dma_fb_req) assert (owned[read_index]);
@@ -443,73 +498,91 @@ module gb_dma_formal (
 
 `ifdef DRAIN
   // ---------------------------------------------------------------------
-  // one upset of the record state, then no new records: the DMA is idle
-  // within DRAIN_BOUND cycles of dma_illegal
+  // Drain bound. One bit of the record state may take any value at any
+  // edge, one bit at a time. From the cycle of dma_illegal the DMA is idle
+  // within DRAIN_BOUND cycles, and a later dma_illegal starts the count
+  // again.
   (* keep *) wire upset_0 = upset[0];
   (* keep *) wire upset_1 = upset[1];
   (* keep *) wire upset_2 = upset[2];
   (* keep *) wire upset_3 = upset[3];
-  logic upset_seen;
-  logic draining;
-  logic [8:0] drain_cycles;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upset_seen <= 1'b0;
-      draining <= 1'b0;
-      drain_cycles <= 9'd0;
-    end else begin
-      if (upset != 5'd0) upset_seen <= 1'b1;
-      if (dma_illegal) draining <= 1'b1;
-      else if (dma_idle) draining <= 1'b0;
-      if (draining && !dma_idle && drain_cycles != 9'h1FF) drain_cycles <= drain_cycles + 9'd1;
-    end
-  end
-
-  // Work left, in cycles at the slowest slave: every owed W beat, every B
-  // response still to come and a pending AW take STALL_MAX + 1 cycles each,
-  // less the stall cycles already spent on the one in front. Each drain
-  // cycle takes at least one cycle off, and the frame buffer reads in flight
-  // and the held slot finish alongside.
+  localparam [3:0] ST_IDLE = 4'b0001;
+  localparam [3:0] ST_CHECK = 4'b0010;
+  localparam [3:0] ST_DRAIN = 4'b1000;
   localparam STEP = STALL_MAX + 1;
-  wire [9:0] work_w = 10'(STEP * u_dma.owed) - {7'd0, w_stall};
-  wire [9:0] work_b = 10'(STEP * (u_dma.outstanding + {2'd0, awvalid})) - {7'd0, b_stall};
-  wire [9:0] work_aw = 10'(STEP * awvalid) - {7'd0, aw_stall};
-  wire [9:0] work = work_w + work_b + work_aw;
-  wire [9:0] work_fetch = {8'd0, u_dma.u_fetch.fetch_in_flight} + {9'd0, u_dma.u_fetch.slot_held};
-  wire [9:0] work_left = work > work_fetch ? work : work_fetch;
 
-  logic [9:0] work_q;
-  logic draining_q;
-  logic [1:0] idle_wait;
+  wire [3:0] record_state = u_dma.rec_state;
+  wire state_illegal = u_dma.state_illegal;
+  logic drain_open;
+  logic [8:0] drain_time;
+  wire drain_now = dma_illegal || drain_open;
+  wire [8:0] drain_elapsed = dma_illegal ? 9'd0 : drain_time;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      work_q <= 10'd0;
-      draining_q <= 1'b0;
-      idle_wait <= 2'd0;
+      drain_open <= 1'b0;
+      drain_time <= 9'd0;
     end else begin
-      work_q <= work_left;
-      draining_q <= draining && !dma_idle;
-      idle_wait <= (draining && !dma_idle && work_left == 10'd0) ? idle_wait + 2'd1 : 2'd0;
+      drain_open <= drain_now && !dma_idle;
+      if (!drain_now) drain_time <= 9'd0;
+      else if (drain_elapsed != 9'h1FF) drain_time <= drain_elapsed + 9'd1;
     end
   end
+
+  // Work left in cycles at the slowest slave: S+1 cycles for every owed W
+  // beat, every B response still due and a pending AW, less the stall
+  // cycles already spent on the one in front. The frame buffer read in
+  // flight and the held slot end alongside.
+  wire [1:0] fetch_in_flight = u_dma.u_fetch.fetch_in_flight;
+  wire [3:0] wfifo_count = u_dma.u_fetch.wfifo_count;
+  wire [10:0] work_aw = awvalid ? 11'(STEP) - {8'd0, aw_stall} : 11'd0;
+  wire [10:0] work_w = 11'(STEP) * {4'd0, queue_owed} - {8'd0, w_stall};
+  wire [10:0] work_b = 11'(STEP) * ({8'd0, queue_outstanding} + {10'd0, awvalid}) - {8'd0, b_stall};
+  wire [10:0] work = work_aw + work_w + work_b;
+  wire [10:0] work_fetch = {9'd0, fetch_in_flight} + {10'd0, u_dma.slot_held};
+  wire [10:0] work_left = work > work_fetch ? work : work_fetch;
 
   always @(*) begin
-    // one bit of the one-hot record state takes any value, once
     assume ((upset & (upset - 5'd1)) == 5'd0);
     assume (upset[4] == 1'b0);
-    if (upset_seen || !rst_n || !started) assume (upset == 5'd0);
-    if (upset_seen) assume (!fsy_frame_valid && !meas_rec_valid);
+    if (!rst_n || !started) assume (upset == 5'd0);
     if (rst_n && started) begin
-      // the work left starts within DRAIN_WORK, falls in every drain cycle,
-      // and once it is gone the DMA is idle within two cycles
-      if (draining && !dma_idle) assert (drain_cycles <= DRAIN_BOUND);
-      if (dma_illegal) assert (work_left <= 10'(DRAIN_WORK));
-      if (draining_q && draining && !dma_idle && work_q != 10'd0) assert (work_left < work_q);
-      assert (idle_wait != 2'd3);
+      // the bound
+      if (drain_now && !dma_idle) assert (drain_elapsed < 9'(DRAIN_BOUND));
+
+      // frame buffer reads come back in the next cycle
+      assert (fetch_in_flight == {1'b0, fsy_fb_rvalid});
+      if (fsy_fb_rvalid) assert (!dma_fb_req);
+      if (record_state == ST_IDLE || record_state == ST_CHECK) assert (!fsy_fb_rvalid && !dma_fb_req);
+
+      // the drain state and its work
+      if (dma_illegal) assert (record_state == ST_DRAIN || state_illegal);
+      if (drain_open) assert (record_state == ST_DRAIN || record_state == ST_IDLE || state_illegal);
+      if (drain_open && record_state == ST_IDLE) assert (dma_idle);
+      if (record_state == ST_DRAIN) begin
+        assert (drain_now);
+        assert (!dma_fb_req);
+        assert (u_dma.fill_mode == (queue_owed != 7'd0));
+        if (w_stall != 3'd0) assert (wvalid);
+        assert (wfifo_count <= 4'd1);
+        if (wfifo_count != 4'd0) assert (queue_count != 3'd0);
+        assert ({2'd0, drain_elapsed} + work_left <= 11'(DRAIN_WORK));
+      end
     end
   end
+
+`ifdef DRAIN_COVER
+  // drains that the proof covers: an upset in mid-burst with a response
+  // still due, and a drain that ends
+  always @(*) begin
+    if (rst_n && started) begin
+      cover (dma_illegal && queue_owed >= 7'd8 && queue_outstanding >= 3'd2);
+      cover (record_state == ST_DRAIN && w_stall != 3'd0 && b_stall != 3'd0);
+      cover (drain_open && dma_idle && drain_elapsed >= 9'd12);
+    end
+  end
+`endif
 `endif
 
 endmodule
