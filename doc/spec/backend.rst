@@ -608,8 +608,8 @@ pulse, after the B response of its last burst on AW, or at once if it has
 none outstanding. The next record starts only after the owed beats have
 gone.
 
-The record state register is one-hot (idle, frame check, ring check, run and
-drain), so any single upset gives an illegal value. The DMA then pulses
+The record state register is one-hot (idle, ring check, run and drain), so
+any single upset gives an illegal value. The DMA then pulses
 ``dma_illegal`` in the next cycle, halts every ring whose ``iptr`` differs
 from its write pointer, abandons the current record and enters the drain
 state. There it issues no burst, sends every owed W beat with ``wstrb`` zero
@@ -619,6 +619,30 @@ AXI requires. Write pointers do not move, because the rings are halted, and
 once nothing is owed and nothing is outstanding the DMA returns to idle. A
 record whose last B response arrives in the cycle of the detection completes
 normally.
+
+The drain is bounded by the AXI slave. Let S be the longest stall of the
+slave, that is the most cycles in a row for which it holds AWREADY or WREADY
+low against a valid, or keeps BVALID low while a response is due. When
+``dma_illegal`` pulses, at most 64 W beats are owed (four bursts of 16), at
+most four B responses are due and at most one AW is pending, and each of
+these 69 transfers takes at most S + 1 cycles. The DMA is idle two cycles
+after the last one, so ``dma_idle`` is high at the latest 69 (S + 1) + 2
+cycles after the cycle in which ``dma_illegal`` is high. The frame buffer
+read in flight and the return of the held slot finish within the first two
+cycles and do not add to this. A further upset during the drain pulses
+``dma_illegal`` again, and the bound then counts from that pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slave stall S
+     - drain bound after ``dma_illegal``
+   * - 0
+     - 71 cycles
+   * - 1
+     - 140 cycles
+   * - 2
+     - 209 cycles
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,8 @@ module gb_dma_order_chk (
     input logic [3*32-1:0] dma_ring_wptr,
     input logic [2:0] dma_evt_record,
     input logic [2:0] dma_evt_drop,
+    input logic dma_illegal,
+    input logic dma_idle,
     input logic fsy_frame_valid,
     input logic [0:0] fsy_frame_chan,
     input logic fsy_frame_slot,
@@ -237,6 +239,55 @@ module gb_dma_order_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (dma_evt_record & dma_evt_drop) == 3'b000)
   else $error("record counted both written and dropped");
 
+  // Drain bound. From the cycle of dma_illegal the DMA is idle within
+  // 69 (S + 1) + 2 cycles, where S is the longest run of stall cycles of the
+  // slave on AW, W or B (a B stall being a cycle with a response due and
+  // BVALID low). S is taken from the slave as it runs in this drain.
+  localparam DRAIN_ITEMS = 69;
+  int b_due;
+  int aw_wait;
+  int w_wait;
+  int b_wait;
+  int stall_longest;
+  int drain_time;
+  logic drain_open;
+  int stall_now;
+  int stall_seen;
+  int drain_elapsed;
+  wire drain_now = dma_illegal || drain_open;
+
+  always_comb begin
+    drain_elapsed = dma_illegal ? 0 : drain_time;
+    stall_now = aw_wait > w_wait ? aw_wait : w_wait;
+    if (b_wait > stall_now) stall_now = b_wait;
+    stall_seen = (!dma_illegal && stall_longest > stall_now) ? stall_longest : stall_now;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_due <= 0;
+      aw_wait <= 0;
+      w_wait <= 0;
+      b_wait <= 0;
+      stall_longest <= 0;
+      drain_time <= 0;
+      drain_open <= 1'b0;
+    end else begin
+      b_due <= b_due + int'(w_fire && wlast) - int'(bvalid);
+      aw_wait <= (awvalid && !awready) ? aw_wait + 1 : 0;
+      w_wait <= (wvalid && !wready) ? w_wait + 1 : 0;
+      b_wait <= (b_due != 0 && !bvalid) ? b_wait + 1 : 0;
+      drain_open <= drain_now && !dma_idle;
+      drain_time <= drain_now ? drain_elapsed + 1 : 0;
+      stall_longest <= drain_now ? stall_seen : 0;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_now && !dma_idle |-> drain_elapsed < DRAIN_ITEMS * (stall_seen + 1) + 2)
+  else $error("drain not idle %0d cycles after dma_illegal, longest stall %0d", drain_elapsed, stall_seen);
+
 endmodule
 
 bind gb_dma gb_dma_order_chk u_dma_order_chk (
@@ -249,6 +300,8 @@ bind gb_dma gb_dma_order_chk u_dma_order_chk (
     .dma_ring_wptr(dma_ring_wptr),
     .dma_evt_record(dma_evt_record),
     .dma_evt_drop(dma_evt_drop),
+    .dma_illegal(dma_illegal),
+    .dma_idle(dma_idle),
     .fsy_frame_valid(fsy_frame_valid),
     .fsy_frame_chan(fsy_frame_chan),
     .fsy_frame_slot(fsy_frame_slot),

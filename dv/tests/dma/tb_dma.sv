@@ -157,13 +157,30 @@ module tb_dma;
   int w_beats_left = 0;
   logic [1:0] w_resp;
 
+  // With short_stalls set the slave stalls each channel at most
+  // DRAIN_STALL cycles in a row, the slave of the stated drain bound.
+  localparam DRAIN_STALL = 2;
+  localparam DRAIN_BOUND = 69 * (DRAIN_STALL + 1) + 2;
+  bit short_stalls = 0;
+  int aw_wait = 0;
+  int w_wait = 0;
+
   always @(posedge clk) begin
-    if (stall_aw > 0) stall_aw <= stall_aw - 1;
-    else if (rng[9:0] == 10'd5) stall_aw <= 300;
-    if (stall_w > 0) stall_w <= stall_w - 1;
-    else if (rng[19:10] == 10'd7) stall_w <= 200;
-    awready <= stall_aw == 0 && rng[5];
-    wready  <= stall_w == 0 && rng[6];
+    aw_wait = (awvalid && !awready) ? aw_wait + 1 : 0;
+    w_wait  = (wvalid && !wready) ? w_wait + 1 : 0;
+    if (short_stalls) begin
+      stall_aw <= 0;
+      stall_w  <= 0;
+      awready  <= rng[5] || aw_wait >= DRAIN_STALL;
+      wready   <= rng[6] || w_wait >= DRAIN_STALL;
+    end else begin
+      if (stall_aw > 0) stall_aw <= stall_aw - 1;
+      else if (rng[9:0] == 10'd5) stall_aw <= 300;
+      if (stall_w > 0) stall_w <= stall_w - 1;
+      else if (rng[19:10] == 10'd7) stall_w <= 200;
+      awready <= stall_aw == 0 && rng[5];
+      wready  <= stall_w == 0 && rng[6];
+    end
     if (awvalid && awready) begin
       aw_q_addr.push_back(awaddr);
       aw_q_len.push_back(int'(awlen) + 1);
@@ -193,7 +210,8 @@ module tb_dma;
         end
         if (w_beats_left == 0) begin
           b_q_resp.push_back(w_resp);
-          b_q_delay.push_back(int'(rng[7:0] == 8'd1 ? 400 : rng[12:10]));
+          if (short_stalls) b_q_delay.push_back(int'(rng[12:10]) % (DRAIN_STALL + 1));
+          else b_q_delay.push_back(int'(rng[7:0] == 8'd1 ? 400 : rng[12:10]));
         end
       end
     end
@@ -875,61 +893,78 @@ module tb_dma;
     burst_len_q.delete();
     strict_bursts = 1;
 
-    // illegal record state in the middle of a burst: owed beats drained, rings in flight halted
-    consume_all();
-    begin
+    // illegal record state: owed beats drained, rings in flight halted, and
+    // the DMA idle within DRAIN_BOUND cycles of dma_illegal at the short
+    // stalls. Upsets land in mid-burst, on a pending AW and in a random cycle.
+    short_stalls = 1;
+    for (int upset = 0; upset < 9; upset++) begin
       logic [31:0] wptr_before[3];
       automatic int zero_before = zero_beats;
-      automatic bit saw_illegal = 0;
+      automatic int owed_at_upset;
+      automatic int drain_cycles = 0;
+      automatic int state_bit = int'(rng[2:0]) % 4;
+      consume_all();
       traffic = 1;
-      do @(posedge clk);
-      while (!(wvalid && dut.u_queue.w_beat != 0 && dut.outstanding >= 2));
+      repeat (50 + int'(rng[8:0])) @(posedge clk);
+      case (upset % 3)
+        0: do @(posedge clk); while (!(wvalid && dut.u_queue.w_beat != 0 && dut.outstanding >= 2));
+        1: do @(posedge clk); while (!(awvalid && !awready));
+        default: @(posedge clk);
+      endcase
       #1;
+      owed_at_upset = int'(dut.owed);
       strict_bursts = 0;
       for (int r = 0; r < 3; r++) ref_halted[r] = 1;
-      dut.rec_state[int'(rng[2:0]) % 4] = ~dut.rec_state[int'(rng[2:0]) % 4];
+      dut.rec_state[state_bit] = ~dut.rec_state[state_bit];
       traffic = 0;
       reg_dma_stop <= 1'b1;
       // a record whose last response meets the detection edge still completes
       @(posedge clk);
       #1;
       for (int r = 0; r < 3; r++) wptr_before[r] = ring_field(dma_ring_wptr, r);
-      repeat (3) begin
-        if (dma_illegal) saw_illegal = 1;
-        @(posedge clk);
-        #1;
-      end
-      wait_idle();
-      if (!saw_illegal) begin
-        $error("no illegal-state pulse");
+      if (!dma_illegal) begin
+        $error("upset %0d: no illegal-state pulse", upset);
         errors++;
       end
-      if (zero_beats == zero_before) begin
-        $error("no owed beat was drained with zero strobes");
+      while (!dma_idle && drain_cycles <= DRAIN_BOUND) begin
+        @(posedge clk);
+        #1;
+        drain_cycles++;
+      end
+      if (drain_cycles > DRAIN_BOUND) begin
+        $error("upset %0d: not idle %0d cycles after dma_illegal", upset, DRAIN_BOUND);
+        errors++;
+      end
+      wait_idle();
+      if (owed_at_upset > 2 && zero_beats == zero_before) begin
+        $error("upset %0d: no owed beat was drained with zero strobes", upset);
         errors++;
       end
       if (w_beats_left != 0 || aw_q_addr.size() != 0 || b_q_resp.size() != 0) begin
-        $error("idle with %0d beats and %0d responses owed", w_beats_left, b_q_resp.size());
+        $error("upset %0d: idle with %0d beats and %0d responses owed", upset, w_beats_left,
+               b_q_resp.size());
         errors++;
       end
       for (int r = 0; r < 3; r++) begin
         if (dma_ring_halted[r] && ring_field(dma_ring_wptr, r) !== wptr_before[r]) begin
-          $error("ring %0d halted by the drain, write pointer moved", r);
+          $error("upset %0d: ring %0d halted by the drain, write pointer moved", upset, r);
           errors++;
         end
         if (outcome_q[r].size() != 0) begin
-          $error("ring %0d: %0d records never completed after the drain", r, outcome_q[r].size());
+          $error("upset %0d: ring %0d: %0d records never completed after the drain", upset, r,
+                 outcome_q[r].size());
           errors++;
         end
       end
-      $display("drain: halted %b, %0d zero-strobe beats", dma_ring_halted,
-               zero_beats - zero_before);
+      $display("drain %0d: state bit %0d, %0d beats owed, idle %0d cycles after dma_illegal, halted %b, %0d zero-strobe beats",
+               upset, state_bit, owed_at_upset, drain_cycles, dma_ring_halted, zero_beats - zero_before);
       for (int r = 0; r < 3; r++) ring_init(r);
       reg_dma_stop <= 1'b0;
+      burst_addr_q.delete();
+      burst_len_q.delete();
+      strict_bursts = 1;
     end
-    burst_addr_q.delete();
-    burst_len_q.delete();
-    strict_bursts = 1;
+    short_stalls = 0;
 
     // records flow again after the faults
     consume_all();
