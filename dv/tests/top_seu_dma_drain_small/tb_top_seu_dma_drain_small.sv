@@ -30,6 +30,49 @@ module tb_top_seu_dma_drain_small;
   int beats_after = 0;
   int strobed_after = 0;
 
+  // Drain bound at the memory's own stalls: S is the longest run of stall
+  // cycles on AW, W or B (a response due and BVALID low) from dma_illegal on.
+  int b_due = 0;
+  int aw_wait = 0;
+  int w_wait = 0;
+  int b_wait = 0;
+  int stall_longest = 0;
+  int drain_elapsed = -1;
+  int drain_idle_at = -1;
+  bit drain_late = 1'b0;
+
+  function automatic int drain_bound();
+    return 69 * (stall_longest + 1) + 2;
+  endfunction
+
+  function automatic int stall_now();
+    int longest = aw_wait;
+    if (w_wait > longest) longest = w_wait;
+    if (b_wait > longest) longest = b_wait;
+    return longest;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      b_due += int'(wvalid && wready && wlast) - int'(bvalid && bready);
+      aw_wait = (awvalid && !awready) ? aw_wait + 1 : 0;
+      w_wait = (wvalid && !wready) ? w_wait + 1 : 0;
+      b_wait = (b_due != 0 && !bvalid) ? b_wait + 1 : 0;
+      if (dut.u_core.u_dma.dma_illegal) begin
+        drain_elapsed = 0;
+        drain_idle_at = -1;
+        stall_longest = stall_now();
+      end else if (drain_elapsed >= 0 && drain_idle_at < 0) begin
+        drain_elapsed++;
+        if (stall_now() > stall_longest) stall_longest = stall_now();
+      end
+      if (drain_elapsed >= 0 && drain_idle_at < 0) begin
+        if (dut.u_core.u_dma.dma_idle) drain_idle_at = drain_elapsed;
+        else if (drain_elapsed >= drain_bound()) drain_late = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (awvalid && awready) begin
@@ -114,13 +157,18 @@ module tb_top_seu_dma_drain_small;
     $display("cycle %0d: DMA state set to 0 with %0d beats of burst %0d sent, %0d bursts accepted, %0d beats owed",
              cycle, w_beat, w_bursts - record_first_aw + 1, aw_total - record_first_aw, owed);
 
-    // the drain ends with the DMA idle and the bus quiet
+    // the drain ends with the DMA idle within the bound at the memory's
+    // stalls, and the bus quiet
     start = cycle;
-    do begin
-      repeat (50) @(posedge clk);
-      apb.read(REG_DMA_STATUS, data);
-    end while (!data[DMA_STATUS_IDLE] && cycle - start < 100000);
-    if (!data[DMA_STATUS_IDLE]) fail("DMA not idle 100,000 cycles after the illegal state");
+    while (drain_elapsed < 0 && cycle - start < 10) @(negedge clk);
+    if (drain_elapsed < 0) fail("no dma_illegal pulse after the upset");
+    while (drain_idle_at < 0 && !drain_late) @(negedge clk);
+    if (drain_late)
+      fail($sformatf("DMA not idle %0d cycles after dma_illegal, longest stall %0d", drain_bound(), stall_longest));
+    $display("DMA idle %0d cycles after dma_illegal, longest stall %0d, bound %0d", drain_idle_at,
+             stall_longest, drain_bound());
+    apb.read(REG_DMA_STATUS, data);
+    if (!data[DMA_STATUS_IDLE]) fail("DMA_STATUS does not read idle after the drain");
     repeat (200) @(posedge clk);
     if (aw_after > aw_allowed) fail($sformatf("%0d bursts issued after the illegal state", aw_after));
     if (w_beat != 0) fail($sformatf("the drain left a burst open after %0d beats", w_beat));
