@@ -13,7 +13,7 @@ TEST_TIMEOUT ?= 900
 # python checks run with the tests
 PY_CHECKS := dv/model/fft_check.py dv/regmap_check.py
 
-.PHONY: all lint elab test test-verilator coverage mutants mutant-proofs srch-mults synth formal clean
+.PHONY: all lint elab test test-verilator coverage mutants mutant-proofs srch-mults synth formal formal-deep clean
 
 all: lint elab test
 
@@ -144,7 +144,8 @@ synth:
 # time, the longest first. Each prints its result, engine, depth or induction
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
 # start fails the target.
-FORMAL_PROOFS := dma/dma.sby:axi meas/meas.sby: srch/srch.sby:n64 tx_fifo/tx_fifo.sby: \
+FORMAL_PROOFS := dma/dma.sby:ring dma/dma.sby:record meas/meas.sby: srch/srch.sby:n64 \
+  tx_fifo/tx_fifo.sby: dma/dma.sby:axi dma/dma.sby:drain dma/dma.sby:drain_cover \
   vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby:
 FORMAL_JOBS ?= 2
@@ -162,6 +163,13 @@ formal:
 	  python3 dv/formal/summary.py $$name $(FORMAL_OUT)/$$name || status=1; \
 	done; \
 	exit $$status
+
+# Deeper bounded proofs, outside CI, with a longer time limit.
+FORMAL_DEEP_PROOFS := dma/dma.sby:ring_deep dma/dma.sby:record_deep
+FORMAL_DEEP_TIMEOUT ?= 3600
+
+formal-deep:
+	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_DEEP_PROOFS)" FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT)
 
 clean:
 	rm -rf build

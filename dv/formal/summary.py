@@ -36,6 +36,9 @@ def main():
 
     if mode == "bmc":
         kind = f"bounded, depth {depth}"
+    elif mode == "cover":
+        reached = len(re.findall(r"summary:\s+reached cover statement", log))
+        kind = f"cover, {reached} reached by depth {depth}"
     elif "successful proof by k-induction" in log:
         kind = f"unbounded, k-induction at depth {depth}"
     elif engine.startswith("abc pdr"):

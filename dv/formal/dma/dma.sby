@@ -18,7 +18,8 @@ record: depth 20
 drain: mode prove
 drain: depth 1
 drain_cover: mode cover
-drain_cover: depth 30
+drain_cover: depth 20
+drain_cover: vcd_sim on
 ring_deep: mode bmc
 ring_deep: depth 30
 record_deep: mode bmc

@@ -1,4 +1,4 @@
-// AXI rules, ring ownership and record accounting of the DMA at its ports
+// AXI rules, ring placement, record accounting and drain bound of the DMA at its ports
 module gb_dma_formal (
     input logic clk,
     input logic rst_n,
