@@ -241,8 +241,10 @@ before those units were written.
      - The recovery drains first: owed beats go out with WSTRB zero and the
        right WLAST, every outstanding B is taken, and the rings with records
        in flight halt without moving their write pointers. The drain counters
-       are voted copies.
-     - ``top_seu_dma_drain_small`` and ``dma``.
+       are voted copies, and the DMA is idle within 69 (S + 1) + 2 cycles of
+       ``dma_illegal`` at a slave stall of S cycles.
+     - ``top_seu_dma_drain_small`` and ``dma`` (the bound after each upset),
+       ``make formal`` (``dma_drain``, the bound at S = 2 by k-induction).
    * - DR-19
      - A 64 KiB ring with its read pointer at 0x2000 and write pointer at
        0x6000. Bit 14 of the write pointer flips, so the ring looks empty and
@@ -455,7 +457,7 @@ came with a test that failed on the tree before it.
      - One read per word. The CRC is formed on the payload read, and the
        record header is written last with the result in its status word.
      - ``dma`` (a bit flipped just after its word is read), ``dma_model``,
-       ``top_seu_buf_err_small``, ``make formal`` (``dma_axi``, payload
+       ``top_seu_buf_err_small``, ``make formal`` (``dma_ring``, payload
        run then header run, bounded at depth 20).
    * - DR-40
      - A flip of the top bit of an empty decoder FIFO count read as a full

@@ -14,7 +14,9 @@ written as concurrent assertions in checkers bound to the units
 ``gb_meas_order_chk`` and ``gb_srch_corr_chk`` in ``dv/checkers``), which run
 with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
 ``weak_arb``, ``meas_latch`` and ``srch``. The search checker covers every N,
-while its proof covers one.
+while its proof covers one. The DMA checker holds the drain bound at the
+longest stall that the slave of the test actually makes, while its proof
+fixes that stall at two cycles.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
@@ -72,18 +74,34 @@ Proofs
        is counted in ``TX_CNT_REFUSED``. A word of the memory is never
        overwritten before it is read, and reads follow the write order
      - bounded, depth 40
-   * - ``dma``
+   * - ``dma`` task ``axi``
      - ``gb_dma``
-     - No W beat before its AW, WLAST on the length-th beat of each burst, at
-       most four bursts outstanding, every burst inside its ring and clear of
-       the records that software has not returned (DR-19). Each record starts
-       where the previous record of its ring ended. A measurement record is
-       one run of bursts from there, and a frame record is its payload run 8
-       bytes further on followed by its header run at the record start
-       (DR-39). The DMA takes one slot at a time, reads only
-       that slot and returns it once, and every record taken ends as one
-       record event or one drop on its ring
-     - bounded, depth 20
+     - No W beat before its AW, WLAST on the length-th beat of each burst and
+       at most four bursts outstanding
+     - unbounded, k-induction at depth 1
+   * - ``dma`` task ``ring``
+     - ``gb_dma``
+     - Every burst inside its ring and clear of the records that software
+       has not returned (DR-19). Each record starts where the previous
+       record of its ring ended. A measurement record is one run of bursts
+       from there, and a frame record is its payload run 8 bytes further on
+       followed by its header run at the record start (DR-39)
+     - bounded, depth 20 (depth 30 in ``make formal-deep``)
+   * - ``dma`` task ``record``
+     - ``gb_dma``
+     - The DMA takes one slot at a time, reads only that slot and returns it
+       once, and every record taken ends as one record event or one drop on
+       its ring
+     - bounded, depth 20 (depth 30 in ``make formal-deep``)
+   * - ``dma`` task ``drain``
+     - ``gb_dma``
+     - With upsets of the record state, one bit at a time and in any cycle,
+       the DMA is idle at the latest 209 cycles after each ``dma_illegal``
+       pulse, the bound of the back-end specification at a slave stall of
+       S = 2
+     - unbounded, k-induction at depth 1; task ``drain_cover`` reaches an
+       upset with two bursts outstanding, a drain stalled on W and B, and a
+       drain that ends
    * - ``srch`` task ``n64``
      - ``gb_srch_corr``
      - Every segment sum handed to the squarers equals the direct sum T_j over
@@ -92,17 +110,6 @@ Proofs
        equals the sum of the squares of the halved parts of the sums of the
        cycle before
      - bounded, depth 32, one whole run
-   * - ``dma`` task ``drain``
-     - ``gb_dma``
-     - After one upset of the record state, and with no new records, the
-       work left is at most 69·(S+1) cycles when ``dma_illegal`` pulses, it
-       falls in every drain cycle, and the DMA is idle at most two cycles
-       after it is gone. Here S = 2 is the longest stall of the AXI slave, and
-       the work left counts S+1 cycles for every owed W beat, every B
-       response still due and a pending AW, less the stall cycles already
-       spent on each
-     - not in ``make formal``: PDR had not closed it in runs of up to five
-       minutes
 
 Sizes and environment
 ---------------------
@@ -114,8 +121,13 @@ so the wrappers bound the environment instead:
   frames of 1 to 16 bytes, no ring initialization and no parity errors.
   Software moves its read pointer to the write pointer at any time. The AXI
   slave stalls each channel at most two cycles and answers B only for bursts
-  whose last beat is in. The frame sync never offers a slot that the DMA
+  whose last beat is in, and the frame buffer answers a read in the cycle
+  after its acknowledge. The frame sync never offers a slot that the DMA
   holds, which the ``frame_sync`` proof shows. Record data are constants.
+  Only the ``drain`` task upsets the record state. The ``axi`` and ``drain``
+  tasks also assert helper invariants on the W queue, the owed-beat count
+  and the frame buffer reads, so they name signals inside ``gb_dma`` (the
+  voted outputs of the queue, not the copies).
 * ``frame_sync``: two channels, 8-byte frames, header check off. The frame
   buffer is replaced by a model whose reads return free values. The proof
   also asserts helper invariants on the slot and offer registers of the
@@ -152,13 +164,15 @@ Depth of the bounded proofs
 The ``meas`` depth of 30 cycles takes the two-slot queue through every fill
 and drain order and the periodic counter through more than three periods,
 but the wrap of the sequence number and the drop count is not reached. The
-``dma`` depth of 20 cycles takes a frame record from its take through the
-ring check, its payload read, its payload and header bursts and their B
-responses to its record event in cycle 11, with two bursts outstanding on
-the way, counts a drop and takes a second record. A measurement record
-needs more than 20 cycles to its record event, and a ring
-wrap and four outstanding bursts are not reached either, so those rest on
-``gb_dma_order_chk`` in the simulator. The
+``dma`` tasks ``ring`` and ``record`` run to 20 cycles, which take a frame
+record from its take through the ring check, its payload read, its payload
+and header bursts and their B responses to its record event in cycle 11,
+with two bursts outstanding on the way, count a drop and take a second
+record. A measurement record needs more than 20 cycles to its record event,
+and a ring wrap and four outstanding bursts are not reached either, so those
+rest on ``gb_dma_order_chk`` in the simulator. ``make formal-deep`` runs both
+tasks to 30 cycles outside CI (tasks ``ring_deep`` and ``record_deep``).
+The
 ``tx_fifo`` depth of 40 cycles fills both slots and refuses further words,
 and starts the first frame with the read of its first word. Later words are
 read about 744 cycles apart at SF 12, so the read order beyond the first word
@@ -172,14 +186,38 @@ control registers, with an empty pipeline and with window, code and the
 other datapath registers in some state the free start already covers, so
 this run stands for every run at N = 64.
 
-The ``drain`` task states the drain bound as a safety property, so it needs
-no depth. At most 64 W beats are owed (four bursts of 16), at most four B
-responses are due and at most one AW is pending, so with S = 2 the work left
-is at most 207 cycles, and the DMA is idle within 209 cycles of
-``dma_illegal``. The property rests on the reachable state of the queue, which
-PDR has to find by itself, and it did not close in the time that ``make
-formal`` allows. The ``dma`` test drains the DMA after an upset in
-simulation.
+Induction proofs of the DMA
+---------------------------
+
+The AXI rules and the drain bound hold in every reachable state, so we
+prove them by k-induction rather than to a depth. Each needs a few helper
+invariants that make the property inductive. For the W channel these say
+that the W queue holds between zero and four burst lengths of 1 to 16
+beats, that its fill matches its pointers, that the owed-beat count equals
+the sum of those lengths less the beats already sent plus the length of a
+burst waiting on AW, and that the bursts outstanding are the queued ones
+plus those whose B response is still due, at most four with the pending AW.
+The port model of the wrapper then follows the queue entry by entry.
+
+The drain proof adds a measure of the work left, in cycles at the slowest
+slave: S + 1 cycles for every owed W beat, every B response still due and a
+pending AW, less the stall cycles already spent on the one in front of each
+channel. At S = 2 the helpers bound it by 207 when ``dma_illegal`` pulses,
+because at most 64 beats are owed, four responses are due and one AW is
+pending. The measure falls by at least one in every drain cycle: a stall
+spends one of the S + 1 cycles, and a transfer ends one item and clears the
+stall count. In the drain the DMA sends fill beats whenever a beat is owed
+and its burst is on AW, and its one frame buffer read in flight and the held
+slot end within two cycles. The helpers assert these facts, and that the
+time since ``dma_illegal`` plus the work left stays within 207. Once the
+work is gone the drain ends and the DMA is idle in the next cycle. The last
+cycle of the 209 is needed when a further upset lands in that final drain
+cycle, because the DMA then stays busy for one more cycle before the new
+``dma_illegal`` pulse starts the count again. With the bound set to 208 the
+induction step fails on that case, which we did not show to be reachable
+from reset. ``drain_cover`` shows that the upsets reach states with owed
+beats and bursts outstanding, so the induction does not pass merely because
+the drain is never entered.
 
 The chain half of the aggregate, Z_j(t) = Z_(j-1)(t-M) + |T_j(t)|²/4 through
 the chain memory, is not proved formally, and nor are the segment sums at N
