@@ -144,8 +144,9 @@ synth:
 # time, the longest first. Each prints its result, engine, depth or induction
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
 # start fails the target.
-FORMAL_PROOFS := dma/dma.sby:ring dma/dma.sby:record meas/meas.sby: srch/srch.sby:n64 \
-  tx_fifo/tx_fifo.sby: dma/dma.sby:axi dma/dma.sby:drain dma/dma.sby:drain_cover \
+FORMAL_PROOFS := dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
+  dma/dma.sby:ring_order tx_fifo/tx_fifo.sby: meas/meas.sby: dma/dma.sby:axi dma/dma.sby:drain \
+  dma/dma.sby:drain_cover \
   vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby:
 FORMAL_JOBS ?= 2
@@ -164,7 +165,7 @@ formal:
 	done; \
 	exit $$status
 
-# Deeper bounded proofs, outside CI, with a longer time limit.
+# Deeper bounded proofs of the DMA, outside CI, with a longer time limit.
 FORMAL_DEEP_PROOFS := dma/dma.sby:ring_deep dma/dma.sby:record_deep
 FORMAL_DEEP_TIMEOUT ?= 3600
 

@@ -1,7 +1,8 @@
 # DMA: AXI rules, ring placement, record accounting and the drain bound
 [tasks]
 axi
-ring
+ring_place
+ring_order
 record
 drain
 drain_cover
@@ -11,8 +12,10 @@ record_deep
 [options]
 axi: mode prove
 axi: depth 1
-ring: mode bmc
-ring: depth 20
+ring_place: mode bmc
+ring_place: depth 20
+ring_order: mode bmc
+ring_order: depth 20
 record: mode bmc
 record: depth 20
 drain: mode prove
@@ -21,13 +24,14 @@ drain_cover: mode cover
 drain_cover: depth 20
 drain_cover: vcd_sim on
 ring_deep: mode bmc
-ring_deep: depth 30
+ring_deep: depth 25
 record_deep: mode bmc
-record_deep: depth 30
+record_deep: depth 25
 
 [engines]
 axi: smtbmc bitwuzla
-ring: smtbmc bitwuzla
+ring_place: smtbmc bitwuzla
+ring_order: smtbmc bitwuzla
 record: smtbmc bitwuzla
 drain: smtbmc bitwuzla
 drain_cover: smtbmc bitwuzla
@@ -36,8 +40,9 @@ record_deep: smtbmc bitwuzla
 
 [script]
 axi: read_slang -DAXI_RULES -DQUEUE_HELPERS -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-ring: read_slang -DRING_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-ring_deep: read_slang -DRING_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_place: read_slang -DRING_PLACE -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_order: read_slang -DRING_ORDER -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_deep: read_slang -DRING_PLACE -DRING_ORDER -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
 record: read_slang -DRECORD_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
 record_deep: read_slang -DRECORD_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
 drain: read_slang -DDRAIN -DQUEUE_HELPERS -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal

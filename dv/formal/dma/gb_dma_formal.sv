@@ -429,15 +429,24 @@ module gb_dma_formal (
     end
   end
 
-`ifdef RING_RULES
+  // burst inside its ring and clear of the records not returned
+`ifdef RING_PLACE
   always @(*) begin
     if (rst_n && started && awvalid) begin
       assert (awaddr >= ring_base(0));
       assert (aw_end <= aw_size);
+      assert (aw_from_wptr + aw_bytes <= aw_free);
+    end
+  end
+`endif
+
+  // burst where its record run continues
+`ifdef RING_ORDER
+  always @(*) begin
+    if (rst_n && started && awvalid) begin
       assert (aw_ring == run_ring);
       assert (aw_offset == run_offset);
       assert ({5'd0, aw_words} <= run_words);
-      assert (aw_from_wptr + aw_bytes <= aw_free);
     end
   end
 `endif
