@@ -457,7 +457,7 @@ came with a test that failed on the tree before it.
      - One read per word. The CRC is formed on the payload read, and the
        record header is written last with the result in its status word.
      - ``dma`` (a bit flipped just after its word is read), ``dma_model``,
-       ``top_seu_buf_err_small``, ``make formal`` (``dma_ring``, payload
+       ``top_seu_buf_err_small``, ``make formal`` (``dma_ring_order``, payload
        run then header run, bounded at depth 20).
    * - DR-40
      - A flip of the top bit of an empty decoder FIFO count read as a full

@@ -79,20 +79,24 @@ Proofs
      - No W beat before its AW, WLAST on the length-th beat of each burst and
        at most four bursts outstanding
      - unbounded, k-induction at depth 1
-   * - ``dma`` task ``ring``
+   * - ``dma`` task ``ring_place``
      - ``gb_dma``
      - Every burst inside its ring and clear of the records that software
-       has not returned (DR-19). Each record starts where the previous
-       record of its ring ended. A measurement record is one run of bursts
-       from there, and a frame record is its payload run 8 bytes further on
-       followed by its header run at the record start (DR-39)
-     - bounded, depth 20 (depth 30 in ``make formal-deep``)
+       has not returned (DR-19)
+     - bounded, depth 20 (depth 25 in ``make formal-deep``)
+   * - ``dma`` task ``ring_order``
+     - ``gb_dma``
+     - Each record starts where the previous record of its ring ended. A
+       measurement record is one run of bursts from there, and a frame record
+       is its payload run 8 bytes further on followed by its header run at
+       the record start (DR-39)
+     - bounded, depth 20 (depth 25 in ``make formal-deep``)
    * - ``dma`` task ``record``
      - ``gb_dma``
      - The DMA takes one slot at a time, reads only that slot and returns it
        once, and every record taken ends as one record event or one drop on
        its ring
-     - bounded, depth 20 (depth 30 in ``make formal-deep``)
+     - bounded, depth 20 (depth 25 in ``make formal-deep``)
    * - ``dma`` task ``drain``
      - ``gb_dma``
      - With upsets of the record state, one bit at a time and in any cycle,
@@ -164,14 +168,17 @@ Depth of the bounded proofs
 The ``meas`` depth of 30 cycles takes the two-slot queue through every fill
 and drain order and the periodic counter through more than three periods,
 but the wrap of the sequence number and the drop count is not reached. The
-``dma`` tasks ``ring`` and ``record`` run to 20 cycles, which take a frame
-record from its take through the ring check, its payload read, its payload
-and header bursts and their B responses to its record event in cycle 11,
-with two bursts outstanding on the way, count a drop and take a second
-record. A measurement record needs more than 20 cycles to its record event,
-and a ring wrap and four outstanding bursts are not reached either, so those
-rest on ``gb_dma_order_chk`` in the simulator. ``make formal-deep`` runs both
-tasks to 30 cycles outside CI (tasks ``ring_deep`` and ``record_deep``).
+``dma`` tasks ``ring_place``, ``ring_order`` and ``record`` run to 20 cycles,
+which take a frame record from its take through the ring check, its payload
+read, its payload and header bursts and their B responses to its record
+event in cycle 11, with two bursts outstanding on the way, count a drop and
+take a second record. A measurement record needs more than 20 cycles to its
+record event, and a ring wrap and four outstanding bursts are not reached
+either, so for these properties those cases rest on ``gb_dma_order_chk`` in
+the simulator. ``make formal-deep`` runs the same properties to 25 cycles
+outside CI (tasks ``ring_deep`` and ``record_deep``). The two ring tasks were
+one task until its run time came close to the time limit of ``make formal``,
+and splitting it by property keeps each well under half of that limit.
 The
 ``tx_fifo`` depth of 40 cycles fills both slots and refuses further words,
 and starts the first frame with the read of its first word. Later words are

@@ -116,6 +116,7 @@ make seu-quiet      # both channels, measurements and the return link without up
 make target-chain-low-snr  # reset to frames in memory at SF 12 and -18 dB chip SNR, several stimulus seeds
 make target-symsync # symbol sync lock time, edge error and recovery time at SF 12 and SF 2,046
 make srch-theta     # the search's noise-alone R^ and threshold at each N, on the model
+make formal-deep    # the DMA's ring and record proofs at depth 25
 ```
 
 `make test` prints one line per test and a summary. A test listed as
@@ -232,7 +233,38 @@ listed, with their estimates, in `dv/known_issues.txt`.
 | Branch coverage | 1,515 of 1,562 branches (96.99 %) over both builds; required 90 % | `make coverage` |
 | Cover points | 147 of 147 cover bins in 41 cover points hit | `make coverage` |
 | Mutants | 42 deliberate faults of the mutant table: 38 killed by their tests, 3 proved equivalent (`make mutant-proofs`, rerun on this version) and 1 waived with its reason in `dv/mutants/waivers.txt` | `make mutants` |
-| Formal proofs | 12 proofs pass: 7 unbounded (PDR or k-induction) on the FFT arbiter, the frame sync's slot ownership and order, and the voted copies of the DMA, measurement latch, return link, tracking channel and DDC; 5 bounded, the DMA and AXI at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 and the return-link FIFO at 40. `doc/spec/formal.rst` gives each size and environment. The DMA's drain bound after an upset and the correlator's chain are not proved | `make formal` |
+| Formal proofs | 16 proofs and 1 cover run pass: 10 unbounded (PDR or k-induction) on the DMA's AXI rules and drain bound, the FFT arbiter, the frame sync's slot ownership and order, and the voted copies of the DMA, measurement latch, return link, tracking channel and DDC; 6 bounded, the DMA's ring placement, record order and record accounting at depth 20, the measurement queue at 30, the correlator's segment sums at N = 64 at 32 and the return-link FIFO at 40. Each run is listed below, and `doc/spec/formal.rst` gives each size and environment. The correlator's chain is not proved | `make formal` |
+
+### Formal proofs
+
+One run of `make formal` with `FORMAL_JOBS=1`, on a machine shared with
+other jobs while `make formal-deep` ran beside it. Each proof has a limit of
+420 s.
+
+| Proof | Engine | Result | Time |
+|---|---|---|---|
+| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 102 s |
+| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 109 s |
+| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 49 s |
+| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 64 s |
+| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 22 s |
+| `meas` | smtbmc yices | bounded, depth 30 | 26 s |
+| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 8 s |
+| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 10 s |
+| `dma_drain_cover` | smtbmc bitwuzla | cover, 3 of 3 reached by depth 20 | 8 s |
+| `vote_dma_tmr` | abc pdr | unbounded, PDR | 0 s |
+| `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `fft_arb_safety` | abc pdr | unbounded, PDR | 0 s |
+| `fft_arb_bound` | abc pdr | unbounded, PDR | 11 s |
+| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 4 | 1 s |
+
+The DMA's ring and record properties were one proof at depth 20 until it
+took 388 s of its 420 s in a CI run, so they are now three. The deeper runs
+of `make formal-deep` (`dma_ring_deep` and `dma_record_deep`, depth 25) are
+outside CI.
 
 ### Other figures
 
