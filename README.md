@@ -263,8 +263,9 @@ other jobs while `make formal-deep` ran beside it. Each proof has a limit of
 
 The DMA's ring and record properties were one proof at depth 20 until it
 took 388 s of its 420 s in a CI run, so they are now three. The deeper runs
-of `make formal-deep` (`dma_ring_deep` and `dma_record_deep`, depth 25) are
-outside CI.
+of `make formal-deep`, outside CI, passed beside the run above:
+`dma_ring_deep` (ring placement and record order, depth 25) in 550 s and
+`dma_record_deep` (depth 25) in 221 s, each with a limit of 3,600 s.
 
 ### Other figures
 
