@@ -204,7 +204,9 @@ beats, that its fill matches its pointers, that the owed-beat count equals
 the sum of those lengths less the beats already sent plus the length of a
 burst waiting on AW, and that the bursts outstanding are the queued ones
 plus those whose B response is still due, at most four with the pending AW.
-The port model of the wrapper then follows the queue entry by entry.
+The port model of the wrapper then follows the queue entry by entry. Both
+inductions hold in the environment of the ``dma`` wrapper above, so ring
+initialization, parity errors and, in the ``axi`` task, upsets are left out.
 
 The drain proof adds a measure of the work left, in cycles at the slowest
 slave: S + 1 cycles for every owed W beat, every B response still due and a
