@@ -145,7 +145,7 @@ synth:
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
 # start fails the target.
 FORMAL_PROOFS := dma/dma.sby:axi meas/meas.sby: srch/srch.sby:n64 tx_fifo/tx_fifo.sby: \
-  vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
+  vote/vote.sby:vote_reg vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby:
 FORMAL_JOBS ?= 2
 FORMAL_OUT := $(abspath build/formal)

@@ -98,10 +98,10 @@ the checkers and sampled on the clock while the unit is out of reset.
      - every weak search and accumulator state
    * - ``cg_upset_parity``, ``cg_upset_buffer``, ``cg_upset_range``,
        ``cg_upset_vote``
-     - ``gb_regs_seu``, ``gb_dma_ring``, ``gb_dma_tmr``
+     - ``gb_regs_seu``, ``gb_dma_ring``, ``gb_vote_reg``
      - the upset classes of the upset specification: a parity error in each
        word group, a frame buffer CRC error, a ring halted by its range check,
-       and a voted DMA register outvoting one copy
+       and a voted register outvoting one copy
    * - ``cg_upset_illegal``
      - each unit with a legal-value check
      - an illegal state caught by the sequencer, FFT engine, frequency

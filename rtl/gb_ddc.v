@@ -337,32 +337,31 @@ module gb_ddc (
   wire ddc_loop_write = loop_dop_wr_valid && (seq_dop_owner == GB_DOP_OWN_LOOP);
   wire ddc_weak_write = weak_dop_set_valid && (seq_dop_owner == GB_DOP_OWN_WEAK);
 
-  // Whole cycles of the Doppler phase in three copies. The vote is written
-  // back to every copy each cycle, so one upset lasts one cycle.
-  reg [CYCLES_W-1:0] ddc_dop_cycles0;
-  reg [CYCLES_W-1:0] ddc_dop_cycles1;
-  reg [CYCLES_W-1:0] ddc_dop_cycles2;
-  wire [CYCLES_W-1:0] ddc_dop_cycles = (ddc_dop_cycles0 & ddc_dop_cycles1) |
-      (ddc_dop_cycles0 & ddc_dop_cycles2) | (ddc_dop_cycles1 & ddc_dop_cycles2);
+  // Whole cycles of the Doppler phase, voted
+  wire [CYCLES_W-1:0] ddc_dop_cycles;
   wire [GB_NCO_W:0] ddc_dop_frac_sum = {1'b0, ddc_dop_frac} + {1'b0, ddc_dop_word};
-  wire [CYCLES_W-1:0] ddc_dop_cycles_next = ddc_dop_cycles +
+  wire [CYCLES_W-1:0] ddc_dop_cycles_step = ddc_dop_cycles +
       {CYCLES_W{ddc_dop_word[GB_DOP_W-1]}} + {{(CYCLES_W - 1) {1'b0}}, ddc_dop_frac_sum[GB_NCO_W]};
+  wire [CYCLES_W-1:0] ddc_dop_cycles_next = reg_srst ? {CYCLES_W{1'b0}} : ddc_dop_cycles_step;
+
+  gb_vote_reg #(
+      .W(CYCLES_W)
+  ) u_ddc_dop_cycles (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (ddc_dop_cycles_next),
+      .q    (ddc_dop_cycles)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ddc_dop_word <= {GB_DOP_W{1'b0}};
       ddc_phase <= {GB_NCO_W{1'b0}};
       ddc_dop_frac <= {GB_NCO_W{1'b0}};
-      ddc_dop_cycles0 <= {CYCLES_W{1'b0}};
-      ddc_dop_cycles1 <= {CYCLES_W{1'b0}};
-      ddc_dop_cycles2 <= {CYCLES_W{1'b0}};
     end else if (reg_srst) begin
       ddc_dop_word <= {GB_DOP_W{1'b0}};
       ddc_phase <= {GB_NCO_W{1'b0}};
       ddc_dop_frac <= {GB_NCO_W{1'b0}};
-      ddc_dop_cycles0 <= {CYCLES_W{1'b0}};
-      ddc_dop_cycles1 <= {CYCLES_W{1'b0}};
-      ddc_dop_cycles2 <= {CYCLES_W{1'b0}};
     end else begin
       if (seq_dop_set_valid) ddc_dop_word <= seq_dop_set_word;
       else if (ddc_fqa_write) ddc_dop_word <= ddc_dop_word + fqa_dop_delta;
@@ -370,9 +369,6 @@ module gb_ddc (
       else if (ddc_weak_write) ddc_dop_word <= weak_dop_set_word;
       ddc_phase <= ddc_phase + reg_if_fcw + ddc_dop_word;
       ddc_dop_frac <= ddc_dop_frac_sum[GB_NCO_W-1:0];
-      ddc_dop_cycles0 <= ddc_dop_cycles_next;
-      ddc_dop_cycles1 <= ddc_dop_cycles_next;
-      ddc_dop_cycles2 <= ddc_dop_cycles_next;
     end
   end
 

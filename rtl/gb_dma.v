@@ -358,7 +358,7 @@ module gb_dma #(
   wire [ADDR_W:0] chk_payload_sum;
   wire [ADDR_W-1:0] chk_payload_offset;
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(PTR_W)
   ) u_aw_offset (
       .clk  (clk),
@@ -367,7 +367,7 @@ module gb_dma #(
       .q    (aw_offset_q)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(PTR_W)
   ) u_aw_addr (
       .clk  (clk),
@@ -376,7 +376,7 @@ module gb_dma #(
       .q    (aw_addr_q)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(WORDS_W)
   ) u_aw_words_left (
       .clk  (clk),

@@ -62,7 +62,7 @@ module gb_dma_queue (
   genvar entry_g;
   generate
     for (entry_g = 0; entry_g < BFIFO_DEPTH; entry_g = entry_g + 1) begin : g_burst
-      gb_dma_tmr #(
+      gb_vote_reg #(
           .W(PTR_W)
       ) u_bq_end (
           .clk  (clk),
@@ -71,7 +71,7 @@ module gb_dma_queue (
           .q    (bq_end_q[entry_g])
       );
 
-      gb_dma_tmr #(
+      gb_vote_reg #(
           .W(LEN_W)
       ) u_len (
           .clk  (clk),
@@ -82,7 +82,7 @@ module gb_dma_queue (
     end
   endgenerate
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(BFIFO_PTR_W)
   ) u_bq_wr_ptr (
       .clk  (clk),
@@ -91,7 +91,7 @@ module gb_dma_queue (
       .q    (bq_wr_ptr)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(BFIFO_PTR_W)
   ) u_bq_rd_ptr (
       .clk  (clk),
@@ -100,7 +100,7 @@ module gb_dma_queue (
       .q    (bq_rd_ptr)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(BFIFO_PTR_W)
   ) u_len_wr_ptr (
       .clk  (clk),
@@ -109,7 +109,7 @@ module gb_dma_queue (
       .q    (len_wr_ptr)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(BFIFO_PTR_W)
   ) u_len_rd_ptr (
       .clk  (clk),
@@ -118,7 +118,7 @@ module gb_dma_queue (
       .q    (len_rd_ptr)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(BFIFO_PTR_W + 1)
   ) u_len_count (
       .clk  (clk),
@@ -129,7 +129,7 @@ module gb_dma_queue (
 
   reg [OUT_W-1:0] outstanding_next;
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(OUT_W)
   ) u_outstanding (
       .clk  (clk),
@@ -138,7 +138,7 @@ module gb_dma_queue (
       .q    (outstanding)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(OWED_W)
   ) u_owed (
       .clk  (clk),
@@ -154,7 +154,7 @@ module gb_dma_queue (
   reg [LEN_W-1:0] w_beat_next;
   wire w_burst_end;
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(LEN_W)
   ) u_w_beat (
       .clk  (clk),

@@ -69,7 +69,7 @@ module gb_dma_ring (
   genvar ring_g;
   generate
     for (ring_g = 0; ring_g < RINGS; ring_g = ring_g + 1) begin : g_ring
-      gb_dma_tmr #(
+      gb_vote_reg #(
           .W(PTR_W)
       ) u_wptr (
           .clk  (clk),
@@ -78,7 +78,7 @@ module gb_dma_ring (
           .q    (wptr_q[ring_g])
       );
 
-      gb_dma_tmr #(
+      gb_vote_reg #(
           .W(PTR_W)
       ) u_iptr (
           .clk  (clk),

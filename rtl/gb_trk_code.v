@@ -178,32 +178,37 @@ module gb_trk_code (
   wire [STEP_W-1:0] trk_advance = trk_slew_step + {{(STEP_W - 2) {1'b0}}, trk_carry};
   wire [STEP_W-1:0] trk_target = {{(STEP_W - GB_CHIP_W) {1'b0}}, trk_chip} + trk_advance;
   reg [GB_CHIP_W-1:0] trk_chip_next;
-  reg [GB_EPOCH_W-1:0] trk_epoch_next;
+  reg [GB_EPOCH_W-1:0] trk_epoch_step;
 
-  // Epoch count in three copies. The vote is written back to every copy each
-  // cycle, so one upset lasts one cycle and never reaches the outputs.
-  reg [GB_EPOCH_W-1:0] trk_epoch0;
-  reg [GB_EPOCH_W-1:0] trk_epoch1;
-  reg [GB_EPOCH_W-1:0] trk_epoch2;
-  wire [GB_EPOCH_W-1:0] trk_epoch = (trk_epoch0 & trk_epoch1) | (trk_epoch0 & trk_epoch2) |
-      (trk_epoch1 & trk_epoch2);
+  // Epoch count, voted
+  wire [GB_EPOCH_W-1:0] trk_epoch;
+  wire [GB_EPOCH_W-1:0] trk_epoch_next = reg_srst ? {GB_EPOCH_W{1'b0}} : trk_epoch_step;
+
+  gb_vote_reg #(
+      .W(GB_EPOCH_W)
+  ) u_trk_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (trk_epoch_next),
+      .q    (trk_epoch)
+  );
 
   always @(*) begin
     if (!trk_target[STEP_W-1] && (trk_target >= CODE_LEN2)) begin
       trk_chip_next  = trk_target[GB_CHIP_W-1:0] - CODE_LEN2[GB_CHIP_W-1:0];
-      trk_epoch_next = trk_epoch + 32'd2;
+      trk_epoch_step = trk_epoch + 32'd2;
     end else if (!trk_target[STEP_W-1] && (trk_target >= CODE_LEN)) begin
       trk_chip_next  = trk_target[GB_CHIP_W-1:0] - CODE_LEN[GB_CHIP_W-1:0];
-      trk_epoch_next = trk_epoch + 32'd1;
+      trk_epoch_step = trk_epoch + 32'd1;
     end else if (!trk_target[STEP_W-1]) begin
       trk_chip_next  = trk_target[GB_CHIP_W-1:0];
-      trk_epoch_next = trk_epoch;
+      trk_epoch_step = trk_epoch;
     end else if ($signed(trk_target) >= -$signed(CODE_LEN)) begin
       trk_chip_next  = trk_target[GB_CHIP_W-1:0] + CODE_LEN[GB_CHIP_W-1:0];
-      trk_epoch_next = trk_epoch - 32'd1;
+      trk_epoch_step = trk_epoch - 32'd1;
     end else begin
       trk_chip_next  = trk_target[GB_CHIP_W-1:0] + CODE_LEN2[GB_CHIP_W-1:0];
-      trk_epoch_next = trk_epoch - 32'd2;
+      trk_epoch_step = trk_epoch - 32'd2;
     end
   end
 
@@ -227,9 +232,6 @@ module gb_trk_code (
     if (!rst_n) begin
       trk_chip <= {GB_CHIP_W{1'b0}};
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
-      trk_epoch0 <= {GB_EPOCH_W{1'b0}};
-      trk_epoch1 <= {GB_EPOCH_W{1'b0}};
-      trk_epoch2 <= {GB_EPOCH_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
       trk_early_stb_q <= 1'b0;
@@ -238,9 +240,6 @@ module gb_trk_code (
     end else if (reg_srst) begin
       trk_chip <= {GB_CHIP_W{1'b0}};
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
-      trk_epoch0 <= {GB_EPOCH_W{1'b0}};
-      trk_epoch1 <= {GB_EPOCH_W{1'b0}};
-      trk_epoch2 <= {GB_EPOCH_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
       trk_early_stb_q <= 1'b0;
@@ -249,9 +248,6 @@ module gb_trk_code (
     end else begin
       trk_chip <= trk_chip_next;
       trk_frac <= trk_frac_next;
-      trk_epoch0 <= trk_epoch_next;
-      trk_epoch1 <= trk_epoch_next;
-      trk_epoch2 <= trk_epoch_next;
       trk_early_carry <= trk_early_carry_next;
       trk_late_carry <= trk_late_carry_next;
       trk_early_stb_q <= trk_early_cross;

@@ -36,7 +36,7 @@ gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
 gb_dma.v
-gb_dma_tmr.v
+gb_vote_reg.v
 gb_dma_ring.v
 gb_dma_fetch.v
 gb_dma_queue.v

@@ -104,53 +104,35 @@ module gb_tx_code (
     end
   end
 
-  // Held rate, three copies
-  reg [FRAC_W-1:0] tx_hold_rate_a;
-  reg [FRAC_W-1:0] tx_hold_rate_b;
-  reg [FRAC_W-1:0] tx_hold_rate_c;
-  reg tx_hold_valid_a;
-  reg tx_hold_valid_b;
-  reg tx_hold_valid_c;
-  wire [FRAC_W-1:0] tx_hold_rate = (tx_hold_rate_a & tx_hold_rate_b) |
-      (tx_hold_rate_a & tx_hold_rate_c) | (tx_hold_rate_b & tx_hold_rate_c);
-  wire tx_hold_valid = (tx_hold_valid_a & tx_hold_valid_b) | (tx_hold_valid_a & tx_hold_valid_c) |
-      (tx_hold_valid_b & tx_hold_valid_c);
-  wire [FRAC_W-1:0] tx_hold_rate_next = tx_mode ? tx_rx_rate_s2 : tx_hold_rate;
-  wire tx_hold_valid_next = tx_mode || tx_hold_valid;
+  // Held rate and its flag, voted
+  wire [FRAC_W-1:0] tx_hold_rate;
+  wire tx_hold_valid;
+  wire [FRAC_W-1:0] tx_hold_rate_next = tx_clear ? {FRAC_W{1'b0}} :
+      tx_mode ? tx_rx_rate_s2 : tx_hold_rate;
+  wire tx_hold_valid_next = !tx_clear && (tx_mode || tx_hold_valid);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_hold_rate_a  <= {FRAC_W{1'b0}};
-      tx_hold_rate_b  <= {FRAC_W{1'b0}};
-      tx_hold_rate_c  <= {FRAC_W{1'b0}};
-      tx_hold_valid_a <= 1'b0;
-      tx_hold_valid_b <= 1'b0;
-      tx_hold_valid_c <= 1'b0;
-    end else if (tx_clear) begin
-      tx_hold_rate_a  <= {FRAC_W{1'b0}};
-      tx_hold_rate_b  <= {FRAC_W{1'b0}};
-      tx_hold_rate_c  <= {FRAC_W{1'b0}};
-      tx_hold_valid_a <= 1'b0;
-      tx_hold_valid_b <= 1'b0;
-      tx_hold_valid_c <= 1'b0;
-    end else begin
-      tx_hold_rate_a  <= tx_hold_rate_next;
-      tx_hold_rate_b  <= tx_hold_rate_next;
-      tx_hold_rate_c  <= tx_hold_rate_next;
-      tx_hold_valid_a <= tx_hold_valid_next;
-      tx_hold_valid_b <= tx_hold_valid_next;
-      tx_hold_valid_c <= tx_hold_valid_next;
-    end
-  end
+  gb_vote_reg #(
+      .W(FRAC_W)
+  ) u_tx_hold_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (tx_hold_rate_next),
+      .q    (tx_hold_rate)
+  );
+
+  gb_vote_reg #(
+      .W(1)
+  ) u_tx_hold_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (tx_hold_valid_next),
+      .q    (tx_hold_valid)
+  );
 
   // Step of this cycle
   reg [GB_CHIP_W-1:0] tx_chip;
   reg [FRAC_W-1:0] tx_frac;
-  reg [GB_EPOCH_W-1:0] tx_epoch_a;
-  reg [GB_EPOCH_W-1:0] tx_epoch_b;
-  reg [GB_EPOCH_W-1:0] tx_epoch_c;
-  wire [GB_EPOCH_W-1:0] tx_epoch = (tx_epoch_a & tx_epoch_b) | (tx_epoch_a & tx_epoch_c) |
-      (tx_epoch_b & tx_epoch_c);
+  wire [GB_EPOCH_W-1:0] tx_epoch;
   reg [CORR_W-1:0] tx_corr;
   wire [FRAC_W-1:0] tx_steer_step = tx_rx_rate_s2 +
       {{(FRAC_W - CORR_W) {tx_corr[CORR_W-1]}}, tx_corr};
@@ -169,27 +151,28 @@ module gb_tx_code (
   wire tx_wrap = tx_carry && tx_last;
   wire tx_chip0_next = tx_carry ? tx_last : (tx_chip == {GB_CHIP_W{1'b0}});
 
-  // The epoch count has three copies, each written with the vote.
-  wire [GB_EPOCH_W-1:0] tx_epoch_count = tx_wrap ? tx_epoch + 32'd1 : tx_epoch;
+  // Epoch count, voted
+  wire [GB_EPOCH_W-1:0] tx_epoch_count = tx_clear ? {GB_EPOCH_W{1'b0}} :
+      tx_wrap ? tx_epoch + 32'd1 : tx_epoch;
+
+  gb_vote_reg #(
+      .W(GB_EPOCH_W)
+  ) u_tx_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (tx_epoch_count),
+      .q    (tx_epoch)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_chip <= {GB_CHIP_W{1'b0}};
       tx_frac <= {FRAC_W{1'b0}};
-      tx_epoch_a <= {GB_EPOCH_W{1'b0}};
-      tx_epoch_b <= {GB_EPOCH_W{1'b0}};
-      tx_epoch_c <= {GB_EPOCH_W{1'b0}};
     end else if (tx_clear) begin
       tx_chip <= {GB_CHIP_W{1'b0}};
       tx_frac <= {FRAC_W{1'b0}};
-      tx_epoch_a <= {GB_EPOCH_W{1'b0}};
-      tx_epoch_b <= {GB_EPOCH_W{1'b0}};
-      tx_epoch_c <= {GB_EPOCH_W{1'b0}};
     end else begin
       tx_frac <= tx_frac_sum[FRAC_W-1:0];
-      tx_epoch_a <= tx_epoch_count;
-      tx_epoch_b <= tx_epoch_count;
-      tx_epoch_c <= tx_epoch_count;
       if (tx_wrap) tx_chip <= {GB_CHIP_W{1'b0}};
       else if (tx_carry) tx_chip <= tx_chip + 10'd1;
     end

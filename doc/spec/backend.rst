@@ -540,8 +540,9 @@ Upset protection
 The state whose upset would misplace records is kept in three copies, each
 its own register, and the majority of the three is written back into all of
 them in every cycle. A single upset therefore lasts one cycle and is never
-seen outside. Each group is an instance of ``gb_dma_tmr`` with the registers
-``copy0``, ``copy1`` and ``copy2``:
+seen outside. Each group is an instance of ``gb_vote_reg``, the voted
+register of the whole design, with the registers ``copy0``, ``copy1`` and
+``copy2``:
 
 .. list-table::
    :header-rows: 1

@@ -32,14 +32,13 @@ Proofs
      - properties
      - result
    * - ``vote``
-     - ``gb_dma_tmr``, ``gb_meas``, ``gb_tx_code``, ``gb_trk_code``,
+     - ``gb_vote_reg``, ``gb_meas``, ``gb_tx_code``, ``gb_trk_code``,
        ``gb_ddc``
      - With any one copy of a voted register taking any value in any cycle,
-       the output of ``gb_dma_tmr`` equals that of an undisturbed copy, and
-       in the other units every copy not upset at the last edge equals the
-       vote
-     - unbounded: PDR for ``gb_dma_tmr``, k-induction at depth 2 for the
-       others
+       the output of ``gb_vote_reg`` equals that of an undisturbed copy, and
+       in the units every copy not upset at the last edge equals the vote
+     - unbounded: PDR for ``gb_vote_reg``, k-induction at depth 2 for the
+       units
    * - ``fft_arb``
      - ``gb_fft_arb``
      - At most one job owns the engine and its banks. An FLL grant goes to

@@ -599,9 +599,11 @@ would keep an upset, so they are protected:
   bit spoils at most the load in progress, or, through the slew, the rest of
   the tracking generator's code period.
 
-Synthesis would merge identical copies, so the copies have their own
-registers, and the synthesis script keeps them by name. Fault-injection tests
-name them too. The paths below are inside ``gb_rx_chan``:
+Each voted register is an instance of ``gb_vote_reg`` (see the upset
+specification), whose copies ``copy0``, ``copy1`` and ``copy2`` load its one
+next value. Synthesis would merge identical copies, so the synthesis script
+keeps them by name, and fault-injection tests name them too. The paths below
+are inside ``gb_rx_chan``:
 
 .. list-table::
    :header-rows: 1
@@ -610,11 +612,11 @@ name them too. The paths below are inside ``gb_rx_chan``:
    * - register
      - bits
      - protection
-   * - ``u_trk.u_code.trk_epoch0``, ``trk_epoch1``, ``trk_epoch2``
-     - 32 each
+   * - ``u_trk.u_code.u_trk_epoch``
+     - 32
      - three copies, vote written back
-   * - ``u_ddc.ddc_dop_cycles0``, ``ddc_dop_cycles1``, ``ddc_dop_cycles2``
-     - 32 each
+   * - ``u_ddc.u_ddc_dop_cycles``
+     - 32
      - three copies, vote written back
    * - ``u_trk.u_code.trk_gen1``, ``trk_gen2``
      - 10 each

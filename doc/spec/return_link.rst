@@ -472,15 +472,15 @@ Upset protection
      - reloaded from ``TX_CODE_INIT`` in every cycle of chip 0, so a wrong
        code lasts at most one code period
    * - held rate word and its valid flag
-     - three copies each, ``tx_hold_rate_a``, ``tx_hold_rate_b``,
-       ``tx_hold_rate_c`` and ``tx_hold_valid_a``, ``tx_hold_valid_b``,
-       ``tx_hold_valid_c``. In every cycle every copy is written with the new
-       value in slaved mode and with the bitwise majority of the three
-       otherwise, and the NCO uses the majority, so one upset is outvoted at
-       once and repaired at the next edge
+     - three copies each, in the voted registers ``u_tx_hold_rate`` and
+       ``u_tx_hold_valid`` (``gb_vote_reg``, copies ``copy0`` to ``copy2``).
+       In every cycle every copy is written with the new value in slaved
+       mode and with the bitwise majority of the three otherwise, and the NCO
+       uses the majority, so one upset is outvoted at once and repaired at
+       the next edge
    * - code epoch count
-     - three copies, ``tx_epoch_a``, ``tx_epoch_b`` and ``tx_epoch_c``, each
-       written with the majority plus the wrap in every cycle
+     - three copies in the voted register ``u_tx_epoch``, each written with
+       the majority plus the wrap in every cycle
    * - frame state ``tx_state``
      - legal-value check, see below
    * - FIFO contents

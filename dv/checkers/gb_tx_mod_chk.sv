@@ -135,13 +135,13 @@ bind gb_tx_mod gb_tx_mod_chk u_tx_mod_chk (
     .tx_mode(u_code.tx_mode),
     .tx_step(u_code.tx_step),
     .tx_rx_rate_s2(u_code.tx_rx_rate_s2),
-    .tx_hold_rate_a(u_code.tx_hold_rate_a),
-    .tx_hold_rate_b(u_code.tx_hold_rate_b),
-    .tx_hold_rate_c(u_code.tx_hold_rate_c),
-    .tx_hold_valid_a(u_code.tx_hold_valid_a),
-    .tx_hold_valid_b(u_code.tx_hold_valid_b),
-    .tx_hold_valid_c(u_code.tx_hold_valid_c),
-    .tx_epoch_a(u_code.tx_epoch_a),
-    .tx_epoch_b(u_code.tx_epoch_b),
-    .tx_epoch_c(u_code.tx_epoch_c)
+    .tx_hold_rate_a(u_code.u_tx_hold_rate.copy0),
+    .tx_hold_rate_b(u_code.u_tx_hold_rate.copy1),
+    .tx_hold_rate_c(u_code.u_tx_hold_rate.copy2),
+    .tx_hold_valid_a(u_code.u_tx_hold_valid.copy0),
+    .tx_hold_valid_b(u_code.u_tx_hold_valid.copy1),
+    .tx_hold_valid_c(u_code.u_tx_hold_valid.copy2),
+    .tx_epoch_a(u_code.u_tx_epoch.copy0),
+    .tx_epoch_b(u_code.u_tx_epoch.copy1),
+    .tx_epoch_c(u_code.u_tx_epoch.copy2)
 );

@@ -98,7 +98,7 @@ module gb_dma_ring_cov (
 
 endmodule
 
-module gb_dma_tmr_cov (
+module gb_vote_reg_cov (
     input logic clk,
     input logic rst_n,
     input logic split
@@ -130,7 +130,7 @@ bind gb_dma_ring gb_dma_ring_cov u_dma_ring_cov (
     .range_halt(dma_ring_range_halt)
 );
 
-bind gb_dma_tmr gb_dma_tmr_cov u_dma_tmr_cov (
+bind gb_vote_reg gb_vote_reg_cov u_vote_reg_cov (
     .clk(clk),
     .rst_n(rst_n),
     .split((copy0 != copy1) || (copy1 != copy2))

@@ -13,8 +13,8 @@ axi: smtbmc bitwuzla
 drain: abc pdr
 
 [script]
-axi: read_slang -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-drain: read_slang -DDRAIN -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+axi: read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+drain: read_slang -DDRAIN -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
 prep -top gb_dma_formal
 drain: flatten
 drain: abstract -state -enable upset_0 -slice 0:0 w:u_dma.rec_state
@@ -25,7 +25,7 @@ drain: abstract -state -enable upset_3 -slice 3:3 w:u_dma.rec_state
 [files]
 rtl/include/gb_params.vh ../../../rtl/include/gb_params.vh
 rtl/include/gb_regmap.vh ../../../rtl/include/gb_regmap.vh
-rtl/gb_dma_tmr.v ../../../rtl/gb_dma_tmr.v
+rtl/gb_vote_reg.v ../../../rtl/gb_vote_reg.v
 rtl/gb_dma_ring.v ../../../rtl/gb_dma_ring.v
 rtl/gb_dma_queue.v ../../../rtl/gb_dma_queue.v
 rtl/gb_dma_fetch.v ../../../rtl/gb_dma_fetch.v

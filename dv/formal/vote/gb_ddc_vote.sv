@@ -91,9 +91,9 @@ module gb_ddc_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.ddc_dop_cycles0),
-      .copy_b(u_unit.ddc_dop_cycles1),
-      .copy_c(u_unit.ddc_dop_cycles2)
+      .copy_a(u_unit.u_ddc_dop_cycles.copy0),
+      .copy_b(u_unit.u_ddc_dop_cycles.copy1),
+      .copy_c(u_unit.u_ddc_dop_cycles.copy2)
   );
 
 endmodule

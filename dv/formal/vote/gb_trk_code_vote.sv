@@ -93,9 +93,9 @@ module gb_trk_code_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.trk_epoch0),
-      .copy_b(u_unit.trk_epoch1),
-      .copy_c(u_unit.trk_epoch2)
+      .copy_a(u_unit.u_trk_epoch.copy0),
+      .copy_b(u_unit.u_trk_epoch.copy1),
+      .copy_c(u_unit.u_trk_epoch.copy2)
   );
 
 endmodule

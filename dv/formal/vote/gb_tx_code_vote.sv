@@ -73,9 +73,9 @@ module gb_tx_code_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.tx_hold_rate_a),
-      .copy_b(u_unit.tx_hold_rate_b),
-      .copy_c(u_unit.tx_hold_rate_c)
+      .copy_a(u_unit.u_tx_hold_rate.copy0),
+      .copy_b(u_unit.u_tx_hold_rate.copy1),
+      .copy_c(u_unit.u_tx_hold_rate.copy2)
   );
 
   gb_vote_copies #(
@@ -84,9 +84,9 @@ module gb_tx_code_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.tx_hold_valid_a),
-      .copy_b(u_unit.tx_hold_valid_b),
-      .copy_c(u_unit.tx_hold_valid_c)
+      .copy_a(u_unit.u_tx_hold_valid.copy0),
+      .copy_b(u_unit.u_tx_hold_valid.copy1),
+      .copy_c(u_unit.u_tx_hold_valid.copy2)
   );
 
   gb_vote_copies #(
@@ -95,9 +95,9 @@ module gb_tx_code_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.tx_epoch_a),
-      .copy_b(u_unit.tx_epoch_b),
-      .copy_c(u_unit.tx_epoch_c)
+      .copy_a(u_unit.u_tx_epoch.copy0),
+      .copy_b(u_unit.u_tx_epoch.copy1),
+      .copy_c(u_unit.u_tx_epoch.copy2)
   );
 
 endmodule

@@ -1,5 +1,5 @@
 +incdir+../../../rtl/include
-../../../rtl/gb_dma_tmr.v
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_dma_fetch.v
 ../../../rtl/gb_dma_ring.v
 ../../../rtl/gb_dma_queue.v

@@ -1,6 +1,6 @@
 +incdir+../../../rtl/include
 +incdir+../../model
-../../../rtl/gb_dma_tmr.v
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_dma_fetch.v
 ../../../rtl/gb_dma_ring.v
 ../../../rtl/gb_dma_queue.v

@@ -230,17 +230,17 @@ module tb_rx_upset;
     bit_index = $urandom_range(0, 31);
     if ($urandom_range(0, 1) == 0) begin
       case (copy)
-        0: u_dut.u_trk.u_code.trk_epoch0[bit_index] = ~u_dut.u_trk.u_code.trk_epoch0[bit_index];
-        1: u_dut.u_trk.u_code.trk_epoch1[bit_index] = ~u_dut.u_trk.u_code.trk_epoch1[bit_index];
+        0: u_dut.u_trk.u_code.u_trk_epoch.copy0[bit_index] = ~u_dut.u_trk.u_code.u_trk_epoch.copy0[bit_index];
+        1: u_dut.u_trk.u_code.u_trk_epoch.copy1[bit_index] = ~u_dut.u_trk.u_code.u_trk_epoch.copy1[bit_index];
         default:
-        u_dut.u_trk.u_code.trk_epoch2[bit_index] = ~u_dut.u_trk.u_code.trk_epoch2[bit_index];
+        u_dut.u_trk.u_code.u_trk_epoch.copy2[bit_index] = ~u_dut.u_trk.u_code.u_trk_epoch.copy2[bit_index];
       endcase
       epoch_flips++;
     end else begin
       case (copy)
-        0: u_dut.u_ddc.ddc_dop_cycles0[bit_index] = ~u_dut.u_ddc.ddc_dop_cycles0[bit_index];
-        1: u_dut.u_ddc.ddc_dop_cycles1[bit_index] = ~u_dut.u_ddc.ddc_dop_cycles1[bit_index];
-        default: u_dut.u_ddc.ddc_dop_cycles2[bit_index] = ~u_dut.u_ddc.ddc_dop_cycles2[bit_index];
+        0: u_dut.u_ddc.u_ddc_dop_cycles.copy0[bit_index] = ~u_dut.u_ddc.u_ddc_dop_cycles.copy0[bit_index];
+        1: u_dut.u_ddc.u_ddc_dop_cycles.copy1[bit_index] = ~u_dut.u_ddc.u_ddc_dop_cycles.copy1[bit_index];
+        default: u_dut.u_ddc.u_ddc_dop_cycles.copy2[bit_index] = ~u_dut.u_ddc.u_ddc_dop_cycles.copy2[bit_index];
       endcase
       phase_flips++;
     end
@@ -366,11 +366,11 @@ module tb_rx_upset;
       s++;
 
       // copies agree again one cycle after any flip
-      if (u_dut.u_trk.u_code.trk_epoch0 !== u_dut.u_trk.u_code.trk_epoch1 ||
-          u_dut.u_trk.u_code.trk_epoch0 !== u_dut.u_trk.u_code.trk_epoch2)
+      if (u_dut.u_trk.u_code.u_trk_epoch.copy0 !== u_dut.u_trk.u_code.u_trk_epoch.copy1 ||
+          u_dut.u_trk.u_code.u_trk_epoch.copy0 !== u_dut.u_trk.u_code.u_trk_epoch.copy2)
         fail("epoch copies differ a cycle after the edge");
-      if (u_dut.u_ddc.ddc_dop_cycles0 !== u_dut.u_ddc.ddc_dop_cycles1 ||
-          u_dut.u_ddc.ddc_dop_cycles0 !== u_dut.u_ddc.ddc_dop_cycles2)
+      if (u_dut.u_ddc.u_ddc_dop_cycles.copy0 !== u_dut.u_ddc.u_ddc_dop_cycles.copy1 ||
+          u_dut.u_ddc.u_ddc_dop_cycles.copy0 !== u_dut.u_ddc.u_ddc_dop_cycles.copy2)
         fail("Doppler cycle copies differ a cycle after the edge");
     end
     if (!injections_done) fail("injection schedule did not finish");

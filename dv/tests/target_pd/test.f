@@ -1,6 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/gb_ram_sp.v
 ../../../rtl/gb_ddc_freq.v
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_ddc.v
 ../../../rtl/gb_agc.v
 ../../../rtl/gb_trk_code.v

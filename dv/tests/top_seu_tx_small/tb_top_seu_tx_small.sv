@@ -122,12 +122,12 @@ module tb_top_seu_tx_small;
 
   task automatic flip_rate(int copy, int index);
     case (copy)
-      0: `SEU_FLIP(`GB_TX.u_code.tx_hold_rate_a, index);
-      1: `SEU_FLIP(`GB_TX.u_code.tx_hold_rate_b, index);
-      2: `SEU_FLIP(`GB_TX.u_code.tx_hold_rate_c, index);
-      3: `GB_TX.u_code.tx_hold_valid_a = ~`GB_TX.u_code.tx_hold_valid_a;
-      4: `GB_TX.u_code.tx_hold_valid_b = ~`GB_TX.u_code.tx_hold_valid_b;
-      default: `GB_TX.u_code.tx_hold_valid_c = ~`GB_TX.u_code.tx_hold_valid_c;
+      0: `SEU_FLIP(`GB_TX.u_code.u_tx_hold_rate.copy0, index);
+      1: `SEU_FLIP(`GB_TX.u_code.u_tx_hold_rate.copy1, index);
+      2: `SEU_FLIP(`GB_TX.u_code.u_tx_hold_rate.copy2, index);
+      3: `GB_TX.u_code.u_tx_hold_valid.copy0 = ~`GB_TX.u_code.u_tx_hold_valid.copy0;
+      4: `GB_TX.u_code.u_tx_hold_valid.copy1 = ~`GB_TX.u_code.u_tx_hold_valid.copy1;
+      default: `GB_TX.u_code.u_tx_hold_valid.copy2 = ~`GB_TX.u_code.u_tx_hold_valid.copy2;
     endcase
   endtask
 

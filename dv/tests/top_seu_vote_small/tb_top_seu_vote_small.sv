@@ -176,15 +176,15 @@ module tb_top_seu_vote_small;
     case (target)
       0:
       case (copy)
-        0: `SEU_FLIP(`GB_CODE.trk_epoch0, index);
-        1: `SEU_FLIP(`GB_CODE.trk_epoch1, index);
-        default: `SEU_FLIP(`GB_CODE.trk_epoch2, index);
+        0: `SEU_FLIP(`GB_CODE.u_trk_epoch.copy0, index);
+        1: `SEU_FLIP(`GB_CODE.u_trk_epoch.copy1, index);
+        default: `SEU_FLIP(`GB_CODE.u_trk_epoch.copy2, index);
       endcase
       1:
       case (copy)
-        0: `SEU_FLIP(`GB_RX.u_ddc.ddc_dop_cycles0, index);
-        1: `SEU_FLIP(`GB_RX.u_ddc.ddc_dop_cycles1, index);
-        default: `SEU_FLIP(`GB_RX.u_ddc.ddc_dop_cycles2, index);
+        0: `SEU_FLIP(`GB_RX.u_ddc.u_ddc_dop_cycles.copy0, index);
+        1: `SEU_FLIP(`GB_RX.u_ddc.u_ddc_dop_cycles.copy1, index);
+        default: `SEU_FLIP(`GB_RX.u_ddc.u_ddc_dop_cycles.copy2, index);
       endcase
       default:
       case (copy)

@@ -1,4 +1,5 @@
 +incdir+../../../rtl/include
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_trk_code.v
 ../../../rtl/gb_trk_chan.v
 ../../checkers/gb_trk_chan_chk.sv

@@ -2,6 +2,7 @@
 +incdir+.
 +incdir+../trk_pull_in_sf12
 ../../../rtl/gb_ddc_freq.v
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_ddc.v
 ../../../rtl/gb_agc.v
 ../../../rtl/gb_trk_code.v

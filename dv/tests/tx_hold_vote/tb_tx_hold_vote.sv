@@ -73,9 +73,9 @@ module tb_tx_hold_vote;
   // one copy of the held valid flag set between two clock edges
   task automatic flip_valid(int copy);
     case (copy)
-      0: dut.u_code.tx_hold_valid_a = 1'b1;
-      1: dut.u_code.tx_hold_valid_b = 1'b1;
-      default: dut.u_code.tx_hold_valid_c = 1'b1;
+      0: dut.u_code.u_tx_hold_valid.copy0 = 1'b1;
+      1: dut.u_code.u_tx_hold_valid.copy1 = 1'b1;
+      default: dut.u_code.u_tx_hold_valid.copy2 = 1'b1;
     endcase
   endtask
 

@@ -385,10 +385,10 @@ module tb_tx_smoke;
       if (cycle == RELOCK_CYCLE) loop_code_lock = 1'b1;
 
       // single upsets of the held rate while freewheeling, outvoted at once
-      if (cycle == UPSET_CYCLE) dut.u_code.tx_hold_rate_b[20] = ~dut.u_code.tx_hold_rate_b[20];
-      if (cycle == UPSET_CYCLE + 100) dut.u_code.tx_hold_rate_a[3] = ~dut.u_code.tx_hold_rate_a[3];
-      if (cycle == UPSET_CYCLE + 200) dut.u_code.tx_hold_valid_c = ~dut.u_code.tx_hold_valid_c;
-      if (cycle == UPSET_CYCLE + 300) dut.u_code.tx_epoch_b[2] = ~dut.u_code.tx_epoch_b[2];
+      if (cycle == UPSET_CYCLE) dut.u_code.u_tx_hold_rate.copy1[20] = ~dut.u_code.u_tx_hold_rate.copy1[20];
+      if (cycle == UPSET_CYCLE + 100) dut.u_code.u_tx_hold_rate.copy0[3] = ~dut.u_code.u_tx_hold_rate.copy0[3];
+      if (cycle == UPSET_CYCLE + 200) dut.u_code.u_tx_hold_valid.copy2 = ~dut.u_code.u_tx_hold_valid.copy2;
+      if (cycle == UPSET_CYCLE + 300) dut.u_code.u_tx_epoch.copy1[2] = ~dut.u_code.u_tx_epoch.copy1[2];
       trk_code_chip = 10'(rx_phase / TWO32);
       trk_code_frac = 32'(rx_phase & MASK32);
       rx_hist[3] = rx_hist[2];

@@ -1,6 +1,8 @@
-// Three copies of a DMA register with a majority vote written back every cycle.
-// The copies share one next value, so synthesis must be told to keep them.
-module gb_dma_tmr #(
+// Register held in three copies with a bitwise majority vote. Every copy
+// loads the one next value that arrives on the port, so the logic that forms
+// it lies outside this module and exists once. Synthesis keeps the border of
+// this module and is told not to join the copies.
+module gb_vote_reg #(
     parameter W = 1
 ) (
     input  wire         clk,

@@ -1,5 +1,5 @@
 // Two voted registers with the same input, one of which takes upsets in its copies
-module gb_dma_tmr_vote #(
+module gb_vote_reg_vote #(
     parameter W = 8
 ) (
     input logic clk,
@@ -13,7 +13,7 @@ module gb_dma_tmr_vote #(
   logic [W-1:0] q_gold;
   logic [W-1:0] q_upset;
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(W)
   ) u_gold (
       .clk  (clk),
@@ -22,7 +22,7 @@ module gb_dma_tmr_vote #(
       .q    (q_gold)
   );
 
-  gb_dma_tmr #(
+  gb_vote_reg #(
       .W(W)
   ) u_upset (
       .clk  (clk),
