@@ -3,7 +3,8 @@
 // of the record is registered at once from the inputs of that cycle. Records
 // wait in a two-slot queue for the DMA, and the slot written last is also the
 // APB snapshot. The sample counter, the sequence number, the drop count and
-// the slot pointers are kept in three voted copies.
+// the queue pointers are kept in three voted copies, and the queue's count is
+// the distance of its pointers.
 module gb_meas #(
     parameter NCH = 2
 ) (
@@ -61,7 +62,6 @@ module gb_meas #(
   localparam [TIME_W-1:0] TIME_ONE = 48'd1;
 
   localparam QUEUE_W = 2;
-  localparam [QUEUE_W-1:0] QUEUE_EMPTY = 2'd0;
   localparam [QUEUE_W-1:0] QUEUE_ONE = 2'd1;
   localparam [QUEUE_W-1:0] QUEUE_FULL = 2'd2;
 
@@ -70,27 +70,18 @@ module gb_meas #(
   wire meas_unused = &{1'b0, trk_code_frac, tx_code_frac};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Sample counter, three copies voted every cycle
-  // The copies always hold the same value, so synthesis must be told to keep
-  // them apart rather than merge them into one register.
-  reg [TIME_W-1:0] meas_time_a;
-  reg [TIME_W-1:0] meas_time_b;
-  reg [TIME_W-1:0] meas_time_c;
-  wire [TIME_W-1:0] meas_time = (meas_time_a & meas_time_b) | (meas_time_a & meas_time_c) |
-      (meas_time_b & meas_time_c);
+  // Sample counter, voted
+  wire [TIME_W-1:0] meas_time;
   wire [TIME_W-1:0] meas_time_next = meas_time + TIME_ONE;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_time_a <= {TIME_W{1'b0}};
-      meas_time_b <= {TIME_W{1'b0}};
-      meas_time_c <= {TIME_W{1'b0}};
-    end else begin
-      meas_time_a <= meas_time_next;
-      meas_time_b <= meas_time_next;
-      meas_time_c <= meas_time_next;
-    end
-  end
+  gb_vote_reg #(
+      .W(TIME_W)
+  ) u_meas_time (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (meas_time_next),
+      .q    (meas_time)
+  );
 
   // Periodic epoch
   // The register holds the cycle count plus one, so that the compare does not
@@ -140,99 +131,77 @@ module gb_meas #(
 
   wire meas_take = |meas_src_s1;
 
-  // Queue state with its legal-value check
-  reg [QUEUE_W-1:0] meas_queue_count;
-  wire meas_queue_head;
-  wire meas_last_slot;
+  // Queue pointers, voted
+  // The pointers count modulo 4 over the two slots, so a full queue and an
+  // empty one differ and the count is their distance. Only a distance of 3 is
+  // illegal, and it empties the queue by moving the head to the tail, which
+  // leaves the snapshot on the slot written last.
+  wire [QUEUE_W-1:0] meas_queue_head;
+  wire [QUEUE_W-1:0] meas_queue_tail;
+  wire [QUEUE_W-1:0] meas_queue_count = meas_queue_tail - meas_queue_head;
   wire meas_queue_bad = (meas_queue_count > QUEUE_FULL);
   wire meas_queue_busy = (meas_queue_count >= QUEUE_FULL);
-  wire meas_queue_tail = meas_queue_head ^ meas_queue_count[0];
   wire meas_push = meas_take && !meas_queue_busy;
   wire meas_drop = meas_take && meas_queue_busy;
   wire meas_pop = meas_rec_valid && dma_meas_ready;
+  wire meas_push_slot = meas_queue_tail[0];
+  wire meas_pop_slot = meas_queue_head[0];
+  wire meas_last_slot = !meas_queue_tail[0];
 
   assign meas_rec_valid = (meas_queue_count == QUEUE_ONE) || (meas_queue_count == QUEUE_FULL);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_queue_count <= QUEUE_EMPTY;
-    end else if (meas_queue_bad) begin
-      meas_queue_count <= QUEUE_EMPTY;
-    end else begin
-      if (meas_push && !meas_pop) meas_queue_count <= meas_queue_count + QUEUE_ONE;
-      else if (meas_pop && !meas_push) meas_queue_count <= meas_queue_count - QUEUE_ONE;
-    end
+  reg [QUEUE_W-1:0] meas_queue_head_next;
+  wire [QUEUE_W-1:0] meas_queue_tail_next = meas_push ? meas_queue_tail + QUEUE_ONE : meas_queue_tail;
+
+  always @(*) begin
+    if (meas_queue_bad) meas_queue_head_next = meas_queue_tail;
+    else if (meas_pop) meas_queue_head_next = meas_queue_head + QUEUE_ONE;
+    else meas_queue_head_next = meas_queue_head;
   end
 
-  // Slot pointers, three copies voted every cycle
-  reg meas_queue_head_a;
-  reg meas_queue_head_b;
-  reg meas_queue_head_c;
-  reg meas_last_slot_a;
-  reg meas_last_slot_b;
-  reg meas_last_slot_c;
+  gb_vote_reg #(
+      .W(QUEUE_W)
+  ) u_meas_queue_head (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (meas_queue_head_next),
+      .q    (meas_queue_head)
+  );
 
-  assign meas_queue_head = (meas_queue_head_a & meas_queue_head_b) |
-      (meas_queue_head_a & meas_queue_head_c) | (meas_queue_head_b & meas_queue_head_c);
-  assign meas_last_slot = (meas_last_slot_a & meas_last_slot_b) |
-      (meas_last_slot_a & meas_last_slot_c) | (meas_last_slot_b & meas_last_slot_c);
+  gb_vote_reg #(
+      .W(QUEUE_W)
+  ) u_meas_queue_tail (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (meas_queue_tail_next),
+      .q    (meas_queue_tail)
+  );
 
-  wire meas_queue_head_next = meas_pop ? !meas_queue_head : meas_queue_head;
-  wire meas_last_slot_next = meas_push ? meas_queue_tail : meas_last_slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_queue_head_a <= 1'b0;
-      meas_queue_head_b <= 1'b0;
-      meas_queue_head_c <= 1'b0;
-      meas_last_slot_a  <= 1'b1;
-      meas_last_slot_b  <= 1'b1;
-      meas_last_slot_c  <= 1'b1;
-    end else begin
-      meas_queue_head_a <= meas_queue_head_next;
-      meas_queue_head_b <= meas_queue_head_next;
-      meas_queue_head_c <= meas_queue_head_next;
-      meas_last_slot_a  <= meas_last_slot_next;
-      meas_last_slot_b  <= meas_last_slot_next;
-      meas_last_slot_c  <= meas_last_slot_next;
-    end
-  end
-
-  // Sequence number and drop count, three copies voted every cycle
-  reg [SEQ_W-1:0] meas_seq_count_a;
-  reg [SEQ_W-1:0] meas_seq_count_b;
-  reg [SEQ_W-1:0] meas_seq_count_c;
-  reg [DROP_W-1:0] meas_drop_total_a;
-  reg [DROP_W-1:0] meas_drop_total_b;
-  reg [DROP_W-1:0] meas_drop_total_c;
-
-  wire [SEQ_W-1:0] meas_seq_count = (meas_seq_count_a & meas_seq_count_b) |
-      (meas_seq_count_a & meas_seq_count_c) | (meas_seq_count_b & meas_seq_count_c);
-  wire [DROP_W-1:0] meas_drop_total = (meas_drop_total_a & meas_drop_total_b) |
-      (meas_drop_total_a & meas_drop_total_c) | (meas_drop_total_b & meas_drop_total_c);
-
+  // Sequence number and drop count, voted
+  wire [SEQ_W-1:0] meas_seq_count;
+  wire [DROP_W-1:0] meas_drop_total;
   wire [SEQ_W-1:0] meas_seq_next = meas_seq_count + {{(SEQ_W - 1) {1'b0}}, 1'b1};
   wire [SEQ_W-1:0] meas_seq_count_next = meas_push ? meas_seq_next : meas_seq_count;
   wire [DROP_W-1:0] meas_drop_total_next = meas_drop ?
       meas_drop_total + {{(DROP_W - 1) {1'b0}}, 1'b1} : meas_drop_total;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_seq_count_a  <= {SEQ_W{1'b0}};
-      meas_seq_count_b  <= {SEQ_W{1'b0}};
-      meas_seq_count_c  <= {SEQ_W{1'b0}};
-      meas_drop_total_a <= {DROP_W{1'b0}};
-      meas_drop_total_b <= {DROP_W{1'b0}};
-      meas_drop_total_c <= {DROP_W{1'b0}};
-    end else begin
-      meas_seq_count_a  <= meas_seq_count_next;
-      meas_seq_count_b  <= meas_seq_count_next;
-      meas_seq_count_c  <= meas_seq_count_next;
-      meas_drop_total_a <= meas_drop_total_next;
-      meas_drop_total_b <= meas_drop_total_next;
-      meas_drop_total_c <= meas_drop_total_next;
-    end
-  end
+  gb_vote_reg #(
+      .W(SEQ_W)
+  ) u_meas_seq_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (meas_seq_count_next),
+      .q    (meas_seq_count)
+  );
+
+  gb_vote_reg #(
+      .W(DROP_W)
+  ) u_meas_drop_total (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (meas_drop_total_next),
+      .q    (meas_drop_total)
+  );
 
   // Events
   reg meas_evt_record_s2;
@@ -313,12 +282,12 @@ module gb_meas #(
       meas_slot0 <= {REC_W{1'b0}};
       meas_slot1 <= {REC_W{1'b0}};
     end else if (meas_push) begin
-      if (meas_queue_tail) meas_slot1 <= meas_record;
+      if (meas_push_slot) meas_slot1 <= meas_record;
       else meas_slot0 <= meas_record;
     end
   end
 
-  assign meas_rec_data = meas_queue_head ? meas_slot1 : meas_slot0;
+  assign meas_rec_data = meas_pop_slot ? meas_slot1 : meas_slot0;
   assign meas_snapshot = meas_last_slot ? meas_slot1 : meas_slot0;
   assign meas_seq = meas_seq_count;
   assign meas_drop_count = meas_drop_total;

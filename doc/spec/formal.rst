@@ -35,8 +35,9 @@ Proofs
      - ``gb_vote_reg``, ``gb_meas``, ``gb_tx_code``, ``gb_trk_code``,
        ``gb_ddc``
      - With any one copy of a voted register taking any value in any cycle,
-       the output of ``gb_vote_reg`` equals that of an undisturbed copy, and
-       in the units every copy not upset at the last edge equals the vote
+       the output of ``gb_vote_reg`` equals that of an undisturbed copy, in
+       the units every copy not upset at the last edge equals the vote, and
+       the measurement queue's pointer distance never turns illegal
      - unbounded: PDR for ``gb_vote_reg``, k-induction at depth 2 for the
        units
    * - ``fft_arb``

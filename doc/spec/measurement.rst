@@ -260,55 +260,60 @@ only that channel's fields, as given above.
 Upset protection
 ----------------
 
-The sample counter, the sequence number, the drop count and the two one-bit
-slot pointers are each held in three copies. In every cycle the logic reads
-the bitwise majority of the three copies, and the next value computed from it
-is written to all three, so an upset of one copy is outvoted at once and
-repaired at the next clock edge, and nothing of it is visible. The copies are
-these registers of ``u_meas``, named by their path from the core
+The sample counter, the sequence number, the drop count and the two queue
+pointers are each held in three copies. In every cycle the logic reads the
+bitwise majority of the three copies, and the next value computed from it is
+written to all three, so an upset of one copy is outvoted at once and
+repaired at the next clock edge, and nothing of it is visible. Each register
+is an instance of ``gb_vote_reg`` in ``u_meas``, with the copies ``copy0``,
+``copy1`` and ``copy2``, named here by their path from the core
 (``gb_ttc_core``):
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 10 40
+   :widths: 40 10 50
 
-   * - copies
+   * - instance
      - bits
      - value
-   * - ``u_meas.meas_time_a``, ``u_meas.meas_time_b``,
-       ``u_meas.meas_time_c``
+   * - ``u_meas.u_meas_time``
      - 48
      - sample counter
-   * - ``u_meas.meas_seq_count_a``, ``u_meas.meas_seq_count_b``,
-       ``u_meas.meas_seq_count_c``
+   * - ``u_meas.u_meas_seq_count``
      - 16
      - sequence number (``meas_seq``, ``MEAS_SEQ``)
-   * - ``u_meas.meas_drop_total_a``, ``u_meas.meas_drop_total_b``,
-       ``u_meas.meas_drop_total_c``
+   * - ``u_meas.u_meas_drop_total``
      - 32
      - drop count (``meas_drop_count``, ``MEAS_DROP_CNT``)
-   * - ``u_meas.meas_queue_head_a``, ``u_meas.meas_queue_head_b``,
-       ``u_meas.meas_queue_head_c``
-     - 1
-     - slot of the oldest record, read by the DMA
-   * - ``u_meas.meas_last_slot_a``, ``u_meas.meas_last_slot_b``,
-       ``u_meas.meas_last_slot_c``
-     - 1
-     - slot written last, read as the snapshot
+   * - ``u_meas.u_meas_queue_head``
+     - 2
+     - head pointer, whose low bit is the slot of the oldest record, read by
+       the DMA
+   * - ``u_meas.u_meas_queue_tail``
+     - 2
+     - tail pointer, whose low bit is the slot the next record goes to
 
-All of them reset to the values given under "Reset" (the last-slot copies
-to 1, the others to 0). A flip of one bit in any single copy, at any time,
+All of them reset to 0. A flip of one bit in any single copy, at any time,
 changes no record, no snapshot, no ``MEAS_SEQ`` or ``MEAS_DROP_CNT`` value
 and no event.
 
-The queue state ``meas_queue_count`` is the number of records held and is
-checked for a legal value (0, 1 or 2). If it reads 3, the latch gives a
-one-cycle ``meas_illegal`` pulse, holds ``meas_rec_valid`` low, returns the
-queue to empty at the end of that cycle and drops a trigger taken in that
-cycle with the usual drop count and pulse. The records that were in the
-queue are lost and are reported only through ``SEU_ILLEGAL`` bit 10 and the
-``ILLEGAL_STATE`` interrupt, and software sees the gap in the sequence
-numbers of the ring. A flip between two legal counts is not found.
+The queue keeps no count of its own. The pointers count modulo 4 over the two
+slots, and the number of records held is their distance, ``(tail - head) mod
+4``, so a full queue and an empty one differ in the pointers. The snapshot is
+the slot before the tail, the one written last. For example, after reset both
+pointers are 0 and the snapshot reads slot 1, which holds zeros. A record
+taken then goes into slot 0 and moves the tail to 1, so the queue holds one
+record and the snapshot reads slot 0.
+
+A distance of 3 is illegal, and it can only come from upsets of two or three
+copies of one pointer. The latch then gives a one-cycle ``meas_illegal``
+pulse, holds ``meas_rec_valid`` low, moves the head to the tail at the end
+of that cycle, which empties the queue and leaves the snapshot on the slot
+written last, and drops a trigger taken in that cycle with the usual drop
+count and pulse. The records that were in the queue are lost and are
+reported only through ``SEU_ILLEGAL`` bit 10 and the ``ILLEGAL_STATE``
+interrupt, and software sees the gap in the sequence numbers of the ring.
+Upsets of several copies that leave the distance at 0, 1 or 2 are not found.
 
 The period counter needs no copies, because an upset of it moves at most one
 epoch: a count pushed up fires the epoch early and restarts the count, and a
@@ -320,9 +325,9 @@ Checks
 ------
 
 The bound checker ``gb_meas_chk`` asserts that the queue never holds more
-than two records outside the recovery cycle of an illegal state, that a
-record held on ``meas_rec_data`` does not change until the DMA takes it, that
-every take cycle ends in exactly one ``meas_evt_record`` or
-``meas_evt_drop`` pulse, that no record is pushed into a full queue, and that
-a disagreement between the three copies of the sample counter is gone one
-cycle later.
+than two records outside the recovery cycle of an illegal state, that the
+pointer distance equals the records pushed and taken, that a record held on
+``meas_rec_data`` does not change until the DMA takes it, that every take
+cycle ends in exactly one ``meas_evt_record`` or ``meas_evt_drop`` pulse,
+that no record is pushed into a full queue, and that a disagreement between
+the three copies of any voted register is gone one cycle later.

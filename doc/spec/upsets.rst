@@ -41,16 +41,16 @@ Classes of state
      - none visible. An address outside the ring halts the ring and nothing
        is written
    * - sequencers, FFT arbiter and engine control, the control state of every
-       shared unit and of the DMA, frame sync contexts, measurement queue,
-       return-link frame state
+       shared unit and of the DMA, frame sync contexts, distance of the
+       measurement queue's voted pointers, return-link frame state
      - a legal-value check on each state register. Every waiting state
        already has a limit
      - the unit returns to idle, the event is counted and raises the
        ``ILLEGAL_STATE`` interrupt, and the channel whose job was lost
        reacquires by itself. The DMA drains its owed AXI beats first
    * - 48-bit sample counter, measurement sequence number, drop count and
-       slot pointers, code epoch counters, whole cycles of the Doppler phase,
-       return-link held rate word
+       queue pointers, code epoch counters, whole cycles of the Doppler phase,
+       return-link held rate word and epoch count
      - three copies with a majority vote written back every cycle
      - none visible
    * - code generator LFSRs
@@ -107,37 +107,42 @@ it is written to all three, so an upset of one copy is outvoted in the cycle
 it appears and overwritten at the next clock edge. The paths are inside the
 core.
 
+Every voted register is an instance of ``gb_vote_reg``, which holds the
+copies ``copy0``, ``copy1`` and ``copy2`` and puts out their vote. The next
+value is formed once, outside the instance, and reaches all three copies
+through the one ``next`` port, so a synchronous clear is part of the next
+value too. Synthesis keeps the border of ``gb_vote_reg``, so no logic moves
+across it and the copies cannot get next-state logic of their own.
+``syn/seu_check.py`` checks this in the netlist of each build: the three
+flops of every bit must load one net, traced back through buffers.
+
 .. list-table::
    :header-rows: 1
    :widths: 48 14 38
 
-   * - copies
+   * - instances
      - bits
      - specified in
-   * - ``g_ch[c].u_rx.u_trk.u_code.trk_epoch0``, ``trk_epoch1``,
-       ``trk_epoch2``
-     - 32 each
+   * - ``g_ch[c].u_rx.u_trk.u_code.u_trk_epoch``
+     - 32
      - Receive front end, "Upset protection"
-   * - ``g_ch[c].u_rx.u_ddc.ddc_dop_cycles0``, ``ddc_dop_cycles1``,
-       ``ddc_dop_cycles2``
-     - 32 each
+   * - ``g_ch[c].u_rx.u_ddc.u_ddc_dop_cycles``
+     - 32
      - Receive front end, "Upset protection"
-   * - ``u_dma``: ``copy0``, ``copy1`` and ``copy2`` of
-       ``u_ring.g_ring[r].u_wptr``, ``u_ring.g_ring[r].u_iptr``,
+   * - ``u_dma``: ``u_ring.g_ring[r].u_wptr``, ``u_ring.g_ring[r].u_iptr``,
        ``g_burst[b].u_bq_end``, ``g_burst[b].u_len``,
        ``u_bq_wr_ptr``, ``u_bq_rd_ptr``, ``u_len_wr_ptr``, ``u_len_rd_ptr``,
        ``u_len_count``, ``u_aw_offset``, ``u_aw_addr``, ``u_aw_words_left``,
        ``u_outstanding``, ``u_owed``, ``u_w_beat``
      - per pointer and count
      - Decoder, frame sync and DMA
-   * - ``u_meas``: ``_a``, ``_b`` and ``_c`` copies of ``meas_time``,
-       ``meas_seq_count``, ``meas_drop_total``, ``meas_queue_head`` and
-       ``meas_last_slot``
-     - 48, 16, 32, 1 and 1
+   * - ``u_meas``: ``u_meas_time``, ``u_meas_seq_count``,
+       ``u_meas_drop_total``, ``u_meas_queue_head`` and ``u_meas_queue_tail``
+     - 48, 16, 32, 2 and 2
      - Measurement latch, "Upset protection"
-   * - return link ``tx_hold_rate_a``, ``tx_hold_rate_b``, ``tx_hold_rate_c``
-       and ``tx_hold_valid_a``, ``tx_hold_valid_b``, ``tx_hold_valid_c``
-     - rate word and 1 each
+   * - return link ``u_code.u_tx_hold_rate``, ``u_code.u_tx_hold_valid`` and
+       ``u_code.u_tx_epoch``
+     - rate word, 1 and 32
      - Return link, "Upset protection"
 
 Legal-value checks
@@ -409,13 +414,19 @@ Synthesis
 Synthesis joins registers that always hold the same value, and may fold a
 check that it proves can never fire from reset. The list ``syn/seu_keep.txt``
 names every register copy and every check by its instance path, and the
-synthesis script keeps them. For each copy the list also names the net of the
-next value that the three copies load. That net is kept too, so the copies
-share the logic before it instead of getting three copies of it; an upset of
-a flop is outvoted either way. ``make synth`` then reads both netlists with
+synthesis script keeps them. A pattern of the list that names nothing stops
+the synthesis of that build.
+
+The copies of a voted register share the logic of their next value because
+of the design's structure, not because of a kept net. That logic lies
+outside ``gb_vote_reg``, whose border synthesis keeps, so it can only reach
+the copies through the ``next`` port. Without the kept border, synthesis
+gave each kept copy its own next-state logic in some runs, which in the DMA
+cost about half a square millimetre. ``make synth`` reads both netlists with
 ``syn/seu_check.py`` and fails if a copy lacks a flop in any of its three
-copies, or a check net is missing, tied to a constant or unread. A unit that
-adds copies or checks adds its lines to the list.
+copies, if the three flops of a bit do not load one net, or if a check net is
+missing, tied to a constant or unread. A unit that adds copies or checks adds
+its lines to the list.
 
 The same list gives the protection columns of the area table that
 ``make synth`` prints for each build (parity, triplication, legal-value
@@ -515,8 +526,10 @@ These top-level tests are written for the cases above:
      - frame slot bits flipped after the CRC check
    * - ``top_seu_meas_small``
      - one bit in each copy of the measurement latch's sample counter,
-       sequence number, drop count and slot pointers, four times each, inside
-       bursts of register triggers that fill the queue, with frames flowing
+       sequence number, drop count and queue pointers, four times each,
+       inside bursts of register triggers that fill the queue, with frames
+       flowing, and then all three copies of the head pointer, which makes
+       the pointer distance illegal
 
 The new logic also gets rows in the mutant table, so that a check weakened
 by one fault must be caught by these tests.

@@ -24,18 +24,18 @@ module gb_meas_chk (
     input logic [31:0] meas_drop_total_a,
     input logic [31:0] meas_drop_total_b,
     input logic [31:0] meas_drop_total_c,
-    input logic meas_queue_head_a,
-    input logic meas_queue_head_b,
-    input logic meas_queue_head_c,
-    input logic meas_last_slot_a,
-    input logic meas_last_slot_b,
-    input logic meas_last_slot_c
+    input logic [1:0] meas_queue_head_a,
+    input logic [1:0] meas_queue_head_b,
+    input logic [1:0] meas_queue_head_c,
+    input logic [1:0] meas_queue_tail_a,
+    input logic [1:0] meas_queue_tail_b,
+    input logic [1:0] meas_queue_tail_c
 );
 
   // every voted register, copy by copy
-  wire [49:0] voted_a = {meas_seq_count_a, meas_drop_total_a, meas_queue_head_a, meas_last_slot_a};
-  wire [49:0] voted_b = {meas_seq_count_b, meas_drop_total_b, meas_queue_head_b, meas_last_slot_b};
-  wire [49:0] voted_c = {meas_seq_count_c, meas_drop_total_c, meas_queue_head_c, meas_last_slot_c};
+  wire [51:0] voted_a = {meas_seq_count_a, meas_drop_total_a, meas_queue_head_a, meas_queue_tail_a};
+  wire [51:0] voted_b = {meas_seq_count_b, meas_drop_total_b, meas_queue_head_b, meas_queue_tail_b};
+  wire [51:0] voted_c = {meas_seq_count_c, meas_drop_total_c, meas_queue_head_c, meas_queue_tail_c};
 
   // records held, counted from pushes and pops
   logic [2:0] held;
@@ -117,7 +117,7 @@ module gb_meas_chk (
   a_voted_repaired :
   assert property (@(posedge clk) disable iff (!rst_n)
       voted_a != voted_b || voted_a != voted_c |=> voted_a == voted_b && voted_a == voted_c)
-  else $error("sequence, drop or slot pointer copies still disagree");
+  else $error("sequence, drop or queue pointer copies still disagree");
 
 endmodule
 
@@ -137,19 +137,19 @@ bind gb_meas gb_meas_chk u_meas_chk (
     .meas_seq(meas_seq),
     .meas_drop_count(meas_drop_count),
     .meas_time(meas_time),
-    .meas_time_a(meas_time_a),
-    .meas_time_b(meas_time_b),
-    .meas_time_c(meas_time_c),
-    .meas_seq_count_a(meas_seq_count_a),
-    .meas_seq_count_b(meas_seq_count_b),
-    .meas_seq_count_c(meas_seq_count_c),
-    .meas_drop_total_a(meas_drop_total_a),
-    .meas_drop_total_b(meas_drop_total_b),
-    .meas_drop_total_c(meas_drop_total_c),
-    .meas_queue_head_a(meas_queue_head_a),
-    .meas_queue_head_b(meas_queue_head_b),
-    .meas_queue_head_c(meas_queue_head_c),
-    .meas_last_slot_a(meas_last_slot_a),
-    .meas_last_slot_b(meas_last_slot_b),
-    .meas_last_slot_c(meas_last_slot_c)
+    .meas_time_a(u_meas_time.copy0),
+    .meas_time_b(u_meas_time.copy1),
+    .meas_time_c(u_meas_time.copy2),
+    .meas_seq_count_a(u_meas_seq_count.copy0),
+    .meas_seq_count_b(u_meas_seq_count.copy1),
+    .meas_seq_count_c(u_meas_seq_count.copy2),
+    .meas_drop_total_a(u_meas_drop_total.copy0),
+    .meas_drop_total_b(u_meas_drop_total.copy1),
+    .meas_drop_total_c(u_meas_drop_total.copy2),
+    .meas_queue_head_a(u_meas_queue_head.copy0),
+    .meas_queue_head_b(u_meas_queue_head.copy1),
+    .meas_queue_head_c(u_meas_queue_head.copy2),
+    .meas_queue_tail_a(u_meas_queue_tail.copy0),
+    .meas_queue_tail_b(u_meas_queue_tail.copy1),
+    .meas_queue_tail_c(u_meas_queue_tail.copy2)
 );

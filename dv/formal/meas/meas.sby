@@ -7,11 +7,12 @@ depth 30
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/gb_meas.v gb_meas_formal.sv --top gb_meas_formal
+read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_meas.v gb_meas_formal.sv --top gb_meas_formal
 prep -top gb_meas_formal
 
 [files]
 rtl/include/gb_params.vh ../../../rtl/include/gb_params.vh
 rtl/include/gb_regmap.vh ../../../rtl/include/gb_regmap.vh
+rtl/gb_vote_reg.v ../../../rtl/gb_vote_reg.v
 rtl/gb_meas.v ../../../rtl/gb_meas.v
 gb_meas_formal.sv

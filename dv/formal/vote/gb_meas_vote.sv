@@ -83,15 +83,20 @@ module gb_meas_vote (
     assume ({2'd0, upset_a} + {2'd0, upset_b} + {2'd0, upset_c} <= 3'd1);
   end
 
+  // single upsets never make the queue pointers illegal
+  always @(*) begin
+    if (started && rst_n) assert (!meas_illegal);
+  end
+
   gb_vote_copies #(
       .W(48)
   ) u_time (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.meas_time_a),
-      .copy_b(u_unit.meas_time_b),
-      .copy_c(u_unit.meas_time_c)
+      .copy_a(u_unit.u_meas_time.copy0),
+      .copy_b(u_unit.u_meas_time.copy1),
+      .copy_c(u_unit.u_meas_time.copy2)
   );
 
   gb_vote_copies #(
@@ -100,9 +105,9 @@ module gb_meas_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.meas_seq_count_a),
-      .copy_b(u_unit.meas_seq_count_b),
-      .copy_c(u_unit.meas_seq_count_c)
+      .copy_a(u_unit.u_meas_seq_count.copy0),
+      .copy_b(u_unit.u_meas_seq_count.copy1),
+      .copy_c(u_unit.u_meas_seq_count.copy2)
   );
 
   gb_vote_copies #(
@@ -111,31 +116,31 @@ module gb_meas_vote (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.meas_drop_total_a),
-      .copy_b(u_unit.meas_drop_total_b),
-      .copy_c(u_unit.meas_drop_total_c)
+      .copy_a(u_unit.u_meas_drop_total.copy0),
+      .copy_b(u_unit.u_meas_drop_total.copy1),
+      .copy_c(u_unit.u_meas_drop_total.copy2)
   );
 
   gb_vote_copies #(
-      .W(1)
+      .W(2)
   ) u_queue_head (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.meas_queue_head_a),
-      .copy_b(u_unit.meas_queue_head_b),
-      .copy_c(u_unit.meas_queue_head_c)
+      .copy_a(u_unit.u_meas_queue_head.copy0),
+      .copy_b(u_unit.u_meas_queue_head.copy1),
+      .copy_c(u_unit.u_meas_queue_head.copy2)
   );
 
   gb_vote_copies #(
-      .W(1)
-  ) u_last_slot (
+      .W(2)
+  ) u_queue_tail (
       .clk(clk),
       .started(started && rst_n),
       .upset_q(upset_q),
-      .copy_a(u_unit.meas_last_slot_a),
-      .copy_b(u_unit.meas_last_slot_b),
-      .copy_c(u_unit.meas_last_slot_c)
+      .copy_a(u_unit.u_meas_queue_tail.copy0),
+      .copy_b(u_unit.u_meas_queue_tail.copy1),
+      .copy_c(u_unit.u_meas_queue_tail.copy2)
   );
 
 endmodule

@@ -19,7 +19,7 @@ ddc: smtbmc yices
 
 [script]
 vote_reg: read_slang -I rtl/include rtl/gb_vote_reg.v gb_vote_reg_vote.sv --top gb_vote_reg_vote
-meas: read_slang -I rtl/include rtl/gb_meas.v gb_vote_copies.sv gb_meas_vote.sv --top gb_meas_vote
+meas: read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_meas.v gb_vote_copies.sv gb_meas_vote.sv --top gb_meas_vote
 tx_code: read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_tx_code.v gb_vote_copies.sv gb_tx_code_vote.sv --top gb_tx_code_vote
 trk_code: read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_trk_code.v gb_vote_copies.sv gb_trk_code_vote.sv --top gb_trk_code_vote
 ddc: read_slang -I rtl/include rtl/gb_vote_reg.v rtl/gb_ddc_freq.v rtl/gb_ddc.v gb_vote_copies.sv gb_ddc_vote.sv --top gb_ddc_vote
@@ -28,9 +28,9 @@ flatten
 vote_reg: abstract -state -enable upset_a w:u_upset.copy0
 vote_reg: abstract -state -enable upset_b w:u_upset.copy1
 vote_reg: abstract -state -enable upset_c w:u_upset.copy2
-meas: abstract -state -enable upset_a w:u_unit.meas_time_a w:u_unit.meas_seq_count_a w:u_unit.meas_drop_total_a w:u_unit.meas_queue_head_a w:u_unit.meas_last_slot_a
-meas: abstract -state -enable upset_b w:u_unit.meas_time_b w:u_unit.meas_seq_count_b w:u_unit.meas_drop_total_b w:u_unit.meas_queue_head_b w:u_unit.meas_last_slot_b
-meas: abstract -state -enable upset_c w:u_unit.meas_time_c w:u_unit.meas_seq_count_c w:u_unit.meas_drop_total_c w:u_unit.meas_queue_head_c w:u_unit.meas_last_slot_c
+meas: abstract -state -enable upset_a w:u_unit.u_meas_time.copy0 w:u_unit.u_meas_seq_count.copy0 w:u_unit.u_meas_drop_total.copy0 w:u_unit.u_meas_queue_head.copy0 w:u_unit.u_meas_queue_tail.copy0
+meas: abstract -state -enable upset_b w:u_unit.u_meas_time.copy1 w:u_unit.u_meas_seq_count.copy1 w:u_unit.u_meas_drop_total.copy1 w:u_unit.u_meas_queue_head.copy1 w:u_unit.u_meas_queue_tail.copy1
+meas: abstract -state -enable upset_c w:u_unit.u_meas_time.copy2 w:u_unit.u_meas_seq_count.copy2 w:u_unit.u_meas_drop_total.copy2 w:u_unit.u_meas_queue_head.copy2 w:u_unit.u_meas_queue_tail.copy2
 tx_code: abstract -state -enable upset_a w:u_unit.u_tx_hold_rate.copy0 w:u_unit.u_tx_hold_valid.copy0 w:u_unit.u_tx_epoch.copy0
 tx_code: abstract -state -enable upset_b w:u_unit.u_tx_hold_rate.copy1 w:u_unit.u_tx_hold_valid.copy1 w:u_unit.u_tx_epoch.copy1
 tx_code: abstract -state -enable upset_c w:u_unit.u_tx_hold_rate.copy2 w:u_unit.u_tx_hold_valid.copy2 w:u_unit.u_tx_epoch.copy2

@@ -30,6 +30,8 @@ package gb_meas_ref_pkg;
   longint meas_multi[PROBES];
   longint meas_all_three[PROBES];
   longint meas_srst_records[PROBES];
+  // illegal-state pulses that a test has injected and the probe is to accept
+  int meas_illegal_expected[PROBES];
 endpackage
 
 module gb_meas_ref_probe #(
@@ -81,6 +83,7 @@ module gb_meas_ref_probe #(
     meas_multi[id] = 0;
     meas_all_three[id] = 0;
     meas_srst_records[id] = 0;
+    meas_illegal_expected[id] = 0;
   end
 
   function automatic void mismatch(string what);
@@ -130,7 +133,8 @@ module gb_meas_ref_probe #(
       if (meas_evt_drop !== 1'(gb_meas_ref_evt_drop(model)))
         mismatch($sformatf("meas_evt_drop %b, model %0d (model time %0d)", meas_evt_drop, gb_meas_ref_evt_drop(model),
                            gb_meas_ref_time_lo(model)));
-      if (meas_illegal !== 1'b0) mismatch("meas_illegal pulse without an upset");
+      if (meas_illegal === 1'b1 && meas_illegal_expected[id] > 0) meas_illegal_expected[id]--;
+      else if (meas_illegal !== 1'b0) mismatch("meas_illegal pulse without an upset");
       if (gb_meas_ref_evt_record(model) != 0) meas_records[id]++;
       if (gb_meas_ref_evt_drop(model) != 0) meas_drops[id]++;
 

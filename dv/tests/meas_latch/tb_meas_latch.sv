@@ -400,36 +400,38 @@ module tb_meas_latch;
         0: begin
           bit_pick = bit_pick % 16;
           case (copy)
-            0: dut_two.meas_seq_count_a[bit_pick] = ~dut_two.meas_seq_count_a[bit_pick];
-            1: dut_two.meas_seq_count_b[bit_pick] = ~dut_two.meas_seq_count_b[bit_pick];
-            default: dut_two.meas_seq_count_c[bit_pick] = ~dut_two.meas_seq_count_c[bit_pick];
+            0: dut_two.u_meas_seq_count.copy0[bit_pick] = ~dut_two.u_meas_seq_count.copy0[bit_pick];
+            1: dut_two.u_meas_seq_count.copy1[bit_pick] = ~dut_two.u_meas_seq_count.copy1[bit_pick];
+            default: dut_two.u_meas_seq_count.copy2[bit_pick] = ~dut_two.u_meas_seq_count.copy2[bit_pick];
           endcase
-          dut_one.meas_seq_count_b[bit_pick] = ~dut_one.meas_seq_count_b[bit_pick];
+          dut_one.u_meas_seq_count.copy1[bit_pick] = ~dut_one.u_meas_seq_count.copy1[bit_pick];
         end
         1: begin
           bit_pick = bit_pick % 32;
           case (copy)
-            0: dut_two.meas_drop_total_a[bit_pick] = ~dut_two.meas_drop_total_a[bit_pick];
-            1: dut_two.meas_drop_total_b[bit_pick] = ~dut_two.meas_drop_total_b[bit_pick];
-            default: dut_two.meas_drop_total_c[bit_pick] = ~dut_two.meas_drop_total_c[bit_pick];
+            0: dut_two.u_meas_drop_total.copy0[bit_pick] = ~dut_two.u_meas_drop_total.copy0[bit_pick];
+            1: dut_two.u_meas_drop_total.copy1[bit_pick] = ~dut_two.u_meas_drop_total.copy1[bit_pick];
+            default: dut_two.u_meas_drop_total.copy2[bit_pick] = ~dut_two.u_meas_drop_total.copy2[bit_pick];
           endcase
-          dut_one.meas_drop_total_c[bit_pick] = ~dut_one.meas_drop_total_c[bit_pick];
+          dut_one.u_meas_drop_total.copy2[bit_pick] = ~dut_one.u_meas_drop_total.copy2[bit_pick];
         end
         2: begin
+          bit_pick = bit_pick % 2;
           case (copy)
-            0: dut_two.meas_queue_head_a = ~dut_two.meas_queue_head_a;
-            1: dut_two.meas_queue_head_b = ~dut_two.meas_queue_head_b;
-            default: dut_two.meas_queue_head_c = ~dut_two.meas_queue_head_c;
+            0: dut_two.u_meas_queue_head.copy0[bit_pick] = ~dut_two.u_meas_queue_head.copy0[bit_pick];
+            1: dut_two.u_meas_queue_head.copy1[bit_pick] = ~dut_two.u_meas_queue_head.copy1[bit_pick];
+            default: dut_two.u_meas_queue_head.copy2[bit_pick] = ~dut_two.u_meas_queue_head.copy2[bit_pick];
           endcase
-          dut_one.meas_queue_head_a = ~dut_one.meas_queue_head_a;
+          dut_one.u_meas_queue_head.copy0[bit_pick] = ~dut_one.u_meas_queue_head.copy0[bit_pick];
         end
         default: begin
+          bit_pick = bit_pick % 2;
           case (copy)
-            0: dut_two.meas_last_slot_a = ~dut_two.meas_last_slot_a;
-            1: dut_two.meas_last_slot_b = ~dut_two.meas_last_slot_b;
-            default: dut_two.meas_last_slot_c = ~dut_two.meas_last_slot_c;
+            0: dut_two.u_meas_queue_tail.copy0[bit_pick] = ~dut_two.u_meas_queue_tail.copy0[bit_pick];
+            1: dut_two.u_meas_queue_tail.copy1[bit_pick] = ~dut_two.u_meas_queue_tail.copy1[bit_pick];
+            default: dut_two.u_meas_queue_tail.copy2[bit_pick] = ~dut_two.u_meas_queue_tail.copy2[bit_pick];
           endcase
-          dut_one.meas_last_slot_b = ~dut_one.meas_last_slot_b;
+          dut_one.u_meas_queue_tail.copy1[bit_pick] = ~dut_one.u_meas_queue_tail.copy1[bit_pick];
         end
       endcase
       upsets_done++;
@@ -528,6 +530,32 @@ module tb_meas_latch;
     join
     ready_percent = 100;
     if (upsets_done != 300) fail($sformatf("%0d upsets injected, 300 expected", upsets_done));
+
+    // all three copies of the head pointer one step past the tail of an
+    // empty queue: the distance reads 3, which is flagged for one cycle, and
+    // the head returns to the tail without a record or drop
+    reg_meas_ctrl <= 2'b00;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    if (dut_two.meas_rec_valid !== 1'b0 || dut_two.meas_take !== 1'b0) fail("queue not idle before the pointer upset");
+    begin
+      logic [1:0] head;
+      logic [1:0] tail;
+      head = dut_two.u_meas_queue_head.copy0;
+      tail = dut_two.u_meas_queue_tail.copy0;
+      meas_illegal_expected[two] = 1;
+      dut_two.u_meas_queue_head.copy0 = head + 2'd1;
+      dut_two.u_meas_queue_head.copy1 = head + 2'd1;
+      dut_two.u_meas_queue_head.copy2 = head + 2'd1;
+      #1;
+      if (illegal[0] !== 1'b1 || rec_valid[0] !== 1'b0) fail("pointer distance 3 not flagged");
+      @(posedge clk);
+      #1;
+      if (illegal[0] !== 1'b0 || dut_two.u_meas_queue_head.copy0 !== tail || dut_two.meas_queue_count !== 2'd0)
+        fail("queue not empty one cycle after the pointer distance 3");
+      if (meas_illegal_expected[two] != 0) fail("the probe saw no illegal-state pulse");
+    end
+    reg_meas_ctrl <= 2'b01;
 
     // hard reset with records waiting, and the first cycles after it
     ready_percent = 0;

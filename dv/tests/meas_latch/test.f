@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 ../../../rtl/gb_sync.v
+../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_meas.v
 ../../checkers/gb_meas_chk.sv
 ../../checkers/gb_meas_order_chk.sv

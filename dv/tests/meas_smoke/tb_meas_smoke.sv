@@ -537,18 +537,21 @@ module tb_meas_smoke;
 
     // an upset of one counter copy is outvoted
     @(negedge clk);
-    dut.meas_time_b = dut.meas_time_b ^ 48'h0000_8000_0001;
+    dut.u_meas_time.copy1 = dut.u_meas_time.copy1 ^ 48'h0000_8000_0001;
     reg_pulse();
     next_record(when, latched, 5);
     check(latched == when - 1, "record time after an upset of one copy");
 
-    // an illegal queue state is flagged for one cycle and empties the queue
+    // a pointer distance of 3, here from all three copies of the head, is
+    // flagged for one cycle and empties the queue
     compare_on = 1'b0;
     dma_meas_ready <= 1'b0;
     reg_pulse();
     repeat (3) @(posedge clk);
     @(negedge clk);
-    dut.meas_queue_count = 2'd3;
+    dut.u_meas_queue_head.copy0 = dut.meas_queue_tail + 2'd1;
+    dut.u_meas_queue_head.copy1 = dut.meas_queue_tail + 2'd1;
+    dut.u_meas_queue_head.copy2 = dut.meas_queue_tail + 2'd1;
     @(posedge clk);
     check(meas_illegal && !meas_rec_valid, "illegal queue state not flagged");
     @(posedge clk);

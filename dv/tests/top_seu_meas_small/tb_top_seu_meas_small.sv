@@ -1,6 +1,7 @@
 // Top level, small build: one-cycle flips in every copy of the measurement
-// latch's sequence number, drop count and slot pointers while frames and
-// records flow and register-trigger bursts fill the record queue
+// latch's sequence number, drop count and queue pointers while frames and
+// records flow and register-trigger bursts fill the record queue, then an
+// upset of all three head copies that makes the pointer distance illegal
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 30000000
 `define GB_MEM_SEED 29
@@ -17,7 +18,7 @@ module tb_top_seu_meas_small;
   localparam int PERIOD = 3000;
   localparam int COPIES = 15;
   localparam int ROUNDS = 4;
-  localparam string REG_NAMES[5] = '{"meas_seq_count", "meas_drop_total", "meas_queue_head", "meas_last_slot",
+  localparam string REG_NAMES[5] = '{"meas_seq_count", "meas_drop_total", "meas_queue_head", "meas_queue_tail",
                                      "meas_time"};
 
   int flips = 0;
@@ -28,15 +29,15 @@ module tb_top_seu_meas_small;
   // copy k of register r, as a bit vector of its width
   function automatic logic [47:0] copy_value(int r, int k);
     case (r)
-      0: return k == 0 ? 48'(`GB_MEAS.meas_seq_count_a) : k == 1 ? 48'(`GB_MEAS.meas_seq_count_b) :
-             48'(`GB_MEAS.meas_seq_count_c);
-      1: return k == 0 ? 48'(`GB_MEAS.meas_drop_total_a) : k == 1 ? 48'(`GB_MEAS.meas_drop_total_b) :
-             48'(`GB_MEAS.meas_drop_total_c);
-      2: return k == 0 ? 48'(`GB_MEAS.meas_queue_head_a) : k == 1 ? 48'(`GB_MEAS.meas_queue_head_b) :
-             48'(`GB_MEAS.meas_queue_head_c);
-      3: return k == 0 ? 48'(`GB_MEAS.meas_last_slot_a) : k == 1 ? 48'(`GB_MEAS.meas_last_slot_b) :
-             48'(`GB_MEAS.meas_last_slot_c);
-      default: return k == 0 ? `GB_MEAS.meas_time_a : k == 1 ? `GB_MEAS.meas_time_b : `GB_MEAS.meas_time_c;
+      0: return k == 0 ? 48'(`GB_MEAS.u_meas_seq_count.copy0) : k == 1 ? 48'(`GB_MEAS.u_meas_seq_count.copy1) :
+             48'(`GB_MEAS.u_meas_seq_count.copy2);
+      1: return k == 0 ? 48'(`GB_MEAS.u_meas_drop_total.copy0) : k == 1 ? 48'(`GB_MEAS.u_meas_drop_total.copy1) :
+             48'(`GB_MEAS.u_meas_drop_total.copy2);
+      2: return k == 0 ? 48'(`GB_MEAS.u_meas_queue_head.copy0) : k == 1 ? 48'(`GB_MEAS.u_meas_queue_head.copy1) :
+             48'(`GB_MEAS.u_meas_queue_head.copy2);
+      3: return k == 0 ? 48'(`GB_MEAS.u_meas_queue_tail.copy0) : k == 1 ? 48'(`GB_MEAS.u_meas_queue_tail.copy1) :
+             48'(`GB_MEAS.u_meas_queue_tail.copy2);
+      default: return k == 0 ? `GB_MEAS.u_meas_time.copy0 : k == 1 ? `GB_MEAS.u_meas_time.copy1 : `GB_MEAS.u_meas_time.copy2;
     endcase
   endfunction
 
@@ -45,33 +46,23 @@ module tb_top_seu_meas_small;
     case (r)
       0:
       case (k)
-        0: `SEU_FLIP(`GB_MEAS.meas_seq_count_a, index);
-        1: `SEU_FLIP(`GB_MEAS.meas_seq_count_b, index);
-        default: `SEU_FLIP(`GB_MEAS.meas_seq_count_c, index);
+        0: `SEU_FLIP(`GB_MEAS.u_meas_seq_count.copy0, index);
+        1: `SEU_FLIP(`GB_MEAS.u_meas_seq_count.copy1, index);
+        default: `SEU_FLIP(`GB_MEAS.u_meas_seq_count.copy2, index);
       endcase
       1:
       case (k)
-        0: `SEU_FLIP(`GB_MEAS.meas_drop_total_a, index);
-        1: `SEU_FLIP(`GB_MEAS.meas_drop_total_b, index);
-        default: `SEU_FLIP(`GB_MEAS.meas_drop_total_c, index);
+        0: `SEU_FLIP(`GB_MEAS.u_meas_drop_total.copy0, index);
+        1: `SEU_FLIP(`GB_MEAS.u_meas_drop_total.copy1, index);
+        default: `SEU_FLIP(`GB_MEAS.u_meas_drop_total.copy2, index);
       endcase
-      2:
-      case (k)
-        0: `GB_MEAS.meas_queue_head_a = ~`GB_MEAS.meas_queue_head_a;
-        1: `GB_MEAS.meas_queue_head_b = ~`GB_MEAS.meas_queue_head_b;
-        default: `GB_MEAS.meas_queue_head_c = ~`GB_MEAS.meas_queue_head_c;
-      endcase
-      3:
-      case (k)
-        0: `GB_MEAS.meas_last_slot_a = ~`GB_MEAS.meas_last_slot_a;
-        1: `GB_MEAS.meas_last_slot_b = ~`GB_MEAS.meas_last_slot_b;
-        default: `GB_MEAS.meas_last_slot_c = ~`GB_MEAS.meas_last_slot_c;
-      endcase
+      2: `SEU_FLIP_COPY(`GB_MEAS.u_meas_queue_head, k, index)
+      3: `SEU_FLIP_COPY(`GB_MEAS.u_meas_queue_tail, k, index)
       default:
       case (k)
-        0: `SEU_FLIP(`GB_MEAS.meas_time_a, index);
-        1: `SEU_FLIP(`GB_MEAS.meas_time_b, index);
-        default: `SEU_FLIP(`GB_MEAS.meas_time_c, index);
+        0: `SEU_FLIP(`GB_MEAS.u_meas_time.copy0, index);
+        1: `SEU_FLIP(`GB_MEAS.u_meas_time.copy1, index);
+        default: `SEU_FLIP(`GB_MEAS.u_meas_time.copy2, index);
       endcase
     endcase
   endtask
@@ -190,6 +181,31 @@ module tb_top_seu_meas_small;
     if (gbm_sb_matched(link) < 6) fail($sformatf("only %0d frames delivered", gbm_sb_matched(link)));
     check_gaps(0);
     seu_expect_clean("after the flips");
+
+    // All three head copies one step past the tail of the empty queue make
+    // the distance 3. The latch flags it once and moves the head back to the
+    // tail, so no record is lost and the records after it follow on.
+    apb.write(REG_MEAS_CTRL, 32'h0);
+    repeat (20) @(posedge clk);
+    meas_drain();
+    @(negedge clk);
+    if (`GB_MEAS.meas_rec_valid !== 1'b0 || `GB_MEAS.meas_take !== 1'b0) fail("queue not idle before the pointer upset");
+    seu_allowed_units[SEU_UNIT_MEAS] = 1'b1;
+    gb_meas_ref_pkg::meas_illegal_expected[`GB_MEAS.u_meas_ref_probe.id] = 1;
+    `GB_MEAS.u_meas_queue_head.copy0 = `GB_MEAS.meas_queue_tail + 2'd1;
+    `GB_MEAS.u_meas_queue_head.copy1 = `GB_MEAS.meas_queue_tail + 2'd1;
+    `GB_MEAS.u_meas_queue_head.copy2 = `GB_MEAS.meas_queue_tail + 2'd1;
+    repeat (2) @(posedge clk);
+    if (`GB_MEAS.meas_queue_count !== 2'd0) fail("queue not empty after the pointer distance 3");
+    if (gb_meas_ref_pkg::meas_illegal_expected[`GB_MEAS.u_meas_ref_probe.id] != 0)
+      fail("no illegal-state pulse of the measurement latch");
+    seu_expect_illegal(SEU_UNIT_MEAS, 1, "queue pointer distance 3");
+    seu_clear_illegal("after the pointer upset");
+    apb.write(REG_MEAS_CTRL, 32'h1 << MEAS_CTRL_PERIODIC);
+    run_drained(20000);
+    seu_drain_all();
+    meas_drain();
+    seu_expect_clean("after the pointer upset", 1);
     meas_report();
     finish_test();
   end

@@ -188,9 +188,9 @@ module tb_top_seu_vote_small;
       endcase
       default:
       case (copy)
-        0: `SEU_FLIP(dut.u_core.u_meas.meas_time_a, index);
-        1: `SEU_FLIP(dut.u_core.u_meas.meas_time_b, index);
-        default: `SEU_FLIP(dut.u_core.u_meas.meas_time_c, index);
+        0: `SEU_FLIP(dut.u_core.u_meas.u_meas_time.copy0, index);
+        1: `SEU_FLIP(dut.u_core.u_meas.u_meas_time.copy1, index);
+        default: `SEU_FLIP(dut.u_core.u_meas.u_meas_time.copy2, index);
       endcase
     endcase
   endtask
