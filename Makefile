@@ -105,9 +105,11 @@ srch-mults:
 
 # Synthesis of both builds at the slow corner, at the same time, then the
 # check that every register copy and legal-value check of the upset protection
-# is in the netlists, and the areas by unit and protection class. PDK_ROOT
-# must point at the PDK installation. SYNTH_RTL and SYNTH_OUT move the sources
-# and the results, e.g. to synthesize a copy of the tree.
+# is in the netlists, and the areas by unit and protection class. The target
+# fails if a keep pattern names nothing, if a copy or check is missing or its
+# copies do not share one next value, and if the area ratio reaches the
+# limit. PDK_ROOT must point at the PDK installation. SYNTH_RTL and SYNTH_OUT
+# move the sources and the results, e.g. to synthesize a copy of the tree.
 AREA_RATIO_LIMIT := 1.6
 SEU_KEEP := syn/seu_keep.txt
 SYNTH_RTL ?= rtl

@@ -10,13 +10,12 @@ BUILDS = ("both", "large", "small")
 
 
 class Entry:
-    def __init__(self, kind, group, build, pattern, line, shared=None):
+    def __init__(self, kind, group, build, pattern, line):
         self.kind = kind
         self.group = group
         self.build = build
         self.pattern = pattern
         self.line = line
-        self.shared = shared
 
     def copies(self):
         """The three copy patterns of a copy entry, from its {a,b,c} part."""
@@ -37,12 +36,10 @@ def read_list(path):
             if not text:
                 continue
             fields = text.split()
-            if len(fields) not in (4, 5) or fields[0] not in KINDS or fields[2] not in BUILDS or \
-                    (len(fields) == 5 and fields[0] != "copy"):
-                raise ValueError("%s:%d: expected 'kind class build pattern [next]', got '%s'"
+            if len(fields) != 4 or fields[0] not in KINDS or fields[2] not in BUILDS:
+                raise ValueError("%s:%d: expected 'kind class build pattern', got '%s'"
                                  % (path, number, text))
-            entry = Entry(fields[0], fields[1], fields[2], fields[3], number,
-                          fields[4] if len(fields) == 5 else None)
+            entry = Entry(fields[0], fields[1], fields[2], fields[3], number)
             if entry.kind == "copy" and entry.copies() is None:
                 raise ValueError("%s:%d: a copy entry names its three copies as {a,b,c}"
                                  % (path, number))
@@ -68,7 +65,8 @@ def liberty_cells(paths):
                     cell = found.group(1)
                     if cell not in cells:
                         cells[cell] = {"area": 0.0, "outputs": set(), "register": False,
-                                       "tie": False}
+                                       "tie": False, "inputs": set(), "functions": {},
+                                       "data": None}
                     pin = None
                     continue
                 if cell is None:
@@ -83,10 +81,25 @@ def liberty_cells(paths):
                     continue
                 if pin and re.match(r"\s*direction\s*:\s*\"?output", line):
                     cells[cell]["outputs"].add(pin)
+                if pin and re.match(r"\s*direction\s*:\s*\"?input", line):
+                    cells[cell]["inputs"].add(pin)
+                found = re.match(r"\s*function\s*:\s*\"\s*\(?\s*(\w+)\s*\)?\s*\"", line)
+                if pin and found:
+                    cells[cell]["functions"][pin] = found.group(1)
+                found = re.match(r"\s*next_state\s*:\s*\"\s*(\w+)\s*\"", line)
+                if found:
+                    cells[cell]["data"] = found.group(1)
                 if re.match(r"\s*(ff|latch|ff_bank|statetable)\s*\(", line):
                     cells[cell]["register"] = True
                 if re.match(r"\s*cell_footprint\s*:\s*\"?tie", line):
                     cells[cell]["tie"] = True
+    for cell in cells.values():
+        # a buffer has one output that repeats one input
+        cell["buffer"] = None
+        if len(cell["outputs"]) == 1:
+            source = cell["functions"].get(next(iter(cell["outputs"])))
+            if source in cell["inputs"]:
+                cell["buffer"] = source
     return cells
 
 
@@ -328,6 +341,23 @@ class Netlist:
         return [net for net, names in self.names.items()
                 if net in self.driver and any(regex.match(name) for name in names)]
 
+    def data_source(self, name):
+        """Net on the data pin of a flop, traced back through buffers, or None
+        if the flop's next state is not one pin."""
+        pin = self.cells.get(self.kind[name], {}).get("data")
+        if pin is None or pin not in self.pins[name]:
+            return None
+        net = self.pins[name][pin]
+        seen = set()
+        while net in self.driver and net not in seen:
+            seen.add(net)
+            source = self.driver[net]
+            buffer_input = self.cells.get(self.kind[source], {}).get("buffer")
+            if buffer_input is None or buffer_input not in self.pins[source]:
+                break
+            net = self.pins[source][buffer_input]
+        return net
+
     def is_register(self, name):
         return self.cells.get(self.kind[name], {}).get("register", False)
 
@@ -383,14 +413,25 @@ def register_bit(name):
     return name.split("$", 1)[0]
 
 
+def copy_key(pattern):
+    """Pattern of one copy as a regular expression whose groups are its
+    wildcards and the rest of the flop name, so that the three copies of one
+    bit give the same groups."""
+    parts = [re.escape(part) for part in pattern.split("*")]
+    return re.compile("^" + "(.*?)".join(parts) + "(.*)$")
+
+
 def check_entry(netlist, entry):
     """Problems of one entry in one netlist, as text lines."""
     if entry.kind == "copy":
         bits = []
         for pattern in entry.copies():
             regex = pattern_regex(pattern + "*")
-            bits.append({register_bit(name)[len(pattern.split("*")[0]):]
-                         for name in netlist.registers(regex)})
+            key = copy_key(pattern)
+            found = {}
+            for name in netlist.registers(regex):
+                found[key.match(register_bit(name)).groups()] = name
+            bits.append(found)
         if not bits[0]:
             return ["line %d: no flop of %s" % (entry.line, entry.pattern)]
         problems = []
@@ -399,7 +440,22 @@ def check_entry(netlist, entry):
                 problems.append("line %d: %s has %d, %d and %d flops in its three copies"
                                 % (entry.line, entry.pattern, len(bits[0]), len(bits[1]),
                                    len(bits[2])))
-                break
+                return problems
+        # Each bit's three flops must load one net, the shared next value.
+        unshared = []
+        for bit in sorted(bits[0]):
+            flops = [found.get(bit) for found in bits]
+            if None in flops:
+                problems.append("line %d: %s has no bit %s in every copy"
+                                % (entry.line, entry.pattern, "".join(bit)))
+                continue
+            sources = {netlist.data_source(flop) for flop in flops}
+            if None in sources or len(sources) != 1:
+                unshared.append(bit)
+        if unshared:
+            problems.append("line %d: %s: the copies of %d of %d bits load different nets, first %s"
+                            % (entry.line, entry.pattern, len(unshared), len(bits[0]),
+                               "".join(unshared[0])))
         return problems
     if entry.kind in ("check", "net"):
         regex = pattern_regex(entry.pattern)
