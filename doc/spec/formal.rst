@@ -136,8 +136,8 @@ so the wrappers bound the environment instead:
   replaced by a model that follows one free address.
 * ``vote``: every input free, and at most one of the three copies of each
   register group upset in any cycle. In ``gb_meas`` the groups are the sample
-  counter, the sequence number, the drop count, the queue head and the last
-  slot (DR-38).
+  counter, the sequence number, the drop count and the queue's head and tail
+  pointers (DR-38).
 * ``srch``: N = 64, so M = 4, which is the smallest segment the unit allows
   and the mode with three segments per cycle and 12 taps. The window of chip
   samples, the code register and every datapath register without a reset

@@ -136,7 +136,7 @@ were not run again on it.
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925 (same noise seeds as the −18 dB run) | `make target-pd` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,706,188 µm² / 1,816,995 µm² = 1.489, with the weak-signal search in the large build | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,666,790 µm² / 1,738,229 µm² = 1.534, with the weak-signal search in the large build | `make synth` |
 | Clock, slow corner | 81.92 MHz | met after layout: setup slack 0.537 ns (large) and 0.648 ns (small), hold slack 0.378 ns and 0.447 ns | `make pnr` |
 | Clock, fast corner | 81.92 MHz | met after layout: setup slack 1.862 ns (large) and 1.957 ns (small), hold slack 0.119 ns and 0.102 ns | `make pnr` |
 
@@ -147,9 +147,11 @@ Both builds are laid out whole by the stock OpenROAD flow from
 `syn/gb_ttc.sdc`, with the SRAM macros placed by the flow's macro placer
 inside 20 µm halos. `syn/pnr/README.rst` describes the floorplan, the power
 grid over the macros and the checks, and `tools/README.rst` which tool runs
-each step. Both builds were laid out whole, on this version, with
-`make pnr`; run times are from a machine shared with other jobs and vary two-fold
-from run to run. Cell area and utilization count every cell but fill and decap
+each step. Both builds were laid out whole with `make pnr` on the tree
+before every voted register became a `gb_vote_reg` instance and before the
+measurement queue took voted pointers, and the layout was not run again after
+those changes; run times are from a machine shared with other jobs and vary
+two-fold from run to run. Cell area and utilization count every cell but fill and decap
 cells, and utilization is that area over the core area that the macros leave.
 
 | Figure | Large build | Small build | Make target |
@@ -180,38 +182,44 @@ are in µm² at the slow corner, with the SRAM macros apart. "Core" is the
 logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
 the top level. Channel 1's units exist in the large build only and are about
 the size of channel 0's. Synthesis aims at 80 % of the clock period, so that
-paths meet the clock before the layout sizes their cells. With that aim, the
-pipeline stages and the fixes of this version, the standard cells grew by
-4.9 % in the large build and 4.3 % in the small one against the previous
-table (2,580,813 µm² and 1,742,503 µm²). Symbol sync grew the most, from
-about 55,000 µm² to about 94,000 µm² a channel. Its edge-search paths are
-among those that still miss the aim before cell sizing, and the growth was
-not traced further (`dv/known_issues.txt`).
+paths meet the clock before the layout sizes their cells. Against the
+previous table (2,706,188 µm² and 1,816,995 µm²) the standard cells fell by
+1.5 % in the large build and 4.3 % in the small one. The DMA fell by about
+19,100 µm² and 22,600 µm², because every voted register is now a module
+whose border synthesis keeps, so its copies no longer get next-state logic of
+their own. The measurement latch grew by about 2,600 µm² and 2,900 µm² with
+its voted queue pointers. The other changes lie in units that this version
+did not touch and were not traced: the top level of the small build fell by
+28,900 µm², the core's own logic by about 7,300 µm² and 8,300 µm², and
+symbol sync by about 15,300 µm² in the small build and in channel 1 of the
+large one. Symbol sync grew from about 55,000 µm² to about 94,000 µm² a
+channel two versions ago, and its size has varied between runs since
+(`dv/known_issues.txt`).
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
-| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 134,126 | 132,727 and 132,396 | | |
-| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,764 | 27,843 and 27,804 | | |
-| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 104,585 | 103,856 and 103,571 | | |
-| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 93,805 | 95,033 and 96,497 | | |
-| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 12,137 | 12,810 and 12,716 | | |
-| Receive channel glue | `g_ch[c].u_rx` | 2,221 | 1,230 and 1,314 | | |
-| Loop | `u_loop` | 192,632 | 250,243 | | |
-| FFT engine | `u_fft` | 168,116 | 174,137 | 1,966,535 | 1,966,535 |
-| Frequency acquisition | `u_freq_acq` | 133,498 | 133,934 | | |
-| Code search | `u_code_search` | 307,604 | 307,523 | 100,978 | 100,978 |
-| Weak search | `g_weak.u_weak_search` | | 225,745 | | 257,609 |
-| Decoder | `u_viterbi` | 104,079 | 157,793 | 93,181 | 150,102 |
-| Frame sync | `u_frame_sync` | 25,047 | 48,323 | 79,720 | 140,183 |
-| DMA | `u_dma` | 194,224 | 215,372 | | |
-| Registers | `u_regs` | 155,160 | 280,137 | | |
-| Interrupts | `u_irq` | 1,165 | 1,738 | | |
-| Measurement latch | `u_meas` | 60,498 | 80,835 | | |
-| Return link | `u_tx_mod` | 50,661 | 50,879 | 79,720 | 79,720 |
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 135,517 | 133,092 and 133,044 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,509 | 27,972 and 28,199 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 103,016 | 103,164 and 103,985 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 78,453 | 93,316 and 81,164 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 12,037 | 12,808 and 12,671 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,460 | 1,401 and 1,312 | | |
+| Loop | `u_loop` | 191,696 | 251,004 | | |
+| FFT engine | `u_fft` | 167,337 | 173,084 | 1,966,535 | 1,966,535 |
+| Frequency acquisition | `u_freq_acq` | 131,787 | 134,802 | | |
+| Code search | `u_code_search` | 306,332 | 308,827 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` | | 226,959 | | 257,609 |
+| Decoder | `u_viterbi` | 105,112 | 158,128 | 93,181 | 150,102 |
+| Frame sync | `u_frame_sync` | 25,234 | 47,201 | 79,720 | 140,183 |
+| DMA | `u_dma` | 171,673 | 196,246 | | |
+| Registers | `u_regs` | 153,371 | 281,360 | | |
+| Interrupts | `u_irq` | 1,169 | 1,758 | | |
+| Measurement latch | `u_meas` | 63,357 | 83,430 | | |
+| Return link | `u_tx_mod` | 48,718 | 50,157 | 79,720 | 79,720 |
 | Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
-| Core | `u_core` | 17,279 | 26,546 | | |
-| Other | top level | 32,197 | 4,991 | | |
-| Total | | 1,816,995 | 2,706,188 | 2,320,133 | 2,695,126 |
+| Core | `u_core` | 10,003 | 18,201 | | |
+| Other | top level | 3,255 | 3,309 | | |
+| Total | | 1,738,229 | 2,666,790 | 2,320,133 | 2,695,126 |
 
 The register block checks the channel words by a scrub that borrows the
 register read path, and the loop scales every dump with one shifter and no
@@ -240,7 +248,7 @@ The requirements set no target for these.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Upset protection area | 112,395 µm² (4.15 % of the standard cells) in the large build and 93,126 µm² (5.13 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists | `make synth` |
+| Upset protection area | 86,276 µm² (3.24 % of the standard cells) in the large build and 72,120 µm² (4.15 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
 | Symbol sync recovery at SF 12, −18 dB, reset settings | 200 restarts: 9 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all 9 ended within one chip, one after a second wrong edge; the new lock took 64 symbols | `make target-symsync` |
 | Symbol sync at SF 2,046 † | lock after 255 to 256 symbols; edge exact in 16 of 16 restarts at +3, −10, −15 and −18 dB | `make target-symsync` |
 | Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification (a model run) | `make srch-theta` |
@@ -250,7 +258,7 @@ The requirements set no target for these.
 | Weak-search detection † | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak-search false alarm per noise cell, Q = 16 † | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak search at the top level † | −35 dB chip SNR: at an early-late spacing of 13 sixteenths of a chip handed over, TRACK and two frames in memory; at spacing 3 handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search area | 225,745 µm² of standard cells and its 257,609 µm² accumulator macro | `make synth` |
+| Weak-search area | 226,959 µm² of standard cells and its 257,609 µm² accumulator macro | `make synth` |
 
 In CI (`.ci/run`, on a clean clone with an empty HOME, on a machine shared
 with the layout run): lint took 6 s, elab 1 s, test 328 s, test-verilator
