@@ -59,24 +59,32 @@ awk -v top="$top" -v dir="$(dirname "$files")" '
 # on the DMA. The netlist is written with its modules because a flat one
 # names a net that crosses a port by its outer name, which is often made up,
 # and the check nets of the keep list would lose their names.
+#
+# The voted register is kept by name as well, which keeps its border: no
+# logic crosses it, so its three copies load the one net of its next port and
+# the logic before that port is built once. Under -across alone gatesyn gave
+# each copy its own next-state logic in some runs (FLOW-081).
 cat >> "$script" <<EOF
 set_design_rules -same_polarity
 set_keep_hierarchy -all -across
+set_keep_hierarchy gb_vote_reg
 link_design $top
 read_sdc syn/gb_ttc.sdc
 EOF
 
 # gatesyn joins registers that always hold the same value and may fold a
 # check that it proves constant from reset, so the register copies and the
-# check nets of the upset protection are kept by set_dont_touch, each copy
-# by a pattern of its own. Kept copies get their own next-state logic back to
-# the nearest kept net, so the net of the shared next value is kept too.
+# check nets of the upset protection are kept by set_dont_touch, each copy by
+# a pattern of its own. A copy under dont_touch gets gates of its own back to
+# the nearest port or kept net, which inside gb_vote_reg is its next port, so
+# no gate is copied. The registers of a reg entry are only looked up.
 #
 # Names in constraints need a slash behind each kept instance, while the keep
 # list names objects as the flat netlist does, with dots. So each pattern is
-# looked up by its last part and matched on the full name with dots.
+# looked up by its last part and matched on the full name with dots. A
+# pattern that names nothing stops the run.
 cat >> "$script" <<'EOF'
-proc keep {kind pattern} {
+proc find_named {kind pattern} {
   set last [lindex [split $pattern .] end]
   set wanted [string map {[ \\[ ] \\] ? \\? \\ \\\\} $pattern]
   set found {}
@@ -88,7 +96,15 @@ proc keep {kind pattern} {
   if {[llength $found] == 0} {
     error "keep list: no $kind named $pattern"
   }
-  set_dont_touch $found
+  return $found
+}
+
+proc keep {kind pattern} {
+  set_dont_touch [find_named $kind $pattern]
+}
+
+proc look_up {kind pattern} {
+  find_named $kind $pattern
 }
 EOF
 
@@ -96,8 +112,18 @@ test -f "$keep_list" || { echo "$keep_list is missing"; exit 1; }
 awk -v build="$build" '
   { sub(/#.*/, "") }
   NF == 0 { next }
-  NF != 4 && !(NF == 5 && $1 == "copy") {
-    printf "%s:%d: expected four fields, or five for a copy\n", FILENAME, FNR > "/dev/stderr"
+  NF != 4 {
+    printf "%s:%d: expected four fields\n", FILENAME, FNR > "/dev/stderr"
+    bad = 1
+    next
+  }
+  $1 != "copy" && $1 != "check" && $1 != "net" && $1 != "reg" {
+    printf "%s:%d: unknown kind %s\n", FILENAME, FNR, $1 > "/dev/stderr"
+    bad = 1
+    next
+  }
+  $3 != "both" && $3 != "large" && $3 != "small" {
+    printf "%s:%d: unknown build %s\n", FILENAME, FNR, $3 > "/dev/stderr"
     bad = 1
     next
   }
@@ -112,10 +138,10 @@ awk -v build="$build" '
     tail = substr($4, RSTART + RLENGTH)
     n = split(substr($4, RSTART + 1, RLENGTH - 2), names, ",")
     for (i = 1; i <= n; i++) printf "keep cells {%s%s%s*}\n", head, names[i], tail
-    if (NF == 5) printf "keep nets {%s}\n", $5
     next
   }
   $1 == "check" || $1 == "net" { printf "keep nets {%s}\n", $4 }
+  $1 == "reg" { printf "look_up cells {%s*}\n", $4 }
   END { exit bad }
 ' "$keep_list" >> "$script"
 
