@@ -110,9 +110,9 @@ core.
 Every voted register is an instance of ``gb_vote_reg``, which holds the
 copies ``copy0``, ``copy1`` and ``copy2`` and puts out their vote. The next
 value is formed once, outside the instance, and reaches all three copies
-through the one ``next`` port, so a synchronous clear is part of the next
-value too. Synthesis keeps the border of ``gb_vote_reg``, so no logic moves
-across it and the copies cannot get next-state logic of their own.
+through the one ``next`` port. A synchronous clear is part of that value
+too. Synthesis keeps the border of ``gb_vote_reg``, so no logic moves across
+it and the copies cannot get next-state logic of their own.
 ``syn/seu_check.py`` checks this in the netlist of each build: the three
 flops of every bit must load one net, traced back through buffers.
 
