@@ -105,9 +105,11 @@ srch-mults:
 
 # Synthesis of both builds at the slow corner, at the same time, then the
 # check that every register copy and legal-value check of the upset protection
-# is in the netlists, and the areas by unit and protection class. PDK_ROOT
-# must point at the PDK installation. SYNTH_RTL and SYNTH_OUT move the sources
-# and the results, e.g. to synthesize a copy of the tree.
+# is in the netlists, and the areas by unit and protection class. The target
+# fails if a keep pattern names nothing, if a copy or check is missing or its
+# copies do not share one next value, and if the area ratio reaches the
+# limit. PDK_ROOT must point at the PDK installation. SYNTH_RTL and SYNTH_OUT
+# move the sources and the results, e.g. to synthesize a copy of the tree.
 AREA_RATIO_LIMIT := 1.6
 SEU_KEEP := syn/seu_keep.txt
 SYNTH_RTL ?= rtl
@@ -147,7 +149,7 @@ synth:
 FORMAL_PROOFS := srch/srch_chain.sby:n64 dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
   dma/dma.sby:ring_order tx_fifo/tx_fifo.sby: meas/meas.sby: dma/dma.sby:axi dma/dma.sby:drain \
   dma/dma.sby:drain_cover \
-  vote/vote.sby:dma_tmr vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
+  vote/vote.sby:vote_reg vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby: \
   srch/srch.sby:n1 srch/srch.sby:n2 srch/srch.sby:n4 srch/srch.sby:n8 srch/srch.sby:n16 srch/srch.sby:n32 \
   srch/srch.sby:square srch/srch_chain.sby:n1 srch/srch_chain.sby:n2 srch/srch_chain.sby:n4 \

@@ -36,14 +36,14 @@ Proofs
      - properties
      - result
    * - ``vote``
-     - ``gb_dma_tmr``, ``gb_meas``, ``gb_tx_code``, ``gb_trk_code``,
+     - ``gb_vote_reg``, ``gb_meas``, ``gb_tx_code``, ``gb_trk_code``,
        ``gb_ddc``
      - With any one copy of a voted register taking any value in any cycle,
-       the output of ``gb_dma_tmr`` equals that of an undisturbed copy, and
-       in the other units every copy not upset at the last edge equals the
-       vote
-     - unbounded: PDR for ``gb_dma_tmr``, k-induction at depth 2 for the
-       others
+       the output of ``gb_vote_reg`` equals that of an undisturbed copy, in
+       the units every copy not upset at the last edge equals the vote, and
+       the measurement queue's pointer distance never turns illegal
+     - unbounded: PDR for ``gb_vote_reg``, k-induction at depth 2 for the
+       units
    * - ``fft_arb``
      - ``gb_fft_arb``
      - At most one job owns the engine and its banks. An FLL grant goes to
@@ -180,8 +180,8 @@ so the wrappers bound the environment instead:
   replaced by a model that follows one free address.
 * ``vote``: every input free, and at most one of the three copies of each
   register group upset in any cycle. In ``gb_meas`` the groups are the sample
-  counter, the sequence number, the drop count, the queue head and the last
-  slot (DR-38).
+  counter, the sequence number, the drop count and the queue's head and tail
+  pointers (DR-38).
 * ``srch``: one task for each N. The window of chip samples, the code
   register and every datapath register without a reset start free. In tasks
   ``n1`` to ``n32`` runs start at any time on an empty pipeline, and no chip,

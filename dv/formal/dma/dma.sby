@@ -39,14 +39,14 @@ ring_deep: smtbmc bitwuzla
 record_deep: smtbmc bitwuzla
 
 [script]
-axi: read_slang -DAXI_RULES -DQUEUE_HELPERS -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-ring_place: read_slang -DRING_PLACE -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-ring_order: read_slang -DRING_ORDER -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-ring_deep: read_slang -DRING_PLACE -DRING_ORDER -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-record: read_slang -DRECORD_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-record_deep: read_slang -DRECORD_RULES -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-drain: read_slang -DDRAIN -DQUEUE_HELPERS -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
-drain_cover: read_slang -DDRAIN -DDRAIN_COVER -DQUEUE_HELPERS -I rtl/include rtl/gb_dma_tmr.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+axi: read_slang -DAXI_RULES -DQUEUE_HELPERS -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_place: read_slang -DRING_PLACE -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_order: read_slang -DRING_ORDER -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+ring_deep: read_slang -DRING_PLACE -DRING_ORDER -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+record: read_slang -DRECORD_RULES -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+record_deep: read_slang -DRECORD_RULES -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+drain: read_slang -DDRAIN -DQUEUE_HELPERS -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
+drain_cover: read_slang -DDRAIN -DDRAIN_COVER -DQUEUE_HELPERS -I rtl/include rtl/gb_vote_reg.v rtl/gb_dma_ring.v rtl/gb_dma_queue.v rtl/gb_dma_fetch.v rtl/gb_dma_cut.v rtl/gb_dma.v gb_dma_formal.sv --top gb_dma_formal
 prep -top gb_dma_formal
 flatten
 drain: abstract -state -enable upset_0 -slice 0:0 w:u_dma.rec_state
@@ -61,7 +61,7 @@ drain_cover: abstract -state -enable upset_3 -slice 3:3 w:u_dma.rec_state
 [files]
 rtl/include/gb_params.vh ../../../rtl/include/gb_params.vh
 rtl/include/gb_regmap.vh ../../../rtl/include/gb_regmap.vh
-rtl/gb_dma_tmr.v ../../../rtl/gb_dma_tmr.v
+rtl/gb_vote_reg.v ../../../rtl/gb_vote_reg.v
 rtl/gb_dma_ring.v ../../../rtl/gb_dma_ring.v
 rtl/gb_dma_queue.v ../../../rtl/gb_dma_queue.v
 rtl/gb_dma_fetch.v ../../../rtl/gb_dma_fetch.v
