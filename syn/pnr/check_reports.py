@@ -22,6 +22,8 @@ SIGNOFF_LINES = {
 
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
+# rails beside a macro that no via joins to the straps above
+UNVIAED_RAILS = re.compile(r"\bPDN-0257\b")
 DRC_DETAIL = re.compile(r"^\s*(srcs:|bbox|layer|comment|cell|type|\(|-|Total)")
 
 
@@ -72,10 +74,15 @@ def main():
     if not os.path.isfile(pdn_log):
         faults.append("%s is missing" % pdn_log)
     else:
+        unviaed = 0
         with open(pdn_log) as handle:
             for text in handle:
-                if "Cut off from the main part" in text:
+                if UNVIAED_RAILS.search(text):
+                    unviaed += 1
                     faults.append("power grid: " + text.strip())
+                elif "Cut off from the main part" in text:
+                    faults.append("power grid: " + text.strip())
+        print("power grid warnings of rails without vias (PDN-0257) %d" % unviaed)
     signoff = os.path.join(args.reports, "6_signoff.rpt")
     drc = os.path.join(args.reports, "5_route_drc.rpt")
     for path in (signoff, drc):
