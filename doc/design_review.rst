@@ -522,3 +522,12 @@ came with a test that failed on the tree before it.
      - Metal5 stripes at a 12.6 µm pitch, and the report check fails on any
        part of the grid that is cut off.
      - ``make pnr`` (the flow's power-grid check and ``pnr-check``).
+   * - DR-47
+     - The macro power grid kept the core grid 2 µm away from each macro. The
+       first Metal1 rail beside a macro is as close as 2 µm, so the pads of
+       its vias reached into that halo, and the rail got no via up to the
+       stripes along the whole macro (PDN-0257, one rail in each build).
+     - Low
+     - A 1 µm halo on the macro grid, and the report check fails on any
+       PDN-0257 warning of the power-grid step.
+     - ``make pnr-layout`` and ``make pnr-check`` of both builds.
