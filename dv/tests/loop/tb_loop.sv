@@ -127,6 +127,7 @@ module tb_loop;
   bit in_pairs = 1'b0;
   logic checking = 1'b1;
   int power_avg_cases[3] = '{0, 3, 7};
+  int abort_avg_cases[2] = '{3, 7};
 
   // SF and DUMP_LEN pairs: 12-chip dumps (v = 6), 1,023-chip dumps (u = v = 0),
   // SF 2,046 (u = 1), SF 30,690 (u = 5), 11 and 15-chip dumps at high SF
@@ -588,6 +589,35 @@ module tb_loop;
       carrier_dumps(8, 3000, -1, 0, first ? 0 : 4);
       if (power_bits[0][first ? 0 : 4] != 0)
         fail($sformatf("scaling power %0d bits in the zero prompt interval", power_bits[0][first ? 0 : 4]));
+    end
+
+    // An abort in TRACK with POWER_AVG above 0, after strong dumps, and then
+    // weak dumps after the next activation. A scaling power or first-interval
+    // flag left over from before the abort would move every word off the model.
+    foreach (abort_avg_cases[i]) begin
+      int prior_bits;
+      reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | 32'h2000_0000;
+      reg_loop1[31:0] = LOOP1_RST | (32'(abort_avg_cases[i]) << 29);
+      reg_loop2[31:0] = LOOP2_RST;
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      activate(0, TRACK);
+      repeat (3) @(negedge clk);
+      stale_dump(1'b0, 1'b0);
+      carrier_dumps(8, 1 << 20, -1, 0);
+      if (pending[0] != 0) fail($sformatf("POWER_AVG %0d: %0d updates owed before the abort", abort_avg_cases[i],
+                                          pending[0]));
+      prior_bits = power_bits[0][$];
+      reacquire(0);
+      power_bits[0].delete();
+      stale_dump(1'b0, 1'b0);
+      carrier_dumps(8, 3000, -1, 0);
+      if (power_bits[0].size() != 8)
+        fail($sformatf("POWER_AVG %0d: %0d intervals after the abort, 8 expected", abort_avg_cases[i],
+                       power_bits[0].size()));
+      else
+        $display("POWER_AVG %0d: scaling power %0d bits before the abort, %0d in the first interval after it",
+                 abort_avg_cases[i], prior_bits, power_bits[0][0]);
     end
 
     // A full-scale stale dump first, into PULL_IN and into TRACK, with one

@@ -76,6 +76,9 @@ module tb_vit_model;
   // a bit stream ignored until the next restart, after a mid-stream cut
   bit [NCH-1:0] cut = '0;
 
+  // one symbol offered in the cycle of a commit pulse
+  bit [NCH-1:0] restart_sym = '0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
@@ -90,7 +93,10 @@ module tb_vit_model;
   always @(posedge clk) begin
     for (int c = 0; c < NCH; c++) begin
       sym_valid[c] <= 1'b0;
-      if (junk[c]) begin
+      if (restart_sym[c]) begin
+        sym_valid[c] <= 1'b1;
+        sym_soft[c*3+:3] <= 3'd7;
+      end else if (junk[c]) begin
         if (wait_left[c] == 0) begin
           sym_valid[c] <= 1'b1;
           sym_soft[c*3+:3] <= 3'(cycle);
@@ -198,6 +204,29 @@ module tb_vit_model;
   task automatic commit(input int c);
     @(posedge clk);
     reg_commit_apply[c] <= 1'b1;
+    @(posedge clk);
+    reg_commit_apply[c] <= 1'b0;
+    @(posedge clk);
+    if (vit_node_lock[c] !== 1'b0) begin
+      errors++;
+      $error("channel %0d: node lock still set after the commit", c);
+    end
+  endtask
+
+  // A commit pulse with a symbol on sym_valid in the same cycle, as the last
+  // symbol at the old rate arrives after a commit in TRACK. The decoder must
+  // drop it, so the next stream pairs from its own first symbol.
+  task automatic commit_with_symbol(input int c);
+    @(negedge clk);
+    restart_sym[c] = 1'b1;
+    @(posedge clk);
+    reg_commit_apply[c] <= 1'b1;
+    @(negedge clk);
+    restart_sym[c] = 1'b0;
+    if (sym_valid[c] !== 1'b1 || reg_commit_apply[c] !== 1'b1) begin
+      errors++;
+      $error("channel %0d: the symbol and the commit pulse are not in one cycle", c);
+    end
     @(posedge clk);
     reg_commit_apply[c] <= 1'b0;
     @(posedge clk);
@@ -378,6 +407,18 @@ module tb_vit_model;
     lead = '{1, 1};
     offset = '{0, 0};
     run_pair("window kept over an abort", 6, len, ebn0, 83, inv, lead, offset);
+
+    // a symbol in the cycle of the commit pulse, on a locked channel and on
+    // one whose previous stream ended mid-pair, each followed by a stream
+    // whose pairing starts on its first symbol
+    commit_with_symbol(0);
+    cut_stream(1, 501, 0, 89);
+    commit_with_symbol(1);
+    ebn0 = '{500, 500};
+    inv = '{0, 1};
+    lead = '{0, 0};
+    offset = '{0, 41};
+    run_pair("symbol with the commit", 6, len, ebn0, 97, inv, lead, offset);
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
