@@ -81,6 +81,126 @@ running. The channel leaves soft reset only after every shared unit has
 acknowledged its abort. ``CH_STATUS.SRST_ACK`` shows that all acknowledgements
 are in, and the channel's ``SRST_DONE`` interrupt is raised when it rises.
 
+Resets
+------
+
+The block has one hard reset and two soft resets, and a few controls stop
+part of the work without resetting anything. The return link's soft reset
+(``TX_CTRL.SRST``) is a level like the channel's. It does to the modulator
+what a hard reset does and leaves the register block and every other unit
+alone, as the return-link specification describes. Every soft reset clears
+only the logic behind it, and the register block is never in a soft reset,
+so the APB port keeps taking transfers. A port whose logic is in reset takes
+no transfer: the TX FIFO refuses words, and the AXI master drives no valid
+during a hard reset.
+
+In the table, a transfer "right after" a write is one whose setup cycle is
+the first cycle after that write's access cycle, with no idle cycle between
+them. For the hard reset it is a transfer whose setup cycle starts at the
+first rising edge of ``clk`` after ``rst_n`` rises, so that its access cycle
+is the first cycle out of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 16 18 18 16
+
+   * - Reset
+     - Clears
+     - Keeps running
+     - Refused while in reset
+     - First transfer after the end
+     - Tests
+   * - ``rst_n``
+     - Every register, counter and interrupt bit, every channel and shared
+       unit, the TX FIFO and the measurement queue. Frames and records in
+       flight are lost.
+     - Nothing. The AXI interconnect must be reset with the block.
+     - ``pready`` is low during the internal reset and in the first cycle
+       after it. No AXI valid. The TX FIFO takes no word in that first cycle,
+       and no measurement record is taken before cycle 1.
+     - Takes one wait state and then completes with the reset values. A
+       ``TX_FIFO_DATA`` write there is taken, since its access completes in
+       the second cycle.
+     - Alone: ``top_apb_small``. In mid-traffic: ``top_hard_reset_large``
+       (AXI burst in flight), ``top_meas_trig_large`` (records queued),
+       ``top_srst_first_small`` (return-link frame on air, channel in TRACK).
+       First transfer: the same four tests (``ID``, ``MEAS_SEQ`` and a
+       ``TX_FIFO_DATA`` write). ``top_random_init_small`` starts from a
+       random state.
+   * - ``CH_CTRL.SRST``
+     - The channel's datapath and sequencer (state IDLE), and its jobs and
+       contexts in every shared unit. A frame in progress is dropped and
+       counted in ``CNT_DROP_LOCK``.
+     - Registers, counters and interrupts, the other channel and the shared
+       units. The DMA writes the channel's complete frames, a record already
+       in flight included. Records show the channel with bit 30 set.
+     - The channel sends no request to a shared unit, and its symbols and
+       bits are ignored. Its registers stay open to APB.
+     - No wait state. A write takes effect. A ``CH_STATUS`` read returns IDLE
+       with ``SRST_ACK`` still 1, because the clear and the acknowledgement
+       fall at the end of that cycle. The next read shows ``SRST_ACK`` at 0.
+     - Alone: ``trk_srst``, ``top_seq_srst_large`` (in five sequencer
+       states). In mid-traffic: ``top_soft_reset_large`` (other channel
+       delivering), ``top_srst_first_small`` (in a burst of the channel's
+       ring), ``top_meas_trig_large`` (records every 1,000 samples). First
+       transfer: ``top_seq_srst_large`` (``CH_THETA`` write),
+       ``top_srst_first_small`` (``CH_STATUS`` read).
+   * - ``TX_CTRL.SRST``
+     - The TX FIFO with a partial frame, the frame on air (without a frame
+       event), the encoder, the code phase and epoch, the correction, the
+       held rate and the slave pipeline. ``dac_i`` is 0.
+     - Registers, ``TX_CNT_*`` counters and every other unit. Every cycle in
+       reset is a frame boundary, so a pending ``TX_SF`` or ``TX_FRAME``
+       commit is copied.
+     - A ``TX_FIFO_DATA`` write completes with ``pslverr``, also one right
+       after the write that sets ``SRST``, and ``TX_CNT_REFUSED`` counts it.
+       ``TX_STATUS`` shows ``IN_RESET``.
+     - No wait state. A ``TX_FIFO_DATA`` write is taken, and a ``TX_STATUS``
+       read returns ``IN_RESET`` at 0. With ``ENABLE`` set the first frame
+       starts at the next code epoch, 1,023 chips after the release.
+     - Alone: ``top_srst_first_small`` (transmitter stopped). In
+       mid-traffic: ``top_srst_first_small`` (data frame on air, the next
+       one half written), ``top_tx_loss_small`` (slaved), ``tx_frames_sf12``
+       (unit). First transfer: ``top_srst_first_small``.
+
+The controls below reset nothing. No logic is held, so no transfer is
+refused and the first transfer after them sees nothing special.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Control
+     - Effect
+     - Tests
+   * - ``CH_CTRL.ENABLE`` cleared
+     - The sequencer goes to IDLE from any state and aborts the job it
+       holds. Registers and counters are kept.
+     - ``chan_seq``
+   * - ``DMA_CTRL.ENABLE`` cleared
+     - No record starts. The record in flight finishes, and
+       ``DMA_STATUS.IDLE`` rises once its last B response is back. Frames
+       wait in their slots and are dropped for want of a slot once both are
+       held.
+     - ``top_srst_first_small`` (cleared in a burst)
+   * - ``DMA_CTRL.STOP`` set
+     - As above, and the ``DMA_IDLE`` interrupt is raised when the DMA goes
+       from busy to idle.
+     - ``dma``, ``top_axi_small``
+   * - Ring initialization (a write of ``RING_BASE`` or ``RING_SIZE``, see
+       Register map)
+     - The ring's write pointer, sequence number and halt bits return to 0.
+       A record of the ring in flight issues no further burst, finishes the
+       bursts already on AW and is counted as a drop. The other rings carry
+       on.
+     - ``dma`` (in flight), ``top_axi_small`` (after a halt),
+       ``top_scrub_large`` (rewrites that initialize nothing)
+   * - ``MEAS_CTRL.PERIODIC`` cleared
+     - The period counter is held at 0, so the next epoch comes
+       ``MEAS_PERIOD`` samples after the bit is set again. The queue, the
+       sequence number and the drop count are kept.
+     - ``top_meas_trig_large``
+
 APB transfers
 -------------
 
