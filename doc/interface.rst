@@ -780,6 +780,93 @@ An illegal-state detection and a W1C write  The detection wins and the bit stays
 of its ``SEU_ILLEGAL`` bit in one cycle     set.
 =========================================== =====================================
 
+The shared units, the frame buffer, the DMA, the measurement queue and the
+TX FIFO meet requests as below. The unit specifications give the full rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Both channels request the weak search (large build)
+     - Round robin over whole searches, starting after the channel served
+       last, and at channel 0 after reset.
+   * - Dumps of both channels reach the loop processor in one cycle
+     - Both are served, and which channel goes first is free. Each dump is
+       in its holding register at most 14 cycles after it arrives (8 for a
+       lone dump), and each channel's Doppler word and code offset are
+       written at most 60 cycles after its dump.
+   * - Symbols of both channels reach the Viterbi decoder in one cycle
+     - Each goes into its channel's symbol FIFO, and the order of the two
+       channels' steps is free. While both channels have decoded bits
+       waiting, the output alternates bit by bit.
+   * - A symbol arrives in the cycle of its channel's restart pulse (a rate
+       commit that changes ``CH_SF``, ``CH_FRAME`` or ``CH_AOS``)
+     - The symbol is dropped, and the next pair starts with the symbol after
+       it.
+   * - A frame sync write and a DMA read of the frame buffer in one cycle
+     - The write takes the port. The read is accepted in the next cycle
+       without a write.
+   * - A frame starts in the cycle in which the DMA frees the slot it needs
+     - The frame takes the slot.
+   * - Complete frames of both channels wait for the DMA
+     - The channel that was not taken last goes first.
+   * - A frame and a measurement record wait for the DMA
+     - They alternate. The order between rings is free, and the records of
+       each ring stay in order.
+   * - A ``RING_RPTR`` write in the cycle in which the DMA checks the room
+       for a new record of that ring
+     - Not stated by the specification.
+   * - A ring initialization while a record of that ring is in flight
+     - The record issues no further burst, finishes the bursts already on
+       AW at the old addresses and is counted as a drop. The ring is not
+       halted.
+   * - Periodic, external and register triggers in one detect cycle
+     - One record with bits 16, 17 and 18 of word 1 set, counted once in the
+       sequence number, or once in ``MEAS_DROP_CNT`` if the queue is full.
+   * - A trigger in a cycle that starts with two records in the measurement
+       queue, also when the DMA takes a record in that cycle
+     - The trigger is dropped. ``MEAS_DROP_CNT`` counts it and ``MEAS_DROP``
+       is raised, and the snapshot and sequence number stay as they were.
+   * - An APB write to the TX FIFO and the modulator's read of a word in one
+       cycle
+     - The write takes the RAM port and the read waits. Every read completes
+       within two cycles, well ahead of the bit that needs it.
+   * - A TX FIFO write completes a frame in the cycle of the modulator's
+       decision for the next frame
+     - The frame waits for the frame after, so an idle frame or the other
+       waiting frame is sent first.
+   * - A write of a channel register word, or the commit of an active copy,
+       in the cycle in which the scrub samples the word or in the cycle
+       after
+     - The sample is dropped, and an upset of the word before the write is
+       never reported. An APB write never falls in a scrub turn, because the
+       bus owns the read mux in the access cycle of a write.
+   * - A channel's abort (soft reset, disable or fault) and the FFT
+       arbiter's decision or grant for that channel
+     - A channel whose abort is high in the decision cycle is not granted.
+       An abort that rises in the grant cycle or later stops the job at
+       once, frees the engine in the next cycle and gives no ``fft_done`` and
+       no Doppler step.
+   * - A channel's abort and the start of its code search job
+     - A channel is not granted while its abort is high. An abort of the
+       served channel stops the job in the same cycle, with no
+       ``srch_done``, slew or observation.
+   * - A channel's abort and a weak-search bit start
+     - The bit request of that cycle is withdrawn and ``weak_release``
+       pulses, so a waiting FLL request is granted two cycles after the
+       abort rises if the engine is free.
+   * - A channel's abort with a dump waiting in the loop processor
+     - The dump gives no Doppler word and no code offset. The other
+       channel's dumps are served as usual.
+   * - A channel's abort and a frame in progress in frame sync
+     - The frame is dropped and counted in ``CNT_DROP_LOCK``. Frames that are
+       already complete are delivered.
+   * - A measurement trigger while a channel is in soft reset
+     - A record is taken. The channel's fields show bit 30 set and the lock
+       bits at 0.
+
 Unit specifications
 -------------------
 
