@@ -5,7 +5,7 @@ The architecture was reviewed once before design work, by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan and reported the faults below, each with a case that fails. The plan was
 fixed before any RTL was written. The last column names the test or run that
-covers each finding. A finding whose test does not exist yet says so.
+covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -89,8 +89,10 @@ covers each finding. A finding whose test does not exist yet says so.
      - SF counts chips per channel symbol, and 256 kbps is the modulated symbol
        rate. The specification states both rates. The Viterbi decoder is still
        sized for 256 kbit/s decoded per channel.
-     - No test is needed beyond the rate tests. The decision is recorded in the
-       specification.
+     - ``top_track_sf12_small`` (400 hard decisions, one for each 12-chip
+       symbol sent, with no error), ``symsync`` (boundaries at SF 12 against
+       the model), ``top_chain_small`` (frames at SF 12 against the model)
+       and ``tx_frames_sf12`` (the return link at SF 12 against its model).
    * - DR-7
      - The transform that holds the signal is the one most likely to take an
        extra block-floating-point step, so its power arrives 6 dB low in exactly
@@ -349,7 +351,10 @@ alone, after they were specified. The cases below came out of that reading.
        short once slews take effect 352 cycles after the request.
      - Medium
      - The example includes the delay.
-     - No test, text only.
+     - The fix is to the text. ``trk_chan`` checks that every whole-chip
+       slew takes effect exactly 352 cycles after its request, against the
+       model, and ``trk_pull_in_sf12`` runs handoffs that land with that
+       delay. No test checks the example itself.
    * - DR-30
      - A commit in TRACK gives the restart pulse in the cycle in which the
        last symbol at the old rate arrives, and the back end did not say
@@ -357,7 +362,9 @@ alone, after they were specified. The cases below came out of that reading.
      - Low
      - The decoder discards a symbol that arrives with the restart pulse,
        and the back-end specification says so.
-     - No test forces a symbol into the cycle of the restart pulse.
+     - ``vit_model`` (a symbol in the cycle of the commit pulse, on a locked
+       channel and after a stream cut mid-pair, then streams compared with
+       the model bit for bit).
    * - DR-31
      - An accept count of 0 and a scan without a crossing leave the handoff
        offset undefined.
@@ -379,8 +386,9 @@ alone, after they were specified. The cases below came out of that reading.
        cleared it or armed the first interval again.
      - Low
      - Both lists now name the scaling power and the first interval.
-     - ``loop`` (reactivations with POWER_AVG 3 and 7, compared with the
-       model bit for bit); no case aborts a channel with POWER_AVG above 0.
+     - ``loop`` (reactivations with POWER_AVG 3 and 7, and aborts in TRACK
+       at POWER_AVG 3 and 7 after dumps about 350 times stronger than those
+       that follow the abort, all compared with the model bit for bit).
 
 Review of the complete receiver
 -------------------------------

@@ -177,7 +177,9 @@ Features
        cycle after it ends
      - ``top_apb_small``, ``top_hard_reset_large``, ``top_soft_reset_large``,
        ``top_seq_srst_large``, ``trk_srst``, ``top_meas_trig_large``,
-       ``top_random_init_small`` (random start state)
+       ``top_srst_first_small``, ``top_tx_loss_small``, ``tx_frames_sf12``,
+       ``top_random_init_small`` (random start state); the Resets section of
+       the interface names the test of each case
      - ``cg_seq`` (``disable_to_idle``)
    * - Upset protection
      - ``top_seu_parity_small``, ``top_seu_vote_small``,
@@ -242,6 +244,92 @@ Corner cases
      - ``meas_smoke``, ``top_meas_trig_large``, ``dma``
      - ``cg_meas`` (``cp_queue_full``), ``cg_dma_ring`` (``full``)
 
+Collisions
+----------
+
+Each case of the two Collisions tables of the interface is covered as below.
+A case that no test forces says so and is listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Tests
+   * - Both channels request the FFT engine in one cycle
+     - ``fft_arb``, ``weak_arb``, ``top_meas_fft_large``
+   * - Both channels request the code search
+     - none in one cycle: ``srch`` serves one channel at a time
+   * - A measurement trigger and an FFT request in one cycle, and an epoch
+       in the cycle of both FFT requests
+     - ``top_meas_fft_large``
+   * - A commit while a search runs
+     - ``srch`` (a commit during the pass)
+   * - A W1C write and an event on one interrupt bit, and on one
+       ``SEU_ILLEGAL`` bit
+     - ``regs``
+   * - A counter read and a counter event, and a write to a read-only word
+     - ``regs``
+   * - A ``CH_ENABLE`` write that starts both channels
+     - ``regs``, ``top_meas_fft_large``
+   * - A shadow write or a ``COMMIT`` write in the cycle of a commit copy
+     - ``regs``
+   * - A ``TX_FIFO_DATA`` write with the FIFO full or the return link in
+       reset
+     - ``top_tx_turnaround_small`` (full), ``top_srst_first_small`` (reset),
+       ``tx_frames_sf12`` (unit)
+   * - An upset of a register word and a write of it in one cycle
+     - none: upsets are injected in other cycles
+   * - Both channels request the weak search
+     - ``weak_search`` (both requests in one cycle)
+   * - Dumps of both channels in one cycle
+     - ``loop`` (80-cycle spacing with no skew)
+   * - Symbols of both channels in one cycle
+     - ``vit_model``
+   * - A symbol in the cycle of the restart pulse
+     - ``vit_model`` (on a locked channel and after a stream cut mid-pair)
+   * - A frame sync write and a DMA read of the frame buffer
+     - ``frame_sync``, through the bound checker's assertion that no read is
+       acknowledged in a write cycle; the meeting itself is not counted
+   * - A slot freed in the cycle of a frame start
+     - none
+   * - Complete frames of both channels waiting for the DMA
+     - none at unit level; ``top_chain_large`` runs both channels but does
+       not force the meeting
+   * - A frame and a measurement record waiting for the DMA
+     - ``dma``, ``dma_model`` offer both; the alternation is not asserted
+   * - A ``RING_RPTR`` write and the room check of the DMA
+     - none, the outcome is not specified
+   * - A ring initialization with a record of the ring in flight
+     - ``dma``
+   * - Three kinds of trigger in one detect cycle
+     - ``top_meas_trig_large``
+   * - A trigger with the measurement queue full
+     - ``top_meas_trig_large`` (a period of one sample for 400 cycles),
+       ``meas_latch``, ``meas_smoke``
+   * - A TX FIFO write and a modulator read in one cycle
+     - ``tx_frames_sf12`` and the other return-link tests through the bound
+       checker, and the ``tx_fifo`` proof of ``make formal``; no test forces
+       the meeting
+   * - A TX FIFO write that completes a frame in the cycle of the frame
+       decision
+     - none
+   * - A write or commit of a channel word against the scrub's sample
+     - ``regs`` (commits at gaps 0, 1 and 2 from the sample)
+   * - A channel's abort and the FFT decision or grant
+     - ``fft_arb`` (aborts of the owner and of a channel without a job); no
+       abort falls in a decision or grant cycle
+   * - A channel's abort and the start of a code search job
+     - none: ``srch`` aborts only in the middle of a scan
+   * - A channel's abort and a weak-search bit start
+     - ``weak_arb``, ``weak_search``
+   * - A channel's abort with a loop dump waiting
+     - ``loop``
+   * - A channel's abort and a frame in progress
+     - ``frame_sync``, ``top_soft_reset_large``, ``top_srst_first_small``
+   * - A measurement trigger during a channel soft reset
+     - ``top_meas_trig_large``
+
 Targets
 -------
 
@@ -254,8 +342,7 @@ runs are long or need synthesis, so they are not part of the coverage set.
 Design review findings
 ----------------------
 
-Each finding of the design review is covered as below. A finding without a
-test says so, as it does in the review table.
+Each finding of the design review is covered as below.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +369,8 @@ test says so, as it does in the review table.
      - ``top_tx_loss_small``, ``top_tx_turnaround_small``, ``tx_slave``
      - ``cg_tx_state``
    * - DR-6
-     - no test beyond the rate tests, as the review states
+     - ``top_track_sf12_small``, ``symsync``, ``top_chain_small``,
+       ``tx_frames_sf12``
      -
    * - DR-7
      - ``fft``, ``fft_arb``, ``weak_search``
@@ -354,10 +442,11 @@ test says so, as it does in the review table.
      - ``trk_chan``
      -
    * - DR-29
-     - no test, a correction of the specification's text
+     - ``trk_chan`` (the 352-cycle slew delay), ``trk_pull_in_sf12``; the
+       fix is to the text
      -
    * - DR-30
-     - no test forces a symbol into the cycle of the restart pulse
+     - ``vit_model``
      -
    * - DR-31
      - ``srch``
