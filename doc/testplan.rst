@@ -259,7 +259,7 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
    * - Both channels request the FFT engine in one cycle
      - ``fft_arb``, ``weak_arb``, ``top_meas_fft_large``
    * - Both channels request the code search
-     - none in one cycle: ``srch`` serves one channel at a time
+     - ``srch`` (both requests in one cycle, each job aborted as it starts)
    * - A measurement trigger and an FFT request in one cycle, and an epoch
        in the cycle of both FFT requests
      - ``top_meas_fft_large``
@@ -320,7 +320,8 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
      - ``fft_arb`` (aborts of the owner and of a channel without a job); no
        abort falls in a decision or grant cycle
    * - A channel's abort and the start of a code search job
-     - none: ``srch`` aborts only in the middle of a scan
+     - ``srch`` (an abort in the first grant cycle of each channel, and
+       requests held with the abort high)
    * - A channel's abort and a weak-search bit start
      - ``weak_arb``, ``weak_search``
    * - A channel's abort with a loop dump waiting

@@ -558,6 +558,51 @@ module tb_srch;
     if (job_result_found || job_obs != 2046 || slews != 1)
       fail($sformatf("accept above V: found %0d after %0d hypotheses and %0d slews", job_result_found, job_obs, slews));
 
+    // Both channels ask in one cycle. Channel 0 was served last, so channel 1
+    // goes first and channel 0 follows. Each job is aborted in its first
+    // grant cycle and must give no slew, observation or done. A request held
+    // with its abort high is never granted.
+    job_start = 5;
+    reg_srch_code_start <= {10'd5, 10'd5};
+    @(posedge clk);
+    served = 1;
+    model_active = 0;
+    done_seen = 0;
+    slews = 0;
+    seq_srch_req <= 2'b11;
+    for (int k = 0; k < 2; k++) begin
+      automatic int c = 1 - k;
+      automatic int waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (srch_grant == 2'b00 && waited < 200);
+      if (srch_grant != 2'(1 << c))
+        fail($sformatf("same-cycle requests: grant %b, channel %0d expected", srch_grant, c));
+      seq_abort[c] = 1'b1;
+      seq_srch_req[c] = 1'b0;
+      @(negedge clk);
+      if (srch_abort_ack[c] !== 1'b1) fail($sformatf("channel %0d: no acknowledge of the abort at job start", c));
+      if (srch_grant[c] === 1'b1) fail($sformatf("channel %0d: grant held after the abort at job start", c));
+      code_left = 0;
+      code_wait_chip = 0;
+      model_active = 0;
+      served = 1 - c;
+    end
+    seq_srch_req = 2'b11;
+    repeat (2000) begin
+      @(negedge clk);
+      if (srch_grant !== 2'b00) fail($sformatf("grant %b with both aborts high", srch_grant));
+    end
+    seq_srch_req = 2'b00;
+    @(negedge clk);
+    seq_abort = 2'b00;
+    repeat (3000) @(negedge clk);
+    if (done_seen || slews != 0) fail("done or slew after an abort at job start");
+    if (srch_abort_ack !== 2'b00 || srch_grant !== 2'b00)
+      fail($sformatf("after the aborts: acknowledge %b grant %b", srch_abort_ack, srch_grant));
+    jobs += 2;
+
     $display("%0d jobs, %0d observations checked, %0d errors, %0d cycles", jobs, obs_checked, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
