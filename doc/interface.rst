@@ -139,12 +139,13 @@ is the first cycle out of reset.
      - No wait state. A write takes effect. A ``CH_STATUS`` read returns IDLE
        with ``SRST_ACK`` still 1, because the clear and the acknowledgement
        fall at the end of that cycle. The next read shows ``SRST_ACK`` at 0.
-     - Alone: ``trk_srst``, ``top_seq_srst_large`` (in five sequencer
-       states). In mid-traffic: ``top_soft_reset_large`` (other channel
-       delivering), ``top_srst_first_small`` (in a burst of the channel's
-       ring), ``top_meas_trig_large`` (records every 1,000 samples). First
-       transfer: ``top_seq_srst_large`` (``CH_THETA`` write),
-       ``top_srst_first_small`` (``CH_STATUS`` read).
+     - Alone: ``top_seq_srst_large`` (in five sequencer states). In
+       mid-traffic: ``top_soft_reset_large`` (other channel delivering),
+       ``top_srst_first_small`` (in a burst of the channel's ring),
+       ``top_meas_trig_large`` (records every 1,000 samples), ``trk_srst``
+       (tracking channel in mid-dump, unit). First transfer:
+       ``top_seq_srst_large`` (``CH_THETA`` write), ``top_srst_first_small``
+       (``CH_STATUS`` read).
    * - ``TX_CTRL.SRST``
      - The TX FIFO with a partial frame, the frame on air (without a frame
        event), the encoder, the code phase and epoch, the correction, the
