@@ -351,8 +351,8 @@ alone, after they were specified. The cases below came out of that reading.
        short once slews take effect 352 cycles after the request.
      - Medium
      - The example includes the delay.
-     - The fix is to the text. ``trk_chan`` checks that every whole-chip
-       slew takes effect exactly 352 cycles after its request, against the
+     - The fix is to the text. ``trk_chan`` checks that its directed
+       slews take effect exactly 352 cycles after the request, against the
        model, and ``trk_pull_in_sf12`` runs handoffs that land with that
        delay. No test checks the example itself.
    * - DR-30
