@@ -1,6 +1,6 @@
 // Top level, small build: the soft resets of the return link and the channel in mid-traffic, and a transfer in the first cycle after each reset ends
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 12000000
+`define GB_WATCHDOG 16000000
 `define GB_MEM_SEED 12
 module tb_top_srst_first_small;
   `include "gb_top_env.svh"
@@ -259,6 +259,27 @@ module tb_top_srst_first_small;
     end
     dma_start();
     collect(1, gbm_sb_matched(link) + 2, 1500000);
+    check_gaps(0);
+
+    // A soft reset released by the transfer right after the one that sets
+    // it, so that the release can meet the abort handshake. The channel
+    // stays clear until the handshake is over and then acquires again.
+    // Whether SRST_DONE rises then is not stated, so it is only logged.
+    apb.write(REG_IRQ_STATUS, 32'hFF_FFFF);
+    write_then_transfer(ch_reg(0, REG_CH_CTRL), CH_SRST, 1'b1, ch_reg(0, REG_CH_CTRL), CH_ON, data, slverr, waits);
+    if (slverr || waits != 0) fail($sformatf("release right after the soft reset: PSLVERR %0b, %0d waits", slverr, waits));
+    start = cycle;
+    do apb.read(ch_reg(0, REG_CH_STATUS), data); while (data[2:0] == 3'd0 && cycle - start < 100000);
+    $display("cycle %0d: CH_STATUS 0x%04h %0d cycles after a soft reset of two cycles", cycle, data[13:0],
+             cycle - start);
+    if (data[2:0] != 3'd1 || data[CH_STATUS_SRST_ACK])
+      fail($sformatf("CH_STATUS 0x%04h after a soft reset of two cycles, FREQ_ACQ expected", data[13:0]));
+    apb.read(REG_IRQ_STATUS, data);
+    $display("SRST_DONE %0b after a soft reset released before its acknowledgement", data[IRQ_SRST_DONE]);
+    link = gbm_link_new(FRAME_LEN, TEST_TFVN, TEST_SCID, 5, 121, 0);
+    gbm_link_frames(link, 140);
+    ring_link[RING_CH0] = link;
+    collect(1, 2, 6000000);
     check_gaps(0);
 
     // hard reset in mid-traffic, with a return-link frame on air, and a FIFO
