@@ -141,8 +141,9 @@ is the first cycle out of reset.
        fall at the end of that cycle. The next read shows ``SRST_ACK`` at 0.
      - Alone: ``top_seq_srst_large`` (in five sequencer states). In
        mid-traffic: ``top_soft_reset_large`` (other channel delivering),
-       ``top_srst_first_small`` (in a burst of the channel's ring),
-       ``top_meas_trig_large`` (records every 1,000 samples), ``trk_srst``
+       ``top_srst_first_small`` (in a burst of the channel's ring, and a
+       reset released by the next transfer), ``top_meas_trig_large``
+       (records every 1,000 samples), ``trk_srst``
        (tracking channel in mid-dump, unit). First transfer:
        ``top_seq_srst_large`` (``CH_THETA`` write), ``top_srst_first_small``
        (``CH_STATUS`` read).
