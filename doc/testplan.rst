@@ -279,7 +279,7 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
      - ``top_tx_turnaround_small`` (full), ``top_srst_first_small`` (reset),
        ``tx_frames_sf12`` (unit)
    * - An upset of a register word and a write of it in one cycle
-     - none: upsets are injected in other cycles
+     - ``regs`` (``IF_FCW`` and ``RING_RPTR`` of ring 0)
    * - Both channels request the weak search
      - ``weak_search`` (both requests in one cycle)
    * - Dumps of both channels in one cycle

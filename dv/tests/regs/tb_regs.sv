@@ -1733,6 +1733,42 @@ module tb_regs;
       seq_state[d][2:0] = 3'(regs_seq_idle());
     end
 
+    // An upset of a word in the access cycle of its own write: the write
+    // wins, so no parity event, no error and no ring halt request follow.
+    // IF_FCW and RING_RPTR of ring 0 are checked in every cycle.
+    $display("upset against a write of the word");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int addrs[2] = '{'h008, 'h04C};
+      foreach (addrs[k]) begin
+        automatic int addr = addrs[k];
+        automatic int b = (k == 0) ? 9 : 6;
+        automatic bit [31:0] value = exp_val[d][addr/4] ^ (32'h1 << ((k == 0) ? 20 : 4));
+        automatic int events = 0;
+        automatic int halts = 0;
+        fork
+          apb_write(d, 12'(addr), value);
+          begin
+            @(posedge penable[d]);
+            #1 flip(d, addr, 0, b);
+          end
+          repeat (6) begin
+            @(posedge clk);
+            #1;
+            if (reg_evt_parity[d]) events++;
+            if (reg_ring_par_err[d] != 3'b000) halts++;
+          end
+        join
+        checks++;
+        if (events != 0 || halts != 0)
+          fail($sformatf("build %0d word %03h upset in its write cycle: %0d parity events, %0d halt cycles", d, addr,
+                         events, halts));
+        check_outputs(d);
+        apb_read_check(d, 12'(addr));
+        apb_read_check(d, regs_seu_parity());
+        apb_read_check(d, regs_irq_status());
+      end
+    end
+
     // every word once more, and the unmapped ones answer with PSLVERR
     $display("full map");
     for (int d = 0; d < DUTS; d++) begin
