@@ -80,6 +80,9 @@ The registers, the counters, the other channel and the shared units keep
 running. The channel leaves soft reset only after every shared unit has
 acknowledged its abort. ``CH_STATUS.SRST_ACK`` shows that all acknowledgements
 are in, and the channel's ``SRST_DONE`` interrupt is raised when it rises.
+If software clears ``SRST`` before the last acknowledgement, the channel still
+stays in reset until it arrives. ``SRST_ACK`` is then 1 for one cycle only, and
+``SRST_DONE`` is raised as usual.
 
 Resets
 ------
@@ -833,7 +836,8 @@ TX FIFO meet requests as below. The unit specifications give the full rules.
        each ring stay in order.
    * - A ``RING_RPTR`` write in the cycle in which the DMA checks the room
        for a new record of that ring
-     - Not stated by the specification.
+     - The check uses the old pointer, because the write takes effect at the
+       end of its access cycle. A check in any later cycle uses the new one.
    * - A ring initialization while a record of that ring is in flight
      - The record issues no further burst, finishes the bursts already on
        AW at the old addresses and is counted as a drop. The ring is not
