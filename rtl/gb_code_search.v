@@ -1,9 +1,8 @@
-// Shared N-segment code search. One channel's job runs at a time: load 256
-// code chips, then passes of 1,279 chips, each scanning 1,023 hypotheses and
-// verifying the largest crossing of the scan on later code periods, with a
-// 1/K chip slew between passes. The correlator and chain produce R_N per
-// chip; this level keeps the job, the normalizer, the peak and the
-// verification count.
+// Shared N-segment code search. One channel's job runs at a time. It loads
+// 256 code chips and then runs passes of 1,279 chips, each scanning 1,023
+// hypotheses and verifying the largest crossing on later code periods, with a
+// 1/K chip slew between passes. The correlator and chain produce R_N per chip,
+// and this level keeps the job, the normalizer, the peak and the verification.
 module gb_code_search #(
     parameter NCH = 2
 ) (

@@ -1,7 +1,7 @@
 // Shared FFT engine: an in-place radix-2 decimation-in-time transform of 128
 // to 16,384 points over four single-port banks, two points per word. Reads of
 // a butterfly's two points go out in even cycles and the results come back in
-// odd cycles, so the banks never see a read and a write together; stage 0 runs
+// odd cycles, so the banks never see a read and a write together. Stage 0 runs
 // two twiddle-free butterflies per read. The job arbiter decides which client
 // port the engine listens to.
 module gb_fft #(
@@ -179,9 +179,8 @@ module gb_fft #(
   wire eng_open = eng_owned && !eng_run && !arb_job_end && !fft_bad;
 
   // A weak job may store its next bit in the half that is not being
-  // transformed. A write into the running half is a client error: it is
-  // dropped here so that it cannot corrupt the transform, and the checker
-  // flags it.
+  // transformed. We drop a client write into the running half so that it
+  // cannot corrupt the transform, and the checker flags it as an error.
   wire eng_fill = use_weak && eng_run && !arb_job_end && !fft_bad;
   wire eng_half = eng_base[ADDR_W-1];
   wire cl_wr_clash = eng_fill && ((eng_log2n == LOG_MAX) || (cl_wr_addr[ADDR_W-1] == eng_half));

@@ -1,11 +1,9 @@
 // Job arbiter of the FFT engine. A job owns the whole FFT memory from grant to
-// release. The weak search can only take the memory at a bit start, so its
-// request is granted in its own cycle or refused, and a refusal during an FLL
-// job makes the next free slot its own until the weak search takes a bit or
-// releases. A weak request in the cycle after the weak search's own release
-// yields to an FLL request that waited through that release, which bounds the
-// wait of every FLL request. FLL requests are served round-robin, channel 0
-// first after reset.
+// release, and FLL requests are served round-robin. The weak search can only
+// take the memory at a bit start, so its request is granted in its own cycle or
+// refused, and a refusal during an FLL job reserves the next free slot for it.
+// A weak request right after the weak search's own release yields to an FLL
+// request that waited through that release, which bounds every FLL wait.
 module gb_fft_arb #(
     parameter NCH = 2,
     parameter WEAK_EN = 1

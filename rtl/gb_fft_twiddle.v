@@ -1,7 +1,6 @@
 // FFT twiddle generator. The angle is folded into the first octant, a coarse
 // 33-entry table is rotated by a fine 64-entry table with one complex
-// multiply, and the result is unfolded again. Three register stages; the
-// twiddle for the index presented in cycle n is on tw_re/tw_im in cycle n+3.
+// multiply, and the result is unfolded again.
 module gb_fft_twiddle (
     input wire clk,
     input wire [12:0] tw_index,

@@ -134,7 +134,7 @@ module gb_freq_acq #(
   wire fqa_stop = fqa_kill || fqa_state_bad;
   wire fqa_take = !fqa_busy && fft_fll_grant && !seq_abort[ch_entry(fft_grant_chan)];
 
-  // capture: square, round, clamp
+  // capture, square, round and clamp
   reg [ADDR_W:0] cap_taken;
   reg [ADDR_W-1:0] cap_written;
   reg [2:0] cap_step;
@@ -325,13 +325,11 @@ module gb_freq_acq #(
   reg up_upd_pulse;
   reg [NCH-1:0] up_abort_ack;
 
-  // Legal-value check. Every code of the state register names a state, so
-  // the check holds the state against a job flag and the job counters
-  // instead: a state entered by an upset would wait for a capture, transform
-  // or read that was never started, and the FFT engine would stay owned.
-  // The states after the search also need every bin returned, and REPORT
-  // needs the flag that UPDATE sets, so that a flip into them cannot report
-  // the results of the last job.
+  // Every state code is legal, so we check the state against a job flag and
+  // the job counters instead. A state entered by an upset would otherwise wait
+  // for a capture, transform or read that never started, and keep the FFT
+  // engine owned. REPORT also needs the flag that UPDATE sets, so that a flip
+  // into it cannot report the results of the last job.
   reg fqa_job;
   reg fqa_updated;
   wire fqa_chan_known = ({1'b0, fqa_chan} < NCH[CHAN_W:0]);

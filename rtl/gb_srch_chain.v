@@ -1,4 +1,7 @@
-// Code search chain memory and aggregate
+// Code search chain memory and aggregate. The N-1 FIFOs of M entries live in
+// one single-port RAM, six 21-bit entries per word. Each chip reads every word
+// of one row, adds the arriving segments (Z_j = Z_(j-1) + q_j) and writes it
+// back under a lane mask, carrying the old top entry of a word into the next.
 module gb_srch_chain (
     input wire clk,
     input wire rst_n,
@@ -14,11 +17,6 @@ module gb_srch_chain (
     output wire srch_rn_valid,
     output wire [22:0] srch_rn
 );
-  // The N-1 FIFOs of M entries live in one single-port RAM, six 21-bit entries
-  // per word. Each chip updates one row: every word is read, its entries take
-  // Z_j = Z_(j-1) + q_j as the segments arrive in ascending j, and it is written
-  // back under a lane mask. The old top entry of a word is carried into the next.
-
   localparam LANES = 6;
   localparam Z_W = 21;
   localparam Q_W = 23;

@@ -1,4 +1,7 @@
-// Code search correlator: sample window, code register, taps and squarers
+// Code search correlator. Every chip of the served channel is shifted into a
+// 256-entry window, and the magnitude sum A follows it. A run walks the 256
+// code products in order, 16 taps per cycle (12 at N = 64), and hands finished
+// segments to the chain as up to three |T|^2/4 values per cycle.
 module gb_srch_corr (
     input wire clk,
     input wire rst_n,
@@ -18,11 +21,6 @@ module gb_srch_corr (
     output wire [1:0] srch_q_count,
     output wire [68:0] srch_q_sum
 );
-  // Every chip of the served channel is shifted into a 256-entry window and the
-  // magnitude sum A follows it. A run walks the 256 code products in order, 16
-  // taps per cycle (12 at N = 64), and hands finished segments to the chain as
-  // up to three |T|^2/4 values per cycle, three cycles after the taps.
-
   localparam TAPS = 16;
   localparam LVL_W = 5;
   localparam ENTRY_W = 8;
