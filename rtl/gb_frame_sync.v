@@ -1,6 +1,6 @@
 // Shared frame sync and AOS check. Decoded bits of either channel arrive at
-// most one per cycle and update that channel's context in one cycle: marker
-// search, check and flywheel, polarity, CRC and header capture. Frame bytes
+// most one per cycle and update that channel's context in one cycle, which
+// covers the marker search and flywheel, polarity, CRC and header. Frame bytes
 // are packed into words and written to the channel's frame buffer slot, and
 // a frame is offered to the DMA once its checks are done.
 module gb_frame_sync #(

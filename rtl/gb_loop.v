@@ -1,11 +1,8 @@
-// Loop processor shared by the channels. Each dump waits in the tracking
-// unit's output registers until one shared scaler moves its six sums, one a
-// cycle, into the holding register of its channel. One engine with one
-// multiplier works through the channels round-robin, adding the dump to the
-// channel's discriminator sums and, at the end of a loop interval, running the
-// DLL, the FLL-assisted Costas PLL, carrier aiding and the lock detectors.
-// Outside tracking the engine only refreshes the aided code-rate offset when
-// the Doppler word moves.
+// Loop processor shared by the channels. One scaler moves each dump's six sums
+// into the holding register of its channel, one a cycle. One engine with one
+// multiplier then works through the channels round-robin, adding the dump to the
+// discriminator sums and, at the end of a loop interval, running the DLL, the
+// FLL-assisted Costas PLL, carrier aiding and the lock detectors.
 module gb_loop #(
     parameter NCH = 2
 ) (
@@ -616,7 +613,7 @@ module gb_loop #(
         endcase
       end
 
-      // capture, fill, activation and clear; these win over the engine
+      // capture, fill, activation and clear, ahead of the engine
       for (c = 0; c < NCH; c = c + 1) begin
         if (capture[c]) begin
           raw_valid_q[c] <= 1'b1;

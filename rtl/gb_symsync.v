@@ -1,12 +1,9 @@
 // Symbol synchronizer for one channel. Symbol edges are found by histograms
-// of sign changes between slot sums of the despread prompt, first over
-// min(SF,16) slots of the whole symbol and then inside ever narrower windows
-// around the winning slot, and the winner of each level is scanned one bin a
-// cycle after the level's last chip. The despread chips are integrated and
-// dumped on the edge, and each symbol is quantized to 3 bits against a running
-// mean of the symbol magnitude. In TRACK without frame lock the sent symbols
-// are counted in frame periods, and after the programmed number of periods
-// the edge is dropped and searched again.
+// of sign changes between slot sums of the despread prompt, first over the
+// whole symbol and then inside ever narrower windows around the winning slot.
+// The despread chips are dumped on the edge, and each symbol is quantized to
+// 3 bits against a running mean of the symbol magnitude. In TRACK without frame
+// lock the edge is dropped and searched again after a set number of frames.
 module gb_symsync #(
     parameter HIST_LOG2 = 6
 ) (

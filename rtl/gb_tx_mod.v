@@ -21,8 +21,8 @@ module gb_tx_mod (
     output wire tx_wr_ready,
     input wire [9:0] trk_code_chip,
     input wire [31:0] trk_code_frac,
-    // The epoch count and the rate offset are not needed: the target is one
-    // code period and the rate is taken from the phase.
+    // The epoch count and the rate offset are not needed, because the target
+    // is one code period and the rate is taken from the phase.
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] trk_code_epoch,
     input wire [31:0] loop_code_offset,

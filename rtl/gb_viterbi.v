@@ -1,10 +1,8 @@
 // Shared K = 7 rate 1/2 Viterbi decoder. Each channel's symbol pairs are
 // decoded one trellis step at a time on a single add-compare-select that does
-// one butterfly per cycle, with the path metrics of every channel kept in
-// flops. Decisions go to one single-port SRAM, 256 steps per channel, and a
-// traceback engine decodes 64-bit blocks after 64 steps of convergence.
-// Node sync slips one symbol when the best metric grows too fast over a
-// window whose length each channel sets.
+// one butterfly per cycle. Decisions go to one single-port SRAM, 256 steps per
+// channel, and a traceback engine decodes 64-bit blocks after 64 steps of
+// convergence. Node sync slips one symbol when the best metric grows too fast.
 module gb_viterbi #(
     parameter NCH = 2
 ) (
@@ -245,7 +243,7 @@ module gb_viterbi #(
     end
   end
 
-  // stage 1: metric read and branch metrics
+  // metric read and branch metrics
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acs_valid_s1 <= 1'b0;
@@ -268,7 +266,7 @@ module gb_viterbi #(
     end
   end
 
-  // stage 2: add, compare, select
+  // add, compare, select
   wire [METRIC_W-1:0] acs_sum_zero_even;
   wire [METRIC_W-1:0] acs_sum_zero_odd;
   wire [METRIC_W-1:0] acs_sum_one_even;

@@ -71,11 +71,10 @@ module gb_weak_acc (
   assign acc_rd_addr = {acc_half, 1'b0, acc_hyp, acc_issued[6:0]};
   wire acc_rd_go = acc_rd_valid && fft_rd_ready;
 
-  // returned bins: drift shift and the two halves of the power
-  // The drift sum is added in two halves over two cycles, which the bin rate
-  // of one every two cycles allows: the low half in the cycle of a bin, and
-  // the high half with the carry in the next. The high half is the shift
-  // that the next bin reads.
+  // returned bins and drift shift
+  // The drift sum is added in two halves, the low half in the cycle of a bin
+  // and the high half with the carry in the next, which the bin rate of one
+  // every two cycles allows. The high half is the shift that the next bin reads.
   reg [DRIFT_LOW_W-1:0] acc_drift_low;
   reg [DRIFT_HIGH_W-1:0] acc_drift_high;
   reg acc_drift_carry;
@@ -106,7 +105,7 @@ module gb_weak_acc (
   wire signed [17:0] acc_target = {13'd0, acc_hyp} + {acc_s[16], acc_s};
   wire acc_target_in = (acc_target >= 18'sd0) && (acc_target <= 18'sd31);
 
-  // shared multiplier: squares of the bins, alpha times spread in the test
+  // shared multiplier
   reg [31:0] fft_rd_data_q;
   reg signed [16:0] mul_a;
   reg signed [16:0] mul_b;

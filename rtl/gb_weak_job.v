@@ -100,7 +100,7 @@ module gb_weak_job (
         if (job_stored + 1'b1 == job_bits) job_collect <= 1'b0;
       end
 
-      // bit starts: count, drift, and settle the bit that ended
+      // bit start
       if (pmf_bit_start) begin
         job_first_bit <= 1'b0;
         job_bit <= job_bit_new;

@@ -47,8 +47,7 @@ module gb_weak_pmf (
   localparam signed [SUM_W:0] SUM_MAX = 16'sd16383;
   localparam signed [SUM_W:0] SUM_MIN = -16'sd16383;
 
-  // pair fields: prompt code, early code, boundary, write enable, half, part,
-  // code position and first pair of a bit
+  // pair fields
   localparam PAIR_W = 8 + 8 + 1 + 1 + 1 + PART_W + 6 + 1;
 
   function [SUM_W-1:0] sat_add;
@@ -370,7 +369,7 @@ module gb_weak_pmf (
       {{(16 - SUM_W) {ring_out[ENTRY_W-1]}}, ring_out[ENTRY_W-1:SUM_W],
        {(16 - SUM_W) {ring_out[SUM_W-1]}}, ring_out[SUM_W-1:0]} : 32'd0;
 
-  // legal values: the waiting pair needs a running one, and a plain sweep ends at 15
+  // legal values
   assign pmf_bad = (pmf_waiting && !pmf_running) || (pmf_running && !run_boundary && pmf_step[4]) ||
                    (pmf_cleft > FIRST_LOAD) || (pmf_skip > SKIP_PAIRS);
 

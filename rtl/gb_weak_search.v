@@ -179,7 +179,7 @@ module gb_weak_search #(
   wire [6:0] ws_band_mag = (ws_band + 7'd1) >> 1;
   wire [8:0] ws_sigma = ws_band[0] ? {2'b00, ws_band_mag} : -{2'b00, ws_band_mag};
 
-  // serial multiplier: 9-bit signed multiplier, unsigned multiplicand
+  // serial multiplier
   // The top bit of the product is never read.
   // verilator lint_off UNUSEDSIGNAL
   wire [SER_W-1:0] ser_acc;
