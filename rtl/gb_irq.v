@@ -1,5 +1,5 @@
 // Interrupt status. A bit is set by its event and cleared by a write of one
-// from the register block; an event in the same cycle as its clear keeps the
+// from the register block. An event in the same cycle as its clear keeps the
 // bit set so that no event is lost.
 module gb_irq (
     input  wire        clk,

@@ -1,10 +1,6 @@
-// Single-port RAM with a one-cycle synchronous read and a bit write mask.
-// A read returns the addressed word on ram_rdata one clock after ram_cs with
-// ram_we low; a write (ram_cs and ram_we) changes only the bits set in
-// ram_wmask and leaves ram_rdata as it was, as does a cycle without ram_cs.
-// Arrays over 4,096 bits are built from IHP SG13G2 1P SRAM macros when
-// GB_SRAM_MACROS is defined, tiled in depth and width; simulation always uses
-// the flop model below.
+// Single-port RAM with a synchronous read and a bit write mask. Arrays over
+// 4,096 bits are tiled from IHP SG13G2 1P SRAM macros when GB_SRAM_MACROS is
+// defined, and simulation always uses the flop model below.
 module gb_ram_sp #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 32,

@@ -1,12 +1,9 @@
 // APB4 register block with no wait states once the internal reset is over.
 // Read data is registered at the edge that starts the access cycle, so a read
 // returns the state of its setup cycle. The channel and return-link words sit
-// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. One
-// write reaches one word, so the parity of the written value is computed here
-// once, from the read data of the addressed word merged with PWDATA. The
-// channel words are checked by a scrub that steps through their word numbers
-// and borrows the read mux in every cycle the bus leaves it free, while the
-// other words are checked every cycle.
+// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. The
+// parity of a write is computed here once, and the channel words are checked by
+// a scrub that borrows the read mux whenever the bus leaves it free.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1

@@ -1,11 +1,8 @@
 // Register block of one receive channel. Rate registers are written to a
 // shadow copy and moved to the active copy by a commit, at the next symbol
-// boundary while the channel tracks and at once in any other state. The copy
-// restarts the sync chain only if it changes the SF, frame or AOS word. Every
-// writable word carries a parity bit, taken on a write from write_parity,
-// which the parent computes once for the addressed word. Whenever the parent
-// gives the scrub its turn, the word that scrub_word names is taken through
-// the read mux and registered, and one parity tree checks it in the next cycle.
+// boundary while the channel tracks and at once in any other state. Every
+// writable word carries a parity bit, and a scrub takes one word at a time
+// through the read mux and checks it in the next cycle.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -236,8 +233,8 @@ module gb_regs_ch #(
     end
   end
 
-  // commit; the active copy takes the shadow's stored parity, so an upset
-  // shadow word stays visible after the copy
+  // Commit. The active copy takes the shadow's stored parity, so that an
+  // upset shadow word stays visible after the copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= 1'b0;

@@ -375,7 +375,7 @@ module gb_rx_chan #(
     end
   end
 
-  // read-only words: STATUS, DOPPLER, CODE_RATE, CODE_PHASE, SRCH_RESULT, AGC_GAIN
+  // read-only words
   wire [31:0] rx_status_word;
   assign rx_status_word[CH_STATUS_STATE_LSB+:GB_SEQ_W] = seq_state;
   assign rx_status_word[3] = 1'b0;

@@ -1,4 +1,4 @@
-// Large build: two receive channels, with the weak-search enable set for when that unit lands
+// Large build: two receive channels and the weak search
 module gb_ttc_large (
     input wire clk,
     input wire rst_n,

@@ -23,7 +23,7 @@ localparam VERSION_MAJOR_LSB = 8;
 localparam VERSION_FIELD_W = 8;
 localparam REG_VERSION_VALUE = 32'h0000_0009;
 
-// DMA rings: frames of channel 0 and 1, then measurement records
+// DMA rings, frames of each channel and then measurement records
 localparam REG_RING_BASE0 = 12'h040;
 localparam REG_RING_STRIDE = 12'h010;
 localparam REG_RING_BASE = 4'h0;
@@ -275,7 +275,7 @@ localparam SEU_UNIT_MEAS = 10;
 localparam SEU_UNIT_TX = 11;
 localparam SEU_UNIT_REGS = 12;
 
-// DMA_STATUS fields added by the upset protection
+// DMA_STATUS upset fields
 localparam DMA_STATUS_RANGE_LSB = 8;
 localparam DMA_STATUS_PARITY_LSB = 12;
 
@@ -405,7 +405,7 @@ localparam WEAK_RES_BIN_LSB = 24;
 localparam WEAK_RES_BIN_W = 7;
 localparam WEAK_RES_FOUND = 31;
 
-// interrupt sources added by the upset protection and the return link
+// upset and return-link interrupt sources
 localparam IRQ_PARITY = 20;
 localparam IRQ_ILLEGAL_STATE = 21;
 localparam IRQ_BUF_ERROR = 22;
