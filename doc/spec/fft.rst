@@ -316,8 +316,8 @@ bit's PMF store and its 32 transforms. The rules, evaluated every cycle:
    set by an upset, and is never reached in operation.
 5. Otherwise, when the memory is free, no ``weak_req`` is granted and some
    channel c requests with ``seq_abort[c]`` low, one channel is granted. The
-   choice is round-robin: the search starts at the channel after the last one
-   granted, and at channel 0 after reset. ``fft_fll_grant`` pulses in the
+   choice is round-robin, starting at the channel after the last one granted
+   and at channel 0 after reset. ``fft_fll_grant`` pulses in the
    cycle after the decision, with the channel on ``fft_grant_chan``, and the
    job is held from that cycle.
 
@@ -371,8 +371,8 @@ without an owner or without running, an engine that runs with nothing left to
 issue and an empty pipeline, a pipeline busy while the engine is stopped, a
 stage gap count of 3, a transform size outside 7 to 14, and a stage index at
 or beyond the transform size. A job that holds the memory too long is illegal
-too: an FLL job held for 2^20 cycles, about twice the longest FLL job, and a
-weak job held for 2^22 cycles since its last grant while an FLL request waits.
+too. The limit is 2^20 cycles for an FLL job, about twice the longest one, and
+2^22 cycles since its last grant for a weak job while an FLL request waits.
 A weak job with an FLL request waiting ends within two bits, 1.7 million
 cycles at SF 30,690. These limits end an owner whose client lost its job to
 an upset, which would otherwise hold the memory for ever.

@@ -7,8 +7,6 @@ integrates them over chips, ``gb_agc`` turns the chip sums into 4-bit codes,
 and ``gb_trk_chan`` runs the code NCO and the code generators, tells the DDC
 where chips begin and correlates the chip codes with the local code. The
 units talk over the per-chip handshakes below, all in the one clock domain.
-This section gives the arithmetic exactly, so that the reference model can
-predict every value these units put on their ports.
 
 We count samples from reset. Sample 0 is the ``adc_data`` value present at
 the first rising clock edge at which ``rst_n`` is high and ``reg_srst`` is
@@ -402,7 +400,7 @@ purpose is to align the tracking
 generator, and until then the generator holds no valid state. Chips that
 start in cycles 0 to 351 (or later, if a code load or a slew request comes in
 that time) are despread with code bit 0. We keep this because those chips
-never matter: the loops use dumps only once the channel is in PULL_IN, which
+never matter. The loops use dumps only once the channel is in PULL_IN, which
 comes after a frequency acquisition and a search, thousands of chips after
 the reset. A slew request in this time replaces the reset's slew, which is
 the intended use of a replacement.
@@ -509,7 +507,7 @@ copies of the 256-entry, 9-bit quarter-wave table (4,608 bits of constant
 logic). The CIC and half-band use adders only, and the half-band computes one
 tap per cycle with shift-and-add constants. It takes its tap from the CIC's
 decimation count, so its only state besides the sums is one flag that holds it
-off until the first odd CIC output after a reset. The AGC has no multiplier: it
+off until the first odd CIC output after a reset. The AGC has no multiplier, and it
 compares each dump with seven multiples of the step (42 comparators of 17
 bits). The tracking channel has one 5 by 32 multiplier for δ, which only
 changes with the registers, a tracking generator that steps up to two chips

@@ -128,7 +128,7 @@ Frame byte ``k`` is bits ``8(k mod 4) + 7 .. 8(k mod 4)`` of word
 end of the frame in the last word are not sent. The FIFO keeps a write slot
 and a count of the words written into it. A write taken in a cycle stores the
 word at that count. When the count then reaches ``W`` for the active
-``TX_FRAME``, the frame is complete: the slot is marked full, it keeps the
+``TX_FRAME``, the frame is complete. The slot is marked full and keeps the
 length ``L`` it was completed with, the write slot moves to the other slot
 and the count returns to 0. A full slot is sent with its own ``L`` even if
 ``TX_FRAME`` changes meanwhile.
@@ -256,7 +256,7 @@ pending ``TX_SF`` and ``TX_FRAME`` commit at the end of such a cycle and at
 no other time, so the new values take effect from the next cycle. Clearing
 ``ENABLE`` lets the frame in progress finish, so the flag, not ``ENABLE``,
 says when a commit is safe. A commit in the first cycle of a
-frame therefore applies to that whole frame: its symbols have the new SF
+frame therefore applies to that whole frame. Its symbols have the new SF
 (the first symbol ends at least 12 chips later), and an idle frame takes the
 new ``L``. No other commit can reach a frame in progress.
 
@@ -367,7 +367,7 @@ The step differs from the receive rate by at most ``B`` in every slaved
 cycle, which is 1/65,536 chip per sample, 1,250 chip/s or about 407 ppm of
 the nominal chip rate, within the code Doppler a ground receiver tracks
 anyway. The longest way back, 512 chips, takes 2^25 cycles (0.41 s). The
-phase never jumps: it moves only by the step, which is always a rate.
+phase never jumps, because it moves only by the step, which is always a rate.
 
 Turnaround delay
 ~~~~~~~~~~~~~~~~

@@ -8,7 +8,7 @@ sums the squared magnitudes of the segment correlations. Data transitions inside
 the 256 chips then only cost the segments they fall in, which is what keeps the
 search working at a spreading factor of 12. The method is the one in "Design of
 acquisition algorithm for spread spectrum signal based on truncated PN code
-segmentation" (Liu et al.), section 1.2 for the N-segment aggregate and section
+segmentation", section 1.2 for the N-segment aggregate and section
 1.3 for the time-shared correlator.
 
 One unit (``gb_code_search``) serves both channels. It runs one channel's whole
@@ -271,10 +271,10 @@ chip 1,278 when the scan finds no crossing. Hypotheses after h_d belong to no
 pass. The next action happens in the cycle of the chip sample strobe for chip
 h_d + 2:
 
-* if the pass succeeded, ``srch_done`` is asserted with ``srch_found`` = 1;
-* if the pass failed and it was the last of ``reg_srch_passes`` passes,
-  ``srch_done`` is asserted with ``srch_found`` = 0 and the target is 0;
-* otherwise ``srch_slew_valid`` is asserted with ``srch_slew_frac`` = 256/K,
+* If the pass succeeded, ``srch_done`` is asserted with ``srch_found`` = 1.
+* If the pass failed and it was the last of ``reg_srch_passes`` passes,
+  ``srch_done`` is asserted with ``srch_found`` = 0 and the target is 0.
+* Otherwise ``srch_slew_valid`` is asserted with ``srch_slew_frac`` = 256/K,
   and the next pass begins. With K = 1 there is no slew pulse, because a whole
   chip step adds nothing the scan does not already cover.
 

@@ -1115,7 +1115,7 @@ Frequency acquisition
 
 ``seq_fll_req`` is high in FREQ_ACQ once the handshake is over. Each
 ``fqa_upd_valid`` counts one update and, with ``fqa_upd_in_bound``, one
-consecutive in-bound update; an update out of bound clears the consecutive
+consecutive in-bound update. An update out of bound clears the consecutive
 count. Both counts are cleared on entry. Lock is reached when the
 consecutive count equals ``reg_fll_lock_count`` (0 counts as 16), and the
 limit when the update count equals ``reg_fll_update_limit`` (0 counts as

@@ -21,26 +21,26 @@ with channel ``c`` in bits ``[c*W +: W]``.
        ``gb_chan_seq`` with the channel's register words and events
    * - ``gb_ddc``
      - per channel
-     - ADC sample in, Doppler writes from the owner and sets from the
-       sequencer in; chip dumps of the early, prompt and late grids, the
-       5.12 Msps frequency path, the Doppler word and the Doppler phase out
+     - takes the ADC samples, the owner's Doppler writes and the sequencer's
+       Doppler sets, and gives the chip dumps of the early, prompt and late
+       grids, the 5.12 Msps frequency path, the Doppler word and its phase
    * - ``gb_ddc_freq``
      - in ``gb_ddc``
      - CIC/8 and half-band/2 of the frequency path
    * - ``gb_agc``
      - per channel
-     - chip dumps in; 4-bit early, prompt and late chip codes out
+     - turns the chip dumps into 4-bit early, prompt and late chip codes
    * - ``gb_trk_chan``
      - per channel
-     - chip codes in; chip strobes to the DDC, correlator dumps to the loop,
-       despread chips to symbol sync, prompt chips and the local code to the
-       search, current code phase out
+     - takes the chip codes and gives the chip strobes to the DDC, correlator
+       dumps to the loop, despread chips to symbol sync, prompt chips and the
+       local code to the search, and the current code phase
    * - ``gb_trk_code``
      - in ``gb_trk_chan``
      - code NCO, chip strobes, tracking and search code generators
    * - ``gb_symsync``
      - per channel
-     - despread chips in; symbol boundary and 3-bit soft symbols out
+     - turns the despread chips into symbol boundaries and 3-bit soft symbols
    * - ``gb_chan_seq``
      - per channel
      - channel state, requests to the shared engines, slews, the abort
@@ -48,42 +48,42 @@ with channel ``c`` in bits ``[c*W +: W]``.
        ``reg_dop_centre`` on each acquisition entry
    * - ``gb_loop``
      - shared
-     - correlator dumps in; Doppler word, code-rate offset and lock states
-       out
+     - turns the correlator dumps into the Doppler word, the code-rate
+       offset and the lock states
    * - ``gb_fft``
      - shared
-     - job arbiter, FFT memory and butterfly; one client port for frequency
-       acquisition and one for the weak-signal search
+     - job arbiter, FFT memory and butterfly, with one client port for
+       frequency acquisition and one for the weak-signal search
    * - ``gb_freq_acq``
      - shared
-     - 5.12 Msps streams and the FLL settings, including
-       ``reg_fll_peak_log2``, in; Doppler updates out
+     - turns the 5.12 Msps streams and the FLL settings (including
+       ``reg_fll_peak_log2``) into Doppler updates
    * - ``gb_code_search``
      - shared
-     - prompt chips and local code in; slews between passes and the handoff
-       code phase out
+     - takes the prompt chips and local code, and gives the slews between
+       passes and the handoff code phase
    * - ``gb_weak_search``
      - shared, large build
-     - prompt and early chip codes and local code in; FFT jobs, sub-band
-       Doppler words and the handoff code phase and Doppler word out; ports
-       below
+     - takes the prompt and early chip codes and the local code, and gives
+       the FFT jobs, sub-band Doppler words and the handoff code phase and
+       Doppler word (ports below)
    * - ``gb_viterbi``
      - shared
-     - soft symbols in; decoded bits out
+     - decodes the soft symbols into bits
    * - ``gb_frame_sync``
      - shared
-     - decoded bits in; checked frames in the frame buffer out
+     - turns decoded bits into checked frames in the frame buffer
    * - ``gb_dma``
      - shared
-     - frames and measurement records in; AXI4 writes out
+     - writes frames and measurement records over AXI4
    * - ``gb_meas``
      - shared
-     - phases and lock states of every channel and the return link in;
-       measurement records to the DMA out; ports below
+     - latches the phases and lock states of every channel and the return
+       link into measurement records for the DMA (ports below)
    * - ``gb_tx_mod``
      - shared
-     - TX FIFO words and the slave channel's code phase in; DAC samples and
-       the return-link code phase out; ports below
+     - takes the TX FIFO words and the slave channel's code phase, and gives
+       the DAC samples and the return-link code phase (ports below)
    * - ``gb_regs``, ``gb_irq``
      - shared
      - APB4 registers, shadowing and commit, counters, interrupt status
@@ -102,8 +102,8 @@ holds the acknowledgement until ``seq_abort[c]`` falls. The core ANDs the
 acknowledgements of every shared unit into ``core_abort_ack[c]``, and the
 sequencer releases the channel only after it.
 
-Ports of the later units
-------------------------
+Ports of the weak search, measurement latch and return link
+-----------------------------------------------------------
 
 The weak-signal search, the measurement latch and the return link have the
 ports below, and the core wires them as listed. A signal that a unit takes
@@ -180,7 +180,7 @@ selected in the core.
    * - ``weak_grant``, ``weak_done``
      - out
      - NCH
-     - serving the channel; one-cycle pulse when its search ends
+     - serving the channel, with a one-cycle pulse when its search ends
    * - ``weak_found``, ``weak_target_chip``, ``weak_target_frac``,
        ``weak_dop_word``
      - out
@@ -205,7 +205,7 @@ selected in the core.
      - NCH
      - abort acknowledgement
 
-``gb_rx_chan`` gains the outputs ``agc_prompt_valid``, ``agc_early_valid``,
+``gb_rx_chan`` also has the outputs ``agc_prompt_valid``, ``agc_early_valid``,
 ``agc_prompt_i/q``, ``agc_early_i/q``, ``trk_code_chip`` (10),
 ``trk_code_frac`` (32), ``seq_srst`` (the channel is in soft reset) and
 ``seq_illegal`` (its sequencer held an illegal state), and

@@ -10,7 +10,7 @@ transform of those sums turns the residual carrier into a frequency bin. The
 squared bins of many bits are added up non-coherently in a 4,096-cell
 accumulator, with every cell moved along the code axis by the code drift that
 its bin implies. The method follows "Implementation of Rapid PN Code
-Acquisition Based on Partial Matched Filter Bank and FFT" (Xu et al.),
+Acquisition Based on Partial Matched Filter Bank and FFT",
 section 2 for the PMF-FFT structure, section 3.5 for the Doppler compensation
 of the accumulator addresses and section 3.6 for a threshold from the
 measured mean and spread.
@@ -416,9 +416,9 @@ Abort
 -----
 
 ``seq_abort[c]`` follows the abort handshake of every shared unit. If channel
-c is being served, the search stops at once: no further write to the FFT
-memory or the accumulator, no Doppler set, status or ``weak_done``, and a
-bit request due in the abort cycle is withdrawn. It pulses
+c is being served, the search stops at once. It makes no further write to the
+FFT memory or the accumulator, and no Doppler set, status or ``weak_done``, and
+a bit request due in the abort cycle is withdrawn. It pulses
 ``weak_release`` in the abort cycle, clears the channel's context and then
 raises ``weak_abort_ack[c]`` one cycle after the abort rises, holding it
 until one cycle after the abort falls. A channel that is waiting or not
@@ -498,7 +498,7 @@ Resources
 
 The search has one 4,096 x 16 single-port SRAM and no transform of its own.
 The partial sums are two rings of 16 complex sums, time-shared at the chip
-rate: each pair's 32 products are added by two adders over 16 cycles, one
+rate. Each pair's 32 products are added by two adders over 16 cycles, one
 ring per grid, and at a partial sum boundary the rings rotate one after the
 other so that the 32 finished sums go to the FFT memory one per cycle. The
 power and the threshold share one 17 x 17 multiplier, used twice per bin, and
