@@ -1,4 +1,4 @@
-// Code search checkers: grant, abort handshake, correlator pacing and chain RAM port
+// Code search checkers
 module gb_code_search_chk #(
     parameter NCH = 2
 ) (

@@ -1,4 +1,4 @@
-// Assertions on the FFT engine's arbiter, client handshakes and bank schedule
+// FFT engine assertions
 module gb_fft_chk #(
     parameter NCH = 2
 ) (

@@ -1,4 +1,4 @@
-// Assertions on frequency acquisition's FFT client port and its outputs
+// Frequency acquisition assertions
 module gb_freq_acq_chk #(
     parameter NCH = 2
 ) (
@@ -42,7 +42,7 @@ module gb_freq_acq_chk #(
   // side, six probes of eight cycles, offset and three cycles of the step
   localparam int INTERP_CYCLES = 53;
 
-  // j as the specification counts it, every m from 1 to 32
+  // j by testing every m from 1 to 32
   function automatic logic [5:0] j_count(input logic [31:0] p0, input logic [31:0] pl,
                                          input logic [31:0] pr);
     logic [31:0] pn;
@@ -124,9 +124,8 @@ module gb_freq_acq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_in_valid && !fqa_stop ##1 !fqa_stop [* 4] |=> fqa_wr_valid || fqa_illegal);
 
-  // shared interpolation multiplier: the probe walks down one bit per pass,
-  // the binary search ends on the count of the specification, and the job
-  // leaves INTERP within its cycle budget
+  // The probe walks down one bit per pass, the binary search ends on the
+  // full count of j, and the job leaves INTERP within its cycle budget.
   a_probe_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fqa_state == ST_INTERP) && (it_stage == IT_TEST) && (it_phase == PH_COMPARE) && !fqa_stop |=>

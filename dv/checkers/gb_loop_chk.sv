@@ -1,4 +1,4 @@
-// Loop processor holding register, job and abort checks
+// Loop processor checks
 module gb_loop_chk #(
     parameter NCH = 2
 ) (

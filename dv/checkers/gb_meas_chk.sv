@@ -1,4 +1,4 @@
-// Measurement queue, record handshake and sample counter checks
+// Measurement latch checks
 module gb_meas_chk (
     input logic clk,
     input logic rst_n,

@@ -20,7 +20,7 @@ module gb_meas_order_chk (
   localparam PERIODIC = 0;
   localparam EXTERNAL = 1;
 
-  // triggers as the specification defines them
+  // trigger reference
   logic [31:0] period_count;
   logic ext_q;
   logic [1:0] trig_pipe;

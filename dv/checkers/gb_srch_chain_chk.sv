@@ -1,5 +1,4 @@
-// Aggregate of the search chain against Z_j(t) = Z_(j-1)(t-M) + q_j(t), kept
-// per row from the chain's own inputs
+// Search chain aggregate against its own inputs
 module gb_srch_chain_chk (
     input logic clk,
     input logic rst_n,

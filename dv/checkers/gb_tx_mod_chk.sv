@@ -1,4 +1,4 @@
-// Return-link FIFO, NCO and held-rate checks
+// Return-link modulator checks
 module gb_tx_mod_chk (
     input logic clk,
     input logic rst_n,

@@ -1,4 +1,4 @@
-// Decoder handshake, FIFO and traceback checks
+// Decoder checks
 module gb_vit_input_chk (
     input logic clk,
     input logic rst_n,

@@ -1,4 +1,6 @@
-// Register offsets and fields, kept by hand in step with the software register header
+// Register offsets and fields
+
+// We keep these by hand in step with the software register header.
 package gb_regs_pkg;
 
   // global block
@@ -30,7 +32,7 @@ package gb_regs_pkg;
   localparam REG_BUILD_LARGE = 32'h0000_0112;
   localparam REG_BUILD_SMALL = 32'h0000_0101;
 
-  // DMA rings: frames of channel 0 and 1, then measurement records
+  // DMA rings, frames of each channel and then measurement records
   localparam REG_RING_BASE0 = 12'h040;
   localparam REG_RING_STRIDE = 12'h010;
   localparam REG_RING_BASE = 4'h0;
@@ -167,7 +169,7 @@ package gb_regs_pkg;
   localparam FLL_UPDATE_LIMIT_LSB = 24;
   localparam FLL_UPDATE_LIMIT_W = 8;
 
-  // loop gains and lock detectors, fields given in the loop section
+  // loop gains and lock detectors
   localparam REG_CH_LOOP0_MASK = 32'hFFFF_FFFF;
   localparam REG_CH_LOOP0_RST = 32'h3000_0240;
   localparam LOOP0_DLL_GAIN_LSB = 0;
@@ -269,7 +271,7 @@ package gb_regs_pkg;
   localparam SEU_UNIT_TX = 11;
   localparam SEU_UNIT_REGS = 12;
 
-  // DMA_STATUS fields added by the upset protection
+  // DMA_STATUS upset fields
   localparam DMA_STATUS_RANGE_LSB = 8;
   localparam DMA_STATUS_PARITY_LSB = 12;
 
@@ -423,7 +425,7 @@ package gb_regs_pkg;
   localparam WEAK_RES_BIN_W = 7;
   localparam WEAK_RES_FOUND = 31;
 
-  // interrupt sources added by the upset protection and the return link
+  // upset and return-link interrupt sources
   localparam IRQ_PARITY = 20;
   localparam IRQ_ILLEGAL_STATE = 21;
   localparam IRQ_BUF_ERROR = 22;

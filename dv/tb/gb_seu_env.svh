@@ -1,4 +1,5 @@
-// Upset injection and upset status checks of the top-level tests, included after gb_top_env.svh
+// Upset injection and status checks of the top-level tests
+
 // A test may set GB_SEU_SEED before the includes.
 
 `ifndef GB_SEU_SEED
@@ -119,8 +120,8 @@ task automatic seu_expect_illegal(int unit, int count, string when);
     fail($sformatf("%s: other upset events, %s", when, seu_text(status)));
 endtask
 
-// clear the illegal-state bits and interrupt, and check that they stay clear;
-// from here on no unit may report an illegal state
+// Clear the illegal-state bits and interrupt and check that they stay clear.
+// From here on no unit may report an illegal state.
 task automatic seu_clear_illegal(string when);
   logic [31:0] data;
   seu_allowed_units = '0;

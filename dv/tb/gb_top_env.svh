@@ -1,10 +1,10 @@
-// Shared body of the top-level testbenches, included inside each tb module.
-// A test defines GB_LARGE for the two-channel build, and may set
-// GB_WATCHDOG (cycles) and GB_MEM_SEED before the include.
+// Shared body of the top-level testbenches
 
 import gb_regs_pkg::*;
 import gb_model_pkg::*;
 
+// A test defines GB_LARGE for the two-channel build, and may set GB_WATCHDOG
+// (cycles) and GB_MEM_SEED before the include.
 `ifdef GB_LARGE
 localparam int NCH = 2;
 `else
@@ -197,7 +197,7 @@ task automatic hard_reset(int unsigned cycles = 20);
   rst_n <= 1'b1;
 endtask
 
-// signal from a link's symbols; symbol 0 pads the chips before m0
+// signal from a link's symbols, with symbol 0 before m0
 function automatic chandle make_source(int link, int seed, real chip_snr_db, real doppler_hz, real code_phase,
                                        int sf, int m0);
   chandle h;
@@ -220,9 +220,8 @@ function automatic logic [11:0] ring_reg(int ring, logic [3:0] offset);
   return REG_RING_BASE0 + 12'(ring) * REG_RING_STRIDE + 12'(offset);
 endfunction
 
-// channel set-up, with one in-bound update enough for frequency lock to keep
-// the tests short, and with the loop fields at the values the tracking
-// specification gives as their defaults
+// Channel set-up. One in-bound update is enough for frequency lock, to keep
+// the tests short, and the loop fields take their documented defaults.
 localparam logic [31:0] LOOP0_DEFAULT = REG_CH_LOOP0_RST;
 localparam logic [31:0] LOOP1_DEFAULT = REG_CH_LOOP1_RST;
 localparam logic [31:0] LOOP2_DEFAULT = REG_CH_LOOP2_RST;

@@ -1,4 +1,6 @@
-// Register test of either build, included after gb_top_env.svh and gb_trk_common.svh
+// Register test of either build
+
+// This body is included after gb_top_env.svh and gb_trk_common.svh.
 
 localparam int K_RW = 0;
 localparam int K_RO = 1;
