@@ -392,10 +392,9 @@ module tb_chan_seq;
     if (!seq_abort && !core_abort_ack) fail("fault did not abort");
   endtask
 
-  // Pending slew of the tracking channel as the front-end specification
-  // gives it: a request waits SLEW_DELAY cycles before it takes effect, and
-  // the first cycle of an abort cancels it unless a request comes in that
-  // cycle. The abort rises are counted as well.
+  // Pending slew of the tracking channel. A request waits SLEW_DELAY cycles
+  // before it takes effect, and the first cycle of an abort cancels it unless
+  // a request comes in that cycle. The abort rises are counted as well.
   localparam int SLEW_DELAY = 352;
   int slew_left = 0;
   int slews_landed = 0;

@@ -263,7 +263,7 @@ module tb_dma;
       logic [31:0] off;
       int left;
       int head_left;
-      // a frame's payload from 8 bytes on, then its header; a measurement record in order
+      // a frame's payload from 8 bytes on and then its header, a measurement record in order
       head_left = ring < 2 ? 2 : 0;
       off  = ref_iptr[ring];
       if (head_left != 0) begin
@@ -818,7 +818,7 @@ module tb_dma;
     burst_len_q.delete();
     strict_bursts = 1;
 
-    // a parity error on ring 1's registers halts it; nothing more is written there
+    // a parity error on ring 1's registers halts it for good
     consume_all();
     strict_bursts = 0;
     traffic = 1;

@@ -150,8 +150,8 @@ module tb_dma_model;
       exp_drops[r]++;
       return;
     end
-    // a frame is written payload first, from 8 bytes into the record, and its
-    // two header words last; a measurement record is written in order
+    // A frame is written payload first, from 8 bytes into the record, and its
+    // two header words last. A measurement record is written in order.
     if (r < 2) begin
       n = gbm_bursts(int'(base[r]), int'(size[r]), int'((iptr[r] + 8) % size[r]), bytes - 8);
       for (int i = 0; i < n; i++) begin

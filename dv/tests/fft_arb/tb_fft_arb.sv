@@ -1,4 +1,4 @@
-// FFT job arbiter: round-robin channels, a weak-search requester, same-cycle requests, aborts, the FLL grant bound and the hold limits
+// FFT job arbiter
 `timescale 1ns/1ps
 
 module tb_fft_arb;

@@ -1,4 +1,4 @@
-/* Frame sync test streams and an outcome predictor written from the specification */
+/* Frame sync test streams and an independent outcome predictor */
 #include <stdint.h>
 #include <string.h>
 

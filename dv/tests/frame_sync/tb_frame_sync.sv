@@ -372,8 +372,8 @@ module tb_frame_sync;
     if (rst_n && state1_q == 2'd1 && dut.ctx_state[1] == 2'd0) verify_drops <= verify_drops + 1;
   end
 
-  // one upset in channel 0's context in the middle of a frame; the model
-  // restarts the channel there as after a loss of lock
+  // One upset in channel 0's context in the middle of a frame. The model
+  // restarts the channel there as after a loss of lock.
   task automatic upset_context(input string name, input int kind, input int to);
     send(0, to);
     while (!(sent[0] == send_to[0])) @(posedge clk);

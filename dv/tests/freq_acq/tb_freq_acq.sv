@@ -189,7 +189,7 @@ module tb_freq_acq;
       .fqa_fault(fqa_fault)
   );
 
-  // capture as the specification states it: the next 16,384 valid samples after the grant
+  // capture of the next 16,384 valid samples after the grant
   reg cap_on = 1'b0;
   int cap_chan = 0;
 
@@ -471,7 +471,7 @@ module tb_freq_acq;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // exact bin, positive, then the example of the specification
+    // exact bin, positive, then the documented example
     run_update(0, 3.0 * BIN_HZ, 8000.0, 0.0, 192, 8);
     if (got_estimate != 24576 || got_delta != 18432 || got_in_bound != 0) begin
       $error("specification example: estimate %0d step %0d", got_estimate, got_delta);

@@ -151,7 +151,7 @@ module tb_fsy_model;
   int seen_evt[NCH];
   int offered[NCH];
 
-  // slot state as the specification gives it
+  // reference slot state
   bit held[NCH][2];
   bit next_slot[NCH];
   bit has_slot[NCH];

@@ -453,8 +453,8 @@ module tb_loop;
     in_pairs = 1'b0;
   endtask
 
-  // both channels dump with the given spacing; the phase offset between them
-  // is random and can be zero
+  // Both channels dump with the given spacing. The phase offset between them
+  // is random and can be zero.
   task automatic run_dumps(int spacing, int count, int amp, int skew = -1);
     int next[NCH];
     next[0] = 2 + rnd(0, 3);
@@ -655,8 +655,7 @@ module tb_loop;
     reg_sf[14:0] = 15'd12;
     reg_dump_len[9:0] = '0;
 
-    // abort of channel 0 with its dump waiting; channel 1 keeps running and
-    // its dump ends an interval
+    // abort of channel 0 with its dump waiting, while channel 1 ends an interval
     seq_state[5:3] = IDLE;
     @(negedge clk);
     random_regs(1, 0);
@@ -692,9 +691,9 @@ module tb_loop;
     repeat (3) @(negedge clk);
     run_dumps(200, 20, 1 << 14);
 
-    // upsets in an interval-end job, a job inside an interval and an aiding
-    // job; the other channel's results must still match the model, and the
-    // faulted channel tracks again after its restart
+    // Upsets in an interval-end job, a job inside an interval and an aiding
+    // job. The other channel's results must still match the model, and the
+    // faulted channel tracks again after its restart.
     begin
       int hit;
       int aids_before;

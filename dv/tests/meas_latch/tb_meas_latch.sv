@@ -1,6 +1,4 @@
-// Measurement latch against the reference model: trigger timing, coincident
-// triggers, a full queue, soft and hard resets, the external pin through the
-// synchronizer at several phases of the clock, and upsets of the voted copies
+// Measurement latch against the reference model
 `timescale 1ns / 1ps
 module tb_meas_latch;
   import gb_meas_ref_pkg::*;

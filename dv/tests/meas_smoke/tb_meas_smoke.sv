@@ -82,7 +82,7 @@ module tb_meas_smoke;
       .meas_illegal(small_illegal)
   );
 
-  // Cycle count from reset, the sample number of the specification
+  // sample number, counted from reset
   longint cycle;
   longint total = 0;
   int errors = 0;
@@ -176,7 +176,7 @@ module tb_meas_smoke;
     return r;
   endfunction
 
-  // Reference of the triggers, queue and counters, from the specification
+  // reference triggers, queue and counters
   class latch_model;
     int channels;
     logic [31:0] count;

@@ -630,7 +630,7 @@ module tb_regs;
       if (tx_frame_boundary[d]) copy_tx_active(d);
       else exp_tx_pending[d] = 1;
     end
-    // a rewritten word loses its parity error; the active copy is rewritten by a commit
+    // a rewrite clears a parity error, and a commit rewrites the active copy
     for (int i = 0; i < par_n[d]; i++) begin
       if (par_addr[d][i] / 4 != w) continue;
       if (par_active[d][i] == 0 && tab_kind[d][w] != KIND_FIFO) exp_par_err[d][i] = 0;
@@ -1035,7 +1035,7 @@ module tb_regs;
     for (int r = 0; r < 3; r++) if (reg_ring_init[d][r]) ring_inits[d][r]++;
   end
 
-  // read-only hardware inputs; the core keeps TX_STATUS bit 3 clear
+  // read-only hardware inputs, with TX_STATUS bit 3 kept clear as in the core
   task automatic randomize_hw(input int d);
     for (int k = 0; k < MAXCH * 4; k++) weak_stat[d][k*32+:32] = $urandom;
     for (int k = 0; k < 16; k++) meas_snapshot[d][k*32+:32] = $urandom;

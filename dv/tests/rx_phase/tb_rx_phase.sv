@@ -1,7 +1,4 @@
-// Sample alignment of the phase outputs of one receive channel. The code
-// phase, Doppler phase and Doppler word at the channel's outputs are compared
-// with a code NCO and a mixer computed here from the front-end formulas, and
-// one impulse per chip shows which sample each chip dump and chip code holds.
+// Sample alignment of the phase outputs of one receive channel
 module tb_rx_phase;
 
   localparam int WATCHDOG = 80000;

@@ -1,8 +1,4 @@
-// Upsets in the code generators and the triplicated phase counters of one
-// receive channel, injected from the testbench one bit for one cycle. A flip
-// in one copy of the epoch count or of the Doppler whole cycles must never
-// reach the outputs, a flip in a code generator must be gone after its next
-// reload, and an illegal sequencer state must restart the channel.
+// Upsets in the code generators and voted phase counters of one receive channel
 module tb_rx_upset;
 
   localparam int WATCHDOG = 170000;

@@ -1,7 +1,4 @@
-// Grid spacing of one receive channel through the weak search: the early
-// grid sits exactly half a chip ahead of prompt in WEAK_SEARCH whatever
-// spacing is programmed, and the programmed spacing returns at PULL_IN. The
-// weak search's Doppler word write is taken only while it owns the word.
+// Grid spacing of one receive channel through the weak search
 module tb_rx_weak_grid;
 
   localparam int WATCHDOG = 40000;

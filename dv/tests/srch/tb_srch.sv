@@ -279,8 +279,9 @@ module tb_srch;
         if (code_left == 0) model_active = 1;
       end
 
-      // chip sources; the code load starts right after a served chip so its last
-      // bit never shares a cycle with a chip
+      // chip sources
+      // The code load starts right after a served chip, so that its last bit
+      // never shares a cycle with a chip.
       for (int c = 0; c < NCH; c++) begin
         chip_acc[c] += 3069;
         if (chip_acc[c] >= 81920) begin

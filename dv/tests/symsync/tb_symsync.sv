@@ -1,6 +1,4 @@
-// Symbol sync against the model, with the symbol edge at a random chip, and
-// the recovery from a wrong edge against the counting rule of the specification.
-// +sym_passes=N sets the pass count of the final level (0 by default).
+// Symbol sync against the model
 module tb_symsync;
 
   import "DPI-C" function void tb_sym_restart(
@@ -600,6 +598,8 @@ module tb_symsync;
   initial begin
     int true_edge;
     int sym_passes;
+
+    // +sym_passes=N sets the pass count of the final level (0 by default).
     if ($value$plusargs("sym_passes=%d", sym_passes)) reg_sym_passes = sym_passes[2:0];
     void'($urandom(7));
     repeat (4) @(negedge clk);

@@ -1,5 +1,4 @@
-// Symbol sync lock time, edge error and recovery from a wrong edge at low
-// chip SNR, against the model
+// Symbol sync at low chip SNR against the model
 module tb_symsync_snr;
 
   import "DPI-C" function void sss_open(int seed, real chip_snr_db, int sf, int true_edge);

@@ -1,10 +1,4 @@
-// Top level, large build: one CH_ENABLE write starts both channels, so both
-// raise their FFT requests in one cycle, and a periodic measurement epoch
-// fires in that same cycle. The record of that epoch must hold both channels
-// as they were in its sample, and the FLL jobs must be served in the
-// arbiter's round-robin order with channel 0 first. The request latency is
-// measured in a first pass and the epoch placed on it in a second pass after
-// a hard reset.
+// Top level, large build: a measurement epoch in the cycle of both FFT requests
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 6000000
 module tb_top_meas_fft_large;

@@ -1,5 +1,4 @@
-// Record sizes and the per-cycle phase history of the top-level measurement
-// and return-link tests
+// Record sizes and phase history of the top-level measurement tests
 package gb_meas_tx_top_pkg;
 
   // record sizes in the ring and the turnaround delay of the return link

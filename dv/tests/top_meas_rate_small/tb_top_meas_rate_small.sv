@@ -1,7 +1,4 @@
-// Top level, small build: periodic measurement records through a rate switch
-// in TRACK, a loss of signal and reacquisition of another signal at another
-// rate, checked bit for bit against the channel's phase outputs and against
-// the stimulus, in a ring small enough to wrap
+// Top level, small build: measurement records through rate switches and reacquisition
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 16000000
 module tb_top_meas_rate_small;

@@ -1,8 +1,4 @@
-// Top level, large build: measurement triggers at the pins and registers.
-// The first access after a hard reset, the register trigger latency, the
-// external pin at several phases of the clock, all three triggers in one
-// cycle, a full queue with its drop count, a soft reset of one channel while
-// records are taken, and a hard reset with records waiting.
+// Top level, large build: measurement triggers at the pins and registers
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 12000000
 module tb_top_meas_trig_large;

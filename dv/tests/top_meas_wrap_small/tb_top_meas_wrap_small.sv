@@ -1,6 +1,4 @@
-// Top level, small build: the sample counter carried into bit 32 and wrapped
-// at 2^48 from values deposited into every copy, and the sequence number
-// wrapped at 65,536 by a short measurement period
+// Top level, small build: wrap of the sample counter and sequence number
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 8000000
 `define GB_MEM_SEED 31

@@ -1,6 +1,4 @@
-// Top level, small build: one-cycle flips in every copy of the measurement
-// latch's sequence number, drop count and slot pointers while frames and
-// records flow and register-trigger bursts fill the record queue
+// Top level, small build: upsets of the measurement latch's voted copies
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 30000000
 `define GB_MEM_SEED 29

@@ -1,5 +1,4 @@
-// Top level, small build: the symbol-sync recovery while the programmed frame
-// length keeps frame sync from locking, then frames once the length is right
+// Top level, small build: symbol-sync recovery without frame lock
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 12000000
 `define GB_MEM_SEED 4

@@ -1,5 +1,4 @@
-// Symbol sync against its model with the recovery without frame lock, and the
-// edge of each lock against the stimulus, on the symbol sync's ports
+// Symbol sync recovery probe against its model and the stimulus
 package gb_resync_probe_pkg;
   import "DPI-C" function real gb_stim_true_symbol_phase(chandle handle);
   import "DPI-C" function chandle gb_trk_sym_new(int hist_log2);

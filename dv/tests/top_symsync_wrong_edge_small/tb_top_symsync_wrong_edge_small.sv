@@ -1,6 +1,4 @@
-// Top level, small build: symbol sync locks on a wrong edge at SF 12 and
-// -18 dB chip SNR, searches again after RESYNC frame periods without frame
-// lock, and the channel delivers frames once RESYNC is back at its reset value
+// Top level, small build: symbol sync locked on a wrong edge
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 70000000
 `define GB_MEM_SEED 7

@@ -1,9 +1,4 @@
-// Top level, small build: the uplink is lost while the return link is
-// slaved, and another uplink signal is acquired. The return-link code phase
-// must move only by its step through the freewheel and the steer back, the
-// step must stay within its bound of the receive rate, and the slave flag in
-// TX_STATUS and in the measurement records must follow the channel. The
-// return link's own soft reset and the first writes after it close the run.
+// Top level, small build: uplink loss while the return link is slaved
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 24000000
 module tb_top_tx_loss_small;

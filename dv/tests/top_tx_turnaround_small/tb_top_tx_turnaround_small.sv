@@ -1,8 +1,4 @@
-// Top level, small build: turnaround ranging with the uplink tracked at
-// +790 kHz RF Doppler, near the extreme code Doppler. Once the return link
-// is slaved, every DAC code epoch must follow the ADC code epoch by the
-// stated delay within one sample, across a commit of the return link's rate
-// and of the channel's rate.
+// Top level, small build: turnaround ranging near the extreme code Doppler
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 20000000
 module tb_top_tx_turnaround_small;

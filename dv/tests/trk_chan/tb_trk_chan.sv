@@ -1,5 +1,4 @@
-// Tracking channel against the model's code NCO, slew timing and Gold code,
-// with the despreading and dump rules of the specification written out here
+// Tracking channel against the model
 module tb_trk_chan;
 
   import "DPI-C" function void trk_model_init(

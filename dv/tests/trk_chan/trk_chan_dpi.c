@@ -1,4 +1,4 @@
-/* DPI glue for the tracking channel test: code NCO, slew timing and Gold code of the model */
+/* DPI glue for the tracking channel test */
 #include <stdint.h>
 #include "../../model/gb_model_rx.h"
 
@@ -73,7 +73,7 @@ void trk_model_step(int slew_valid, int slew_chips, int slew_frac)
     gb_code_nco_step(&nco, slew_valid, slew_chips, slew_frac, strobes);
 }
 
-/* One cycle of requests; returns 1 when a slew moves the NCO in this cycle */
+/* One cycle of requests, giving 1 when a slew moves the NCO in this cycle */
 int trk_model_cycle(int cycle, int slew_valid, int slew_chips, int slew_frac, int load_req, int abort)
 {
     int abort_first = abort && !slew.abort_last;

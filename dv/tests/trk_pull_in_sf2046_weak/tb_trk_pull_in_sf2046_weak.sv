@@ -1,5 +1,4 @@
-// Carrier pull-in at SF 2,046 from +-156 Hz at -35 dB chip SNR, the level
-// the loop settings for weak signals are made for
+// Carrier pull-in at SF 2,046 and -35 dB chip SNR
 `timescale 1ns / 1ps
 module tb_trk_pull_in_sf2046_weak;
   import gb_regs_pkg::*;

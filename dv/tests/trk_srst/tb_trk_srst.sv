@@ -1,5 +1,4 @@
-// Tracking channel soft reset: the first dump after every release must hold
-// only the chips that arrived after it
+// Tracking channel soft reset
 module tb_trk_srst;
 
   import "DPI-C" function void trk_model_init(

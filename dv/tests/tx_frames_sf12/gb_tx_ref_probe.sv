@@ -1,5 +1,4 @@
-// Return-link modulator against its reference model, cycle by cycle on the
-// unit's ports, and a receiver that despreads the DAC samples into frames
+// Return-link modulator probe against its reference model
 package gb_tx_ref_pkg;
   import "DPI-C" function int gb_tx_ref_new();
   import "DPI-C" function void gb_tx_ref_restart(int model, int hard);

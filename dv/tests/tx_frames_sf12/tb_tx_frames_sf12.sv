@@ -1,6 +1,4 @@
-// Return-link modulator at SF 12 and the nominal chip rate: frames and idle
-// frames through the FIFO, a full and an empty FIFO, a commit, a stop, and a
-// soft and a hard reset in the middle of a frame
+// Return-link modulator at SF 12
 `timescale 1ns / 1ps
 `define GB_TX_WATCHDOG 1600000
 module tb_tx_frames_sf12;

@@ -1,7 +1,4 @@
-// Return-link modulator at SF 2,046: a data frame, idle frames, and a frame
-// written while an idle frame goes out. The code rate is raised to about two
-// samples a chip to keep the run short, and chips per symbol are unchanged.
-// The Gold code runs from initial states other than the reset values.
+// Return-link modulator at SF 2,046
 `timescale 1ns / 1ps
 `define GB_TX_WATCHDOG 3600000
 module tb_tx_frames_sf2046;
@@ -10,6 +7,9 @@ module tb_tx_frames_sf2046;
   initial begin
     int number;
     reg_tx_sf = 15'd2046;
+
+    // We raise the code rate to about two samples a chip to keep the run
+    // short, and start the Gold code from other than its reset states.
     reg_code_fcw = 32'h7FF0_0000;
     reg_tx_amp = 11'd2047;
     reg_tx_code_init = 32'h0123_02A5;

@@ -1,7 +1,4 @@
-// Return-link modulator at SF 30,690, cut short after the marker and the
-// first header bytes of a data frame. The code rate is raised to about 1.3
-// samples a chip, and chips per symbol are unchanged. With +full the whole
-// frame and the idle frame after it are sent at the nominal chip rate.
+// Return-link modulator at SF 30,690
 `timescale 1ns / 1ps
 `define GB_TX_WATCHDOG 6000000
 module tb_tx_frames_sf30690;
@@ -12,6 +9,10 @@ module tb_tx_frames_sf30690;
   initial begin
     int number;
     reg_tx_sf = 15'd30690;
+
+    // We raise the code rate to about 1.3 samples a chip to keep the run
+    // short. With +full the whole frame and the idle frame after it go out at
+    // the nominal chip rate.
     reg_code_fcw = $test$plusargs("full") ? NOMINAL_FCW : 32'hC000_0000;
     hard_reset();
     gb_tx_rx_idle_len(probe.rx, 8);

@@ -1,8 +1,4 @@
-// Return-link code NCO against a synthetic receive code phase: freewheel,
-// slaving with a bounded steer onto the receive epoch, a receive rate that
-// drifts while slaved, loss of the slave condition with search slews, relock,
-// and a change of slave channel. With +long the return link also steers
-// back from the longest way round, 511.5 chips.
+// Return-link code NCO against a synthetic receive code phase
 `timescale 1ns / 1ps
 `define GB_TX_WATCHDOG 1600000
 module tb_tx_slave;
@@ -173,6 +169,8 @@ module tb_tx_slave;
       if ((first < 0 ? -first : first) - (last < 0 ? -last : last) < 4.0)
         fail($sformatf("distance %0.4f chips after 300,000 cycles of steering from %0.4f chips", last, first));
     end
+
+    // +long also steers back from the longest way round, 511.5 chips.
     if ($test$plusargs("long")) begin
       fork
         wait_slaved(34000000, "after 511.5 chips");

@@ -1,4 +1,4 @@
-/* Decoder test stimulus and a step-by-step decoder written from the specification */
+/* Decoder test stimulus and an independent step-by-step decoder */
 #include <math.h>
 #include <stdint.h>
 #include <stdlib.h>

@@ -1,5 +1,4 @@
-// Mirror of the weak search's accumulator, bound to every single-port RAM
-// and active only in the one with the accumulator's shape
+// Mirror of the weak search's accumulator
 module gb_weak_acc_mon #(
     parameter DEPTH = 256,
     parameter WIDTH = 32,

@@ -1,7 +1,4 @@
-// Quick weak-search test through the real FFT engine: a search aborted while
-// it stores a bit, then a strong signal at a known code phase and bin found
-// and handed off, and a write into the half being transformed flagged by the
-// engine's checker
+// Quick weak-search test through the real FFT engine
 `timescale 1ns/1ps
 
 module tb_weak_smoke;
