@@ -46,7 +46,7 @@ extern "C" {
 #define GB_TTC_DMA_STATUS_HALT_LSB 4
 #define GB_TTC_DMA_STATUS_HALT(r) (1u << (4 + (r)))
 
-/* DMA rings: channel 0 frames, channel 1 frames, measurement records */
+/* DMA rings, frames of each channel and then measurement records */
 #define GB_TTC_RING_CH0          0u
 #define GB_TTC_RING_CH1          1u
 #define GB_TTC_RING_MEAS         2u
@@ -316,7 +316,7 @@ extern "C" {
 #define GB_TTC_SEU_UNIT_TX                11
 #define GB_TTC_SEU_UNIT_REGS              12
 
-/* DMA_STATUS fields added by the upset protection */
+/* DMA_STATUS upset fields */
 #define GB_TTC_DMA_STATUS_RANGE_LSB       8
 #define GB_TTC_DMA_STATUS_PARITY_LSB      12
 #define GB_TTC_DMA_STATUS_RANGE(r)        (1u << (8 + (r)))
@@ -449,7 +449,7 @@ extern "C" {
 #define GB_TTC_WEAK_RES_BIN_W             7
 #define GB_TTC_WEAK_RES_FOUND             31
 
-/* interrupt sources added by the upset protection and the return link */
+/* upset and return-link interrupt sources */
 #define GB_TTC_IRQ_PARITY                 20
 #define GB_TTC_IRQ_ILLEGAL_STATE          21
 #define GB_TTC_IRQ_BUF_ERROR              22

@@ -1,4 +1,4 @@
-/* DMA record layout, ring room and burst split */
+/* DMA record model */
 #include "gb_model_back.h"
 
 /* frame status bit of a slot that fails the CRC recomputed by the DMA */

@@ -249,7 +249,7 @@ int gbm_selftest(void)
     errors += chain_check(link, 0);
     errors += chain_check(link, 1);
 
-    /* the burst example of the specification */
+    /* documented burst example */
     if (gbm_dma_bursts(0x80000000u, 0x4000u, 0x3FF8u, 40, bursts, BURST_SLOTS) != 2 ||
         bursts[0].addr != 0x80003FF8u || bursts[0].beats != 2 || bursts[1].addr != 0x80000000u ||
         bursts[1].beats != 8)

@@ -1,4 +1,4 @@
-/* Frame sync model: marker search, verify and lock, frame checks and status */
+/* Frame sync model */
 #include <stdlib.h>
 #include <string.h>
 #include "gb_model_back.h"

@@ -1,4 +1,4 @@
-/* Loop processor model: interval sums, loop filters, aiding and lock detectors */
+/* Loop processor model */
 #include <string.h>
 #include "gb_model_back.h"
 

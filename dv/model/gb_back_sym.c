@@ -1,4 +1,4 @@
-/* Symbol sync model: edge search by transition histograms and soft symbols */
+/* Symbol sync model */
 #include <stdlib.h>
 #include <string.h>
 #include "gb_model_back.h"
@@ -108,7 +108,7 @@ static void edge_search(gbm_sym_t *sym, int value)
     }
 }
 
-/* PULL_IN hold: the search starts over, the chip position and the sum go
+/* PULL_IN hold. The search starts over, and the chip position and the sum go
  * on. Level 0 then waits for position 0 like a later level, and the symbol
  * in progress is not sent because its end moves with the edge. */
 void gbm_sym_hold(gbm_sym_t *sym)

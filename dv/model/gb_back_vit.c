@@ -1,4 +1,4 @@
-/* Viterbi decoder model, steps, traceback blocks and node sync */
+/* Viterbi decoder model */
 #include <stdlib.h>
 #include <string.h>
 #include "gb_model_back.h"

@@ -1,4 +1,4 @@
-/* Measurement latch: trigger detection, record queue, snapshot and counts */
+/* Measurement latch model */
 #include <string.h>
 #include "gb_meas_model.h"
 

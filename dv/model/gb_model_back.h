@@ -1,4 +1,4 @@
-/* Goatsbeard-TTC back-end reference model: frames, coding, records */
+/* Goatsbeard-TTC back-end reference model */
 #ifndef GB_MODEL_BACK_H
 #define GB_MODEL_BACK_H
 
@@ -69,7 +69,7 @@ typedef struct {
 void gbm_sb_reset(gbm_sb_t *sb);
 int gbm_sb_check(gbm_sb_t *sb, const gbm_link_t *link, const uint8_t *payload, int len);
 
-/* Viterbi decoder as the decoder specification defines it */
+/* Viterbi decoder */
 #define GBM_VIT_BLOCK 64
 #define GBM_VIT_RING 256
 #define GBM_VIT_WINDOW 256

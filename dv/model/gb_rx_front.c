@@ -1,4 +1,4 @@
-/* Receive front end: DDC, AGC and code NCO arithmetic */
+/* Receive front-end model */
 #include <math.h>
 #include <string.h>
 #include "gb_model_rx.h"
@@ -59,8 +59,8 @@ void gb_ddc_init(gb_ddc_t *d, uint32_t if_fcw)
 static const int cic_taps[22] = {1, 3, 6, 10, 15, 21, 28, 36, 42, 46, 48, 48, 46, 42, 36, 28, 21, 15, 10, 6, 3, 1};
 static const int hb_taps[11] = {3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3};
 
-/* One sample. Strobes mark sample s as the first of a new chip on a grid;
-   a dump is reported in dump_valid[g] with the value the DDC puts out four
+/* One sample. Strobes mark sample s as the first of a new chip on a grid,
+   and a dump is reported in dump_valid[g] with the value the DDC puts out four
    cycles later. */
 void gb_ddc_step(gb_ddc_t *d, int x, const int strobe[3], gb_ddc_out_t *out)
 {
@@ -160,7 +160,7 @@ int gb_agc_next_gain(int gain, int64_t m, int window, int target)
     return (int)g;
 }
 
-/* code NCO, one cycle; returns the prompt chip number change flags in strobe[] */
+/* code NCO, one cycle, with the chip change flags in strobe[] */
 void gb_code_nco_init(gb_code_nco_t *nco, uint32_t fcw, int spacing)
 {
     memset(nco, 0, sizeof(*nco));

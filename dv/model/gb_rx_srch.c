@@ -1,4 +1,4 @@
-/* N-segment code search: direct sums and the pass procedure */
+/* N-segment code search model */
 #include <stdlib.h>
 #include <string.h>
 #include "gb_model_rx.h"

@@ -1,4 +1,4 @@
-/* Return-link modulator: FIFO, framing, encoder, spreading and the slaved code NCO */
+/* Return-link modulator model */
 #include <string.h>
 #include "gb_tx_model.h"
 #include "gb_model_rx.h"

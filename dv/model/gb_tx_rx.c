@@ -1,4 +1,4 @@
-/* Testbench receiver of the return link: channel symbols to checked frames */
+/* Testbench receiver of the return link */
 #include <stdlib.h>
 #include <string.h>
 #include "gb_tx_model.h"

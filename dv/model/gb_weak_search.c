@@ -1,4 +1,4 @@
-/* Weak-signal search: partial sums, transforms, accumulation, decisions and handoff */
+/* Weak-signal search model */
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
