@@ -32,7 +32,7 @@ module gb_agc (
     output wire [11:0] agc_gain
 );
 
-  // The shared header is included whole, so most of its names are unused.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM
@@ -50,7 +50,7 @@ module gb_agc (
   localparam [4:0] TARGET_BASE = 5'd10;
   localparam GRIDS = 3;
 
-  // Quantizer of one dump, code in two's complement
+  // dump quantizer
   function [GB_LVL_W-1:0] quantize;
     input [GB_DUMP_W-1:0] dump;
     input [THRESH_W*LEVELS-1:0] thresholds;

@@ -42,7 +42,7 @@ module gb_code_search #(
     output wire srch_illegal,
     output wire [NCH-1:0] srch_fault
 );
-  // The shared header is included whole, so most of its names are unused.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM
@@ -121,7 +121,7 @@ module gb_code_search #(
       srch_cur
   )] && !srch_stop;
 
-  // round-robin pick, channel 0 first after reset
+  // round-robin pick
   reg srch_pick;
   reg [CH_W-1:0] srch_pick_ch;
   reg [CH_W:0] srch_cand;
@@ -251,7 +251,7 @@ module gb_code_search #(
   reg [A2_W-1:0] srch_ref_a2;
   reg [P_W-1:0] srch_ref_p;
 
-  // operands of each step, the early steps one-hot in srch_pre_step
+  // step operands
   wire srch_pre_run = |srch_pre_step;
   wire srch_mac_post = srch_rn_valid || srch_valid_x1 || srch_valid_x2;
   wire srch_mac_on = srch_pre_run || srch_mac_post;
@@ -353,7 +353,7 @@ module gb_code_search #(
   wire srch_slew_now = srch_end_strobe && !srch_end_found && !srch_last_pass &&
                        (srch_cfg_klog2 != 2'd0);
 
-  // target chip, each sum brought below 1,023 by one subtraction
+  // target chip
   wire [10:0] srch_lead_sum = TARGET_LEAD + {1'b0, srch_end_e};
   wire [10:0] srch_lead = (srch_lead_sum >= CODE_LEN) ? srch_lead_sum - CODE_LEN : srch_lead_sum;
   wire [10:0] srch_target_sum = {1'b0, srch_cfg_start} + srch_lead;

@@ -15,7 +15,7 @@ module gb_ddc_freq #(
     output wire [15:0] ddc_fq_q
 );
 
-  // The shared header is included whole, so most of its names are unused.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM
@@ -116,7 +116,7 @@ module gb_ddc_freq #(
     end
   end
 
-  // Half-band delay lines, odd and even CIC outputs apart
+  // half-band delay lines
   reg [CIC_W-1:0] ddc_odd_i[0:5];
   reg [CIC_W-1:0] ddc_odd_q[0:5];
   reg [CIC_W-1:0] ddc_even_i[0:2];

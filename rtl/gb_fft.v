@@ -49,7 +49,7 @@ module gb_fft #(
     output wire [NCH-1:0] fft_fault
 );
 
-  // The shared header is included whole, so most of its names are unused.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM

@@ -51,7 +51,7 @@ module gb_frame_sync #(
     output wire [NCH-1:0] fsy_fault
 );
 
-  // The shared header carries every unit's widths, most unused here.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM

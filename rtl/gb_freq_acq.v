@@ -90,7 +90,7 @@ module gb_freq_acq #(
   localparam [2:0] CAP_IQ = 3'd3;
   localparam [2:0] CAP_IM = 3'd4;
 
-  // interpolation stages, and the cycles of one probe in IT_TEST
+  // interpolation stages
   localparam [1:0] IT_SIDE = 2'd0;
   localparam [1:0] IT_TEST = 2'd1;
   localparam [1:0] IT_OFFSET = 2'd2;
@@ -535,7 +535,7 @@ module gb_freq_acq #(
               it_stage <= IT_WEIGHT;
             end
 
-            // weighted step, two products and their sum
+            // weighted step
             if (it_stage == IT_WEIGHT) begin
               if (it_phase == PH_WEIGHT_SUM) begin
                 it_stage  <= IT_SIDE;
@@ -572,7 +572,7 @@ module gb_freq_acq #(
 
   assign fqa_start = (fqa_state == ST_START) && !fqa_state_bad;
 
-  // outputs to the DDC and the sequencer
+  // outputs
   wire [NCH-1:0] fqa_chan_hot = {{(NCH - 1) {1'b0}}, 1'b1} << fqa_chan;
 
   assign fqa_dop_add_valid = (up_dop_pulse && !fqa_abort) ? fqa_chan_hot : {NCH{1'b0}};

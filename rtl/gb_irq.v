@@ -11,7 +11,7 @@ module gb_irq (
     output wire        irq
 );
 
-  // The map is shared by every unit, so most of its names are unused here.
+  // shared register map, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_regmap.vh"
   // verilator lint_on UNUSEDPARAM

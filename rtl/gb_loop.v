@@ -208,7 +208,7 @@ module gb_loop #(
     end
   endgenerate
 
-  // round-robin pick, the channel after the last one served first
+  // round-robin pick
   reg pick_valid;
   reg [CH_W-1:0] pick_ch;
   reg [CH_W:0] pick_idx;
@@ -671,7 +671,7 @@ module gb_loop #(
     end
   endgenerate
 
-  // lock detectors, moved by each interval end and held clear while inactive
+  // lock detectors
   wire [NCH-1:0] lock_update;
   wire [NCH-1:0] lock_clear = ~active_now | ~active_q;
   genvar gl;

@@ -90,7 +90,7 @@ module gb_regs #(
     input  wire [        23:0] irq_status
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -119,7 +119,7 @@ module gb_regs #(
   localparam SNAP_INDEX_W = 4;
   localparam SCRUB_W = SEU_PARITY_WORD_W;
 
-  // output order of the shadowed and direct words of a channel
+  // channel word order
   localparam SH_SF = 0;
   localparam SH_SRCH = 1;
   localparam SH_THETA = 2;
@@ -137,7 +137,7 @@ module gb_regs #(
   localparam DI_LIMITS = 3;
   localparam DI_DOP_CENTRE = 4;
 
-  // parity word groups, each padded to the width of the word field
+  // parity word groups
   localparam GROUPS = 5;
   localparam GROUP_WORDS = 64;
   localparam PAR_W = GROUPS * GROUP_WORDS;
@@ -234,7 +234,7 @@ module gb_regs #(
   ) & REG_MEAS_PERIOD_MASK;
   wire [DATA_W-1:0] meas_trig_merged = pwdata & byte_mask;
 
-  // masks of the global words that are narrower than the bus
+  // narrow global word masks
   reg [DATA_W-1:0] global_mask;
 
   always @(*) begin
@@ -311,7 +311,7 @@ module gb_regs #(
     end
   end
 
-  // channel enable view, written through strobe 0
+  // channel enable view
   wire wr_ch_enable = apb_write && (word_addr == REG_CH_ENABLE) && strobe[0];
 
   assign reg_if_fcw = if_fcw_q;

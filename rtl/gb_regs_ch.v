@@ -35,7 +35,7 @@ module gb_regs_ch #(
     output wire [     33:0] par_write
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -51,12 +51,12 @@ module gb_regs_ch #(
   localparam CTRL_W = 8;
   localparam [CTRL_W-1:0] CTRL_MASK = 8'hF3;
 
-  // shadowed words that set the symbol and frame timing
+  // shadowed timing words
   localparam SH_SF = 0;
   localparam SH_FRAME = 9;
   localparam SH_AOS = 10;
 
-  // parity word numbers within the channel group
+  // parity word numbers
   localparam PAR_CTRL = 0;
   localparam PAR_SHADOW = 1;
   localparam PAR_ACTIVE = 12;
@@ -74,7 +74,7 @@ module gb_regs_ch #(
   localparam RO_SRCH_RESULT = 4;
   localparam RO_AGC_GAIN = 5;
 
-  // shadowed registers, index 0 in the low bits
+  // shadowed registers
   localparam [SHADOW_N*OFFSET_W-1:0] SHADOW_OFFSET = {
     REG_CH_AOS,
     REG_CH_FRAME,
@@ -143,7 +143,7 @@ module gb_regs_ch #(
     REG_CH_CNT_FRAMES
   };
 
-  // entry-search settings, shadowed like the rate registers
+  // entry-search settings
   localparam [WEAK_N*OFFSET_W-1:0] WEAK_OFFSET = {REG_CH_WEAK2, REG_CH_WEAK1, REG_CH_WEAK0};
   localparam [WEAK_N*DATA_W-1:0] WEAK_MASK = {
     REG_CH_WEAK2_MASK, REG_CH_WEAK1_MASK, REG_CH_WEAK0_MASK
@@ -204,7 +204,7 @@ module gb_regs_ch #(
       (shadow_q[SH_AOS*DATA_W+:DATA_W] != active_aos);
   wire [DATA_W-1:0] ro_status = ro_words[RO_STATUS*DATA_W+:DATA_W];
 
-  // decoded writes, the values they store and the mask of the addressed word
+  // write decode
   always @(*) begin
     mask_sel = {DATA_W{1'b1}};
     if (offset == REG_CH_CTRL) begin
@@ -540,7 +540,7 @@ module gb_regs_ch #(
     end
   end
 
-  // channel read, also used by the scrub when the bus leaves it free
+  // channel read mux
   always @(*) begin
     ch_rdata = {DATA_W{1'b0}};
     case (read_offset)

@@ -24,7 +24,7 @@ module gb_regs_seu #(
     output wire                          evt_parity
 );
 
-  // The map is shared by every unit, so most of its names are unused here.
+  // shared register map, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_regmap.vh"
   // verilator lint_on UNUSEDPARAM

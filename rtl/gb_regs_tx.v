@@ -35,7 +35,7 @@ module gb_regs_tx (
     output wire [ 7:0] par_write
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -49,7 +49,7 @@ module gb_regs_tx (
   localparam FRAC_HI = 31;
   localparam FRAC_LO = 24;
 
-  // parity word numbers within the return-link group
+  // parity word numbers
   localparam PAR_CTRL = 0;
   localparam PAR_SF = 1;
   localparam PAR_FRAME = 2;
@@ -158,7 +158,7 @@ module gb_regs_tx (
         par_q[PAR_AMP] <= write_parity;
       end
 
-      // commit, with the stored parity copied along
+      // commit with parity
       if (commit_write) begin
         pending_q <= 1'b1;
       end else if (apply_now) begin

@@ -8,7 +8,7 @@ module gb_rx_chan #(
     input wire clk,
     input wire rst_n,
     input wire [9:0] adc_data,
-    // Register words are 32 bits wide, and each unit takes only its fields.
+    // each unit takes only its fields
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] reg_if_fcw,
     input wire [31:0] reg_code_fcw,
@@ -110,7 +110,7 @@ module gb_rx_chan #(
     output wire [7:0] rx_irq_evt
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"

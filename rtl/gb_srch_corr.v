@@ -161,7 +161,7 @@ module gb_srch_corr (
   reg srch_run;
   reg [K_W-1:0] srch_k;
   reg [3:0] srch_seg_cycle;
-  // window block of the taps, one-hot so that the tap multiplexers need no decoder
+  // one-hot tap window block
   reg [15:0] srch_block;
   reg [SEG_W-1:0] srch_seg_next;
 
@@ -216,7 +216,7 @@ module gb_srch_corr (
 
   assign srch_run_busy = srch_run || (srch_start_wait != 2'b00);
 
-  // code register, loaded bit by bit and rotated by the taps used
+  // code register
   reg [WIN-1:0] srch_code;
 
   always @(posedge clk) begin
@@ -264,7 +264,7 @@ module gb_srch_corr (
     end
   endgenerate
 
-  // stage 1, products, in the tap cycle
+  // stage 1, products
   wire [TAPS*LVL_W-1:0] srch_prod_i_s1 = srch_prod_i_s0;
   wire [TAPS*LVL_W-1:0] srch_prod_q_s1 = srch_prod_q_s0;
   wire srch_valid_s1 = srch_run;
@@ -274,7 +274,7 @@ module gb_srch_corr (
   wire [SEG_W-1:0] srch_seg_s1 = srch_seg_next;
   wire [1:0] srch_count_s1 = srch_count_s0;
 
-  // stage 2, adder tree in groups of 4, 8 and 16
+  // stage 2, adder tree
   reg signed [G4_W-1:0] srch_g4_i;
   reg signed [G4_W-1:0] srch_g4_q;
   reg [4*G4_W-1:0] srch_g4_i_s2;

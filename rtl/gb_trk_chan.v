@@ -57,7 +57,7 @@ module gb_trk_chan (
     output wire [31:0] trk_code_epoch
 );
 
-  // The shared header is included whole, so most of its names are unused.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM

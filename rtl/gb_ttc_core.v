@@ -67,7 +67,7 @@ module gb_ttc_core #(
   );
 
   // register outputs
-  // Register words are 32 bits wide, and each unit takes only its fields.
+  // each unit takes only its fields
   // verilator lint_off UNUSEDSIGNAL
   wire [31:0] reg_if_fcw;
   wire [31:0] reg_code_fcw;
@@ -1079,7 +1079,7 @@ module gb_ttc_core #(
       .meas_illegal(meas_illegal)
   );
 
-  // return link, slaved to the receive channel chosen by TX_CTRL
+  // return link
   wire [0:0] core_tx_chan = (NCH > 1) ? reg_tx_ctrl[TX_CTRL_SLAVE_CH] : 1'b0;
   wire [9:0] core_tx_rx_chip = trk_code_chip[core_tx_chan*10+:10];
   wire [31:0] core_tx_rx_frac = trk_code_frac[core_tx_chan*32+:32];

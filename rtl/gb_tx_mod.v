@@ -43,7 +43,7 @@ module gb_tx_mod (
     output wire tx_illegal
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -334,7 +334,7 @@ module gb_tx_mod (
       if (tx_wr_done) tx_slot_full[tx_wr_slot] <= 1'b1;
       if (tx_free) tx_slot_full[tx_rd_slot] <= 1'b0;
 
-      // word reads, one per 32 frame bits
+      // word reads
       if (tx_start && tx_next_data) begin
         tx_rd_pend <= 1'b1;
         tx_rd_word <= {WORD_W{1'b0}};

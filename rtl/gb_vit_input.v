@@ -15,7 +15,7 @@ module gb_vit_input (
     output wire       vit_input_illegal
 );
 
-  // The shared header carries every unit's widths, most unused here.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM

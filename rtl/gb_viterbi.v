@@ -24,7 +24,7 @@ module gb_viterbi #(
     output wire [NCH-1:0] vit_fault
 );
 
-  // The shared header carries every unit's widths, most unused here.
+  // shared header, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   // verilator lint_on UNUSEDPARAM
@@ -100,7 +100,7 @@ module gb_viterbi #(
     end
   endgenerate
 
-  // symbol cost against an expected code bit
+  // symbol cost
   function [3:0] symbol_cost;
     input code_bit;
     input [GB_SOFT_W-1:0] soft_value;

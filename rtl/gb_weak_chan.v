@@ -57,7 +57,7 @@ module gb_weak_chan #(
   assign ws_last_known = ({1'b0, ws_last} < NCH[CH_W:0]);
   assign pick_pending  = |ws_pend;
 
-  // round-robin pick, channel 0 first after reset
+  // round-robin pick
   reg [CH_W:0] pick_cand;
   reg pick_any;
   integer offset;
@@ -76,7 +76,7 @@ module gb_weak_chan #(
     end
   end
 
-  // requests, remembered from the rise until served
+  // remembered requests
   reg [NCH-1:0] pend_next;
 
   always @(*) begin

@@ -116,7 +116,7 @@ module gb_weak_pmf (
   reg pmf_cur_store;
   reg pmf_cur_half;
 
-  // code buffer, indexed by code chip number modulo 64
+  // code buffer
   reg [CBUF-1:0] pmf_cbuf;
   reg [5:0] pmf_cwr;
   reg [5:0] pmf_cleft;

@@ -62,7 +62,7 @@ module gb_weak_search #(
     output wire [NCH-1:0] weak_abort_ack
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -617,7 +617,7 @@ module gb_weak_search #(
     end
   end
 
-  // requests, status words and outputs per channel
+  // per-channel outputs
   wire chan_take = (ws_state == ST_IDLE) && pick_pending && !ws_stop;
   wire stat_write = (ws_state == ST_DECIDE) && acc_decide_end && !ws_stop;
   wire [31:0] stat_result_in = {dec_pass, dec_bin, dec_hyp[0], 7'd0, 6'd0, dec_chip};

@@ -1,6 +1,6 @@
 // Goatsbeard-TTC shared widths and constants
 
-// Every unit includes the whole header and uses only some of its names.
+// each unit uses only some of these names
 // verilator lint_off UNUSEDPARAM
 
 // sample path

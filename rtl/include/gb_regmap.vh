@@ -1,6 +1,6 @@
 // Goatsbeard-TTC register map
 
-// Every unit includes the whole header and uses only some of its names.
+// each unit uses only some of these names
 // verilator lint_off UNUSEDPARAM
 
 // global block
@@ -23,7 +23,7 @@ localparam VERSION_MAJOR_LSB = 8;
 localparam VERSION_FIELD_W = 8;
 localparam REG_VERSION_VALUE = 32'h0000_0009;
 
-// DMA rings, frames of each channel and then measurement records
+// DMA rings
 localparam REG_RING_BASE0 = 12'h040;
 localparam REG_RING_STRIDE = 12'h010;
 localparam REG_RING_BASE = 4'h0;
@@ -41,7 +41,7 @@ localparam DMA_CTRL_STOP = 1;
 localparam DMA_STATUS_IDLE = 0;
 localparam DMA_STATUS_HALT_LSB = 4;
 
-// interrupt sources, eight per channel then global ones
+// interrupt sources
 localparam IRQ_W = 24;
 localparam IRQ_CH_STRIDE = 8;
 localparam IRQ_FRAME = 0;
