@@ -92,8 +92,8 @@ task automatic meas_snapshot(output logic [31:0] w[16]);
   if (w[MREC_SEQ] !== seq_first) fail($sformatf("snapshot word 15 is %0d, MEAS_SEQ %0d", w[MREC_SEQ], seq_first));
 endtask
 
-// an APB write whose setup cycle follows the next clock edge; returns the
-// core cycle of its access cycle
+// An APB write whose setup cycle follows the next clock edge. It returns
+// the core cycle of its access cycle.
 task automatic write_at_next_edge(logic [11:0] addr, logic [31:0] data, output longint unsigned access);
   @(negedge clk);
   access = core_cycle + 2;

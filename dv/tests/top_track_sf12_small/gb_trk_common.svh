@@ -29,8 +29,9 @@ function automatic chandle make_noise_source(int seed);
   return h;
 endfunction
 
-// tracking set-up: frequency lock after one in-bound update, loop fields at
-// their reset values, dumps every dump_len chips as well as at boundaries
+// Tracking set-up. Frequency locks after one in-bound update, the loop fields
+// keep their reset values, and dumps come every dump_len chips as well as at
+// boundaries.
 task automatic track_config(int ch, int sf, int dump_len = 0, int update_limit = 40, int lock_count = 1,
                             logic [31:0] limits = REG_CH_LIMITS_RST);
   apb.write(ch_reg(ch, REG_CH_SF), 32'(sf));

@@ -1,4 +1,5 @@
-// Shared body of the return-link unit tests, included inside each tb module.
+// Shared body of the return-link unit tests
+
 // A test may set GB_TX_WATCHDOG (cycles) before the include.
 `ifndef GB_TX_WATCHDOG
 `define GB_TX_WATCHDOG 2000000
