@@ -1,5 +1,5 @@
 // Interrupt status. A bit is set by its event and cleared by a write of one
-// from the register block; an event in the same cycle as its clear keeps the
+// from the register block. An event in the same cycle as its clear keeps the
 // bit set so that no event is lost.
 module gb_irq (
     input  wire        clk,
@@ -11,7 +11,7 @@ module gb_irq (
     output wire        irq
 );
 
-  // The map is shared by every unit, so most of its names are unused here.
+  // shared register map, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_regmap.vh"
   // verilator lint_on UNUSEDPARAM

@@ -1,12 +1,9 @@
 // APB4 register block with no wait states once the internal reset is over.
 // Read data is registered at the edge that starts the access cycle, so a read
 // returns the state of its setup cycle. The channel and return-link words sit
-// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. One
-// write reaches one word, so the parity of the written value is computed here
-// once, from the read data of the addressed word merged with PWDATA. The
-// channel words are checked by a scrub that steps through their word numbers
-// and borrows the read mux in every cycle the bus leaves it free, while the
-// other words are checked every cycle.
+// in gb_regs_ch and gb_regs_tx, and gb_regs_seu keeps the parity status. The
+// parity of a write is computed here once, and the channel words are checked by
+// a scrub that borrows the read mux whenever the bus leaves it free.
 module gb_regs #(
     parameter NCH = 2,
     parameter WEAK_EN = 1
@@ -93,7 +90,7 @@ module gb_regs #(
     input  wire [        23:0] irq_status
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -122,7 +119,7 @@ module gb_regs #(
   localparam SNAP_INDEX_W = 4;
   localparam SCRUB_W = SEU_PARITY_WORD_W;
 
-  // output order of the shadowed and direct words of a channel
+  // channel word order
   localparam SH_SF = 0;
   localparam SH_SRCH = 1;
   localparam SH_THETA = 2;
@@ -140,7 +137,7 @@ module gb_regs #(
   localparam DI_LIMITS = 3;
   localparam DI_DOP_CENTRE = 4;
 
-  // parity word groups, each padded to the width of the word field
+  // parity word groups
   localparam GROUPS = 5;
   localparam GROUP_WORDS = 64;
   localparam PAR_W = GROUPS * GROUP_WORDS;
@@ -237,7 +234,7 @@ module gb_regs #(
   ) & REG_MEAS_PERIOD_MASK;
   wire [DATA_W-1:0] meas_trig_merged = pwdata & byte_mask;
 
-  // masks of the global words that are narrower than the bus
+  // narrow global word masks
   reg [DATA_W-1:0] global_mask;
 
   always @(*) begin
@@ -314,7 +311,7 @@ module gb_regs #(
     end
   end
 
-  // channel enable view, written through strobe 0
+  // channel enable view
   wire wr_ch_enable = apb_write && (word_addr == REG_CH_ENABLE) && strobe[0];
 
   assign reg_if_fcw = if_fcw_q;

@@ -1,11 +1,8 @@
 // Register block of one receive channel. Rate registers are written to a
 // shadow copy and moved to the active copy by a commit, at the next symbol
-// boundary while the channel tracks and at once in any other state. The copy
-// restarts the sync chain only if it changes the SF, frame or AOS word. Every
-// writable word carries a parity bit, taken on a write from write_parity,
-// which the parent computes once for the addressed word. Whenever the parent
-// gives the scrub its turn, the word that scrub_word names is taken through
-// the read mux and registered, and one parity tree checks it in the next cycle.
+// boundary while the channel tracks and at once in any other state. Every
+// writable word carries a parity bit, and a scrub takes one word at a time
+// through the read mux and checks it in the next cycle.
 module gb_regs_ch #(
     parameter WEAK_EN = 1
 ) (
@@ -38,7 +35,7 @@ module gb_regs_ch #(
     output wire [     33:0] par_write
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -54,12 +51,12 @@ module gb_regs_ch #(
   localparam CTRL_W = 8;
   localparam [CTRL_W-1:0] CTRL_MASK = 8'hF3;
 
-  // shadowed words that set the symbol and frame timing
+  // shadowed timing words
   localparam SH_SF = 0;
   localparam SH_FRAME = 9;
   localparam SH_AOS = 10;
 
-  // parity word numbers within the channel group
+  // parity word numbers
   localparam PAR_CTRL = 0;
   localparam PAR_SHADOW = 1;
   localparam PAR_ACTIVE = 12;
@@ -77,7 +74,7 @@ module gb_regs_ch #(
   localparam RO_SRCH_RESULT = 4;
   localparam RO_AGC_GAIN = 5;
 
-  // shadowed registers, index 0 in the low bits
+  // shadowed registers
   localparam [SHADOW_N*OFFSET_W-1:0] SHADOW_OFFSET = {
     REG_CH_AOS,
     REG_CH_FRAME,
@@ -146,7 +143,7 @@ module gb_regs_ch #(
     REG_CH_CNT_FRAMES
   };
 
-  // entry-search settings, shadowed like the rate registers
+  // entry-search settings
   localparam [WEAK_N*OFFSET_W-1:0] WEAK_OFFSET = {REG_CH_WEAK2, REG_CH_WEAK1, REG_CH_WEAK0};
   localparam [WEAK_N*DATA_W-1:0] WEAK_MASK = {
     REG_CH_WEAK2_MASK, REG_CH_WEAK1_MASK, REG_CH_WEAK0_MASK
@@ -207,7 +204,7 @@ module gb_regs_ch #(
       (shadow_q[SH_AOS*DATA_W+:DATA_W] != active_aos);
   wire [DATA_W-1:0] ro_status = ro_words[RO_STATUS*DATA_W+:DATA_W];
 
-  // decoded writes, the values they store and the mask of the addressed word
+  // write decode
   always @(*) begin
     mask_sel = {DATA_W{1'b1}};
     if (offset == REG_CH_CTRL) begin
@@ -236,8 +233,8 @@ module gb_regs_ch #(
     end
   end
 
-  // commit; the active copy takes the shadow's stored parity, so an upset
-  // shadow word stays visible after the copy
+  // Commit. The active copy takes the shadow's stored parity, so that an
+  // upset shadow word stays visible after the copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
@@ -543,7 +540,7 @@ module gb_regs_ch #(
     end
   end
 
-  // channel read, also used by the scrub when the bus leaves it free
+  // channel read mux
   always @(*) begin
     ch_rdata = {DATA_W{1'b0}};
     case (read_offset)

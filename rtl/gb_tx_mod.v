@@ -21,8 +21,8 @@ module gb_tx_mod (
     output wire tx_wr_ready,
     input wire [9:0] trk_code_chip,
     input wire [31:0] trk_code_frac,
-    // The epoch count and the rate offset are not needed: the target is one
-    // code period and the rate is taken from the phase.
+    // The epoch count and the rate offset are not needed, because the target
+    // is one code period and the rate is taken from the phase.
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] trk_code_epoch,
     input wire [31:0] loop_code_offset,
@@ -43,7 +43,7 @@ module gb_tx_mod (
     output wire tx_illegal
 );
 
-  // The shared headers are included whole, so most of their names are unused.
+  // shared headers, most names unused
   // verilator lint_off UNUSEDPARAM
   `include "gb_params.vh"
   `include "gb_regmap.vh"
@@ -334,7 +334,7 @@ module gb_tx_mod (
       if (tx_wr_done) tx_slot_full[tx_wr_slot] <= 1'b1;
       if (tx_free) tx_slot_full[tx_rd_slot] <= 1'b0;
 
-      // word reads, one per 32 frame bits
+      // word reads
       if (tx_start && tx_next_data) begin
         tx_rd_pend <= 1'b1;
         tx_rd_word <= {WORD_W{1'b0}};
