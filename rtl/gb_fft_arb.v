@@ -94,7 +94,8 @@ module gb_fft_arb #(
   always @(*) begin
     arb_pick = arb_next_chan;
     for (offset = NCH - 1; offset >= 0; offset = offset - 1) begin
-      chan = (arb_next_chan + offset) % NCH;
+      chan = arb_next_chan + offset;
+      if (chan >= NCH) chan = chan - NCH;
       if (arb_fll_live[ch_entry(chan[CHAN_W-1:0])]) arb_pick = chan[CHAN_W-1:0];
     end
   end
