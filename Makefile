@@ -322,11 +322,14 @@ SYMSYNC_TRIALS ?= 200
 SYMSYNC_TRIALS_2046 ?= 16
 SYMSYNC_FRAME_LEN ?= 1024
 SYMSYNC_RESYNC ?= 8
+# CH_SF.SYM_PASSES of the runs, the reset value unless given
+SYMSYNC_PASSES ?= $$(( $$(sed -n 's/.*REG_CH_SF_RST = 32.h\([0-9A-Fa-f_]*\);.*/\1/p' dv/tb/gb_regs_pkg.sv | tr -d _ | sed 's/^/0x/') >> 16 & 7 ))
+SYMSYNC_SCAN_TRIALS ?= 20000
 # seconds a chip at 3.069 Mcps, for the recovery times
 SYMSYNC_CHIP_S := 0.000000325839
 SRCH_THETA_CELLS ?= 4000000
 
-.PHONY: target-chain-low-snr target-symsync srch-theta
+.PHONY: target-chain-low-snr target-symsync symsync-passes srch-theta
 
 target-chain-low-snr:
 	@mkdir -p $(LOW_SNR_OUT); rm -f $(LOW_SNR_OUT)/chain_*.log; \
@@ -354,7 +357,7 @@ target-symsync:
 	for shard in $$(seq 0 $$(( $(LOW_SNR_SHARDS) - 1 ))); do \
 	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 \
 	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) +recovery=1 +frame_len=$(SYMSYNC_FRAME_LEN) \
-	    +resync=$(SYMSYNC_RESYNC) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
+	    +resync=$(SYMSYNC_RESYNC) +sym_passes=$(SYMSYNC_PASSES) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
 	done; wait; status=0; \
 	for log in $(LOW_SNR_OUT)/symsync_*.log; do \
 	  grep -q "^TEST PASSED" $$log || { echo "$$log: FAILED"; status=1; }; \
@@ -377,6 +380,14 @@ target-symsync:
 	          k, wrong[k], rec[k], again[k], good[k], pulse[k] / rec[k], pulse[k] / rec[k] * ms, relock[k] / rec[k], relock[k] / rec[k] * ms, relock_max[k] } \
 	        for (k in model) print model[k]; for (f = 1; f <= nf; f++) print forced[f] }' | sort; \
 	exit $$status
+
+# The model's edge search alone at SF 12 and -18 dB for every SYM_PASSES,
+# on which the reset value of the field was chosen
+symsync-passes:
+	@mkdir -p $(LOW_SNR_OUT); \
+	$(CC) -O2 -Idv/model -o $(LOW_SNR_OUT)/passes_scan dv/tests/symsync_snr/passes_scan.c \
+	  dv/tests/symsync_snr/symsync_snr.c dv/model/gb_back_sym.c -lm && \
+	$(LOW_SNR_OUT)/passes_scan $(SYMSYNC_SCAN_TRIALS) -18 12 7 | grep -v "^MODEL"
 
 srch-theta:
 	@mkdir -p $(LOW_SNR_OUT); \

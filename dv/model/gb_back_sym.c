@@ -22,6 +22,7 @@ static void level_begin(gbm_sym_t *sym, int base, int span, int level)
         sym->q = span >> 4;
         sym->r = span & 15;
     }
+    sym->level_passes = span <= 16 ? sym->final_passes : sym->hist_passes;
     memset(sym->hist, 0, sizeof(sym->hist));
     sym->passes = 0;
     sym->slot = 0;
@@ -31,11 +32,16 @@ static void level_begin(gbm_sym_t *sym, int base, int span, int level)
     sym->offset = 0;
 }
 
-void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2)
+/* The final level, span 16 or less, counts 2^min(sym_passes, 4) times the
+ * passes of an earlier level (CH_SF.SYM_PASSES, values 5 to 7 count as 4). */
+void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes)
 {
+    int extra = sym_passes < 0 ? 0 : sym_passes > 4 ? 4 : sym_passes;
+
     memset(sym, 0, sizeof(*sym));
     sym->sf = sf;
     sym->hist_passes = 1 << hist_log2;
+    sym->final_passes = 1 << (hist_log2 + extra);
     level_begin(sym, 0, sf, 0);
 }
 
@@ -57,7 +63,7 @@ static void level_end(gbm_sym_t *sym)
     for (k = 1; k < sym->slots; k++)
         if (sym->hist[k] > sym->hist[best])
             best = k;
-    if (sym->hist[best] < sym->hist_passes / 8) {
+    if (sym->hist[best] < sym->level_passes / 8) {
         level_begin(sym, sym->base, sym->span, sym->level);
         return;
     }
@@ -103,7 +109,7 @@ static void edge_search(gbm_sym_t *sym, int value)
         sym->slot = 0;
         if (sym->level > 0)
             sym->in_window = 0;
-        if (sym->passes == sym->hist_passes)
+        if (sym->passes == sym->level_passes)
             level_end(sym);
     }
 }

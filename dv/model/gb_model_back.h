@@ -161,6 +161,8 @@ int gbm_dma_bursts(uint32_t base, uint32_t size, uint32_t offset, int record_byt
 typedef struct {
     int sf;
     int hist_passes;
+    int final_passes;
+    int level_passes;
     int pos;
     int edge;
     int level;
@@ -190,7 +192,7 @@ typedef struct {
     int resync_pending;
 } gbm_sym_t;
 
-void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2);
+void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
 int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold);
 void gbm_sym_hold(gbm_sym_t *sym);

@@ -7,10 +7,10 @@ extern "C" {
 #endif
 
 void *gb_trk_sym_new(int hist_log2);
-int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value);
+int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int sym_passes, int chip_valid, int chip_value);
 int gb_trk_symbol(int seed, int index);
-int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value, int count_hold,
-                     int valid_now, int limit, int frame_len);
+int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int sym_passes, int chip_valid, int chip_value,
+                     int count_hold, int valid_now, int limit, int frame_len);
 
 #ifdef __cplusplus
 }
@@ -31,8 +31,9 @@ void *gb_trk_sym_new(int hist_log2)
 
 /* One cycle of symbol sync. Bit 8 of the result is a boundary after this
  * chip, bit 9 a sent symbol with its soft value in bits 2:0. Hold is the
- * PULL_IN wait for carrier lock. */
-int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value)
+ * PULL_IN wait for carrier lock. sf and sym_passes are the fields of the
+ * active CH_SF word, taken at a restart. */
+int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int sym_passes, int chip_valid, int chip_value)
 {
     trk_sym_t *t = (trk_sym_t *)handle;
     long before;
@@ -40,7 +41,7 @@ int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid,
     int result = 0;
 
     if (restart || !t->started) {
-        gbm_sym_restart(&t->sym, sf, t->hist_log2);
+        gbm_sym_restart(&t->sym, sf, t->hist_log2, sym_passes);
         t->started = 1;
         if (restart)
             return 0;
@@ -65,8 +66,8 @@ int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int chip_valid,
  * the model's own sym_valid of this cycle. Bits 8 and 9 are as for
  * gb_trk_sym_step, and bit 10 is sym_resync in this cycle. The pulse is taken
  * before a restart of the same cycle, which does not withdraw it. */
-int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid, int chip_value, int count_hold,
-                     int valid_now, int limit, int frame_len)
+int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int sym_passes, int chip_valid, int chip_value,
+                     int count_hold, int valid_now, int limit, int frame_len)
 {
     trk_sym_t *t = (trk_sym_t *)handle;
     int pulse = 0;
@@ -74,7 +75,7 @@ int gb_trk_sym_cycle(void *handle, int restart, int hold, int sf, int chip_valid
 
     if (t->started)
         pulse = gbm_sym_resync_step(&t->sym, count_hold, valid_now, limit, frame_len);
-    result = gb_trk_sym_step(handle, restart, hold, sf, chip_valid, chip_value);
+    result = gb_trk_sym_step(handle, restart, hold, sf, sym_passes, chip_valid, chip_value);
     return result | (pulse ? 0x400 : 0);
 }
 

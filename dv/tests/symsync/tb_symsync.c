@@ -5,7 +5,7 @@
 extern "C" {
 #endif
 
-void tb_sym_restart(int sf, int hist_log2);
+void tb_sym_restart(int sf, int hist_log2, int sym_passes);
 int tb_sym_chip_held(int value, int hold);
 void tb_sym_hold(void);
 int tb_sym_lock(void);
@@ -19,9 +19,9 @@ int tb_sym_level(void);
 
 static gbm_sym_t model;
 
-void tb_sym_restart(int sf, int hist_log2)
+void tb_sym_restart(int sf, int hist_log2, int sym_passes)
 {
-    gbm_sym_restart(&model, sf, hist_log2);
+    gbm_sym_restart(&model, sf, hist_log2, sym_passes);
 }
 
 int tb_sym_chip_held(int value, int hold)

@@ -4,7 +4,8 @@ module tb_symsync;
 
   import "DPI-C" function void tb_sym_restart(
     int sf,
-    int hist_log2
+    int hist_log2,
+    int sym_passes
   );
   import "DPI-C" function int tb_sym_chip_held(
     int value,
@@ -29,6 +30,7 @@ module tb_symsync;
   logic reg_srst = 1'b0;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
+  logic [2:0] reg_sym_passes = 3'd0;
   logic [2:0] seq_state = IDLE;
   logic loop_carr_lock = 1'b1;
   logic [10:0] reg_frame_len = 11'd1024;
@@ -51,6 +53,7 @@ module tb_symsync;
       .reg_srst(reg_srst),
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
+      .reg_sym_passes(reg_sym_passes),
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
       .reg_frame_len(reg_frame_len),
@@ -184,7 +187,7 @@ module tb_symsync;
       resyncs_expected++;
     end
     if (commit_valid || commit_pulse) begin
-      tb_sym_restart(stream_sf, HIST_LOG2);
+      tb_sym_restart(stream_sf, HIST_LOG2, int'(reg_sym_passes));
       rec_clear();
       pos_origin = stream_chip + 1;
       commits_on_due += commit_valid;
@@ -215,7 +218,7 @@ module tb_symsync;
     loop_carr_lock = lock;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
-    tb_sym_restart(sf, HIST_LOG2);
+    tb_sym_restart(sf, HIST_LOG2, int'(reg_sym_passes));
     if (held()) tb_sym_hold();
     stream_sf = sf;
     stream_edge = true_edge;
@@ -514,7 +517,7 @@ module tb_symsync;
       repeat (3) @(negedge clk);
       reg_srst = 1'b0;
       seq_state = PULL_IN;
-      tb_sym_restart(stream_sf, HIST_LOG2);
+      tb_sym_restart(stream_sf, HIST_LOG2, int'(reg_sym_passes));
       rec_clear();
       pos_origin = stream_chip;
       run_to_lock(12 * 400, 0, lock);
@@ -528,6 +531,14 @@ module tb_symsync;
 
   initial begin
     int true_edge;
+    int sym_passes;
+    // A new pass count for every run seed, unless the run names one. The
+    // stimulus draws below stay on their fixed seed.
+    sym_passes = $urandom_range(0, 7);
+    void'($value$plusargs("sym_passes=%d", sym_passes));
+    reg_sym_passes = sym_passes[2:0];
+    $display("SYM_PASSES %0d: final level of %0d passes", sym_passes,
+             1 << (HIST_LOG2 + (sym_passes > 4 ? 4 : sym_passes)));
     void'($urandom(7));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

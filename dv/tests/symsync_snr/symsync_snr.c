@@ -13,13 +13,13 @@ void sss_move_edge(int chips);
 int sss_edge(void);
 int sss_chip(void);
 double sss_step(void);
-void sss_model_restart(int sf, int hist_log2);
+void sss_model_restart(int sf, int hist_log2, int sym_passes);
 int sss_model_chip(int value);
 int sss_model_lock(void);
 void sss_model_hold(void);
 int sss_model_edge(void);
 int sss_model_boundaries(void);
-void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials,
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int sym_passes, int trials,
                       int recovery_symbols);
 
 #ifdef __cplusplus
@@ -38,6 +38,19 @@ typedef struct {
 
 static chip_source_t source;
 static gbm_sym_t model;
+
+/* counts of the last sss_model_trials, for the pass count scan */
+static int last_trials;
+static int last_locked;
+static int last_wrong;
+static double last_mean_symbols;
+static long last_max_symbols;
+
+int sss_last_trials(void) { return last_trials; }
+int sss_last_locked(void) { return last_locked; }
+int sss_last_wrong(void) { return last_wrong; }
+double sss_last_mean_symbols(void) { return last_mean_symbols; }
+long sss_last_max_symbols(void) { return last_max_symbols; }
 
 static uint64_t next64(uint64_t *state)
 {
@@ -137,9 +150,9 @@ int sss_chip(void)
     return quantize(source.data * source.amplitude + gauss(&source.rng), source.step);
 }
 
-void sss_model_restart(int sf, int hist_log2)
+void sss_model_restart(int sf, int hist_log2, int sym_passes)
 {
-    gbm_sym_restart(&model, sf, hist_log2);
+    gbm_sym_restart(&model, sf, hist_log2, sym_passes);
 }
 
 int sss_model_chip(int value)
@@ -181,7 +194,7 @@ static int edge_error(int edge, int true_edge, int sf)
    been sent, as the recovery counts them in TRACK without frame lock, then
    drops the edge as the recovery does and searches again, up to four
    times. */
-void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int trials,
+void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int sym_passes, int trials,
                       int recovery_symbols)
 {
     int histogram[5] = {0, 0, 0, 0, 0};
@@ -197,7 +210,7 @@ void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int t
         gbm_sym_t sym;
         int edge = (int)(next64(&rng) % (uint64_t)sf);
         long chip, limit = 2000L * sf;
-        gbm_sym_restart(&sym, sf, hist_log2);
+        gbm_sym_restart(&sym, sf, hist_log2, sym_passes);
         sss_open(seed * 1000 + t, chip_snr_db, sf, edge);
         for (chip = 0; chip < limit && !sym.lock; chip++)
             gbm_sym_chip(&sym, sss_chip());
@@ -235,13 +248,18 @@ void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int t
             }
         }
     }
-    printf("MODEL symsync sf %d snr %.1f trials %d locked %d mean_symbols %.1f max_symbols %ld "
+    last_trials = trials;
+    last_locked = locked;
+    last_wrong = histogram[2] + histogram[3] + histogram[4];
+    last_mean_symbols = locked ? (double)symbols_sum / locked : 0.0;
+    last_max_symbols = symbols_max;
+    printf("MODEL symsync sf %d snr %.1f passes %d trials %d locked %d mean_symbols %.1f max_symbols %ld "
            "edge_exact %d edge_1 %d edge_2 %d edge_3 %d edge_over3 %d worst %d\n",
-           sf, chip_snr_db, trials, locked, locked ? (double)symbols_sum / locked : 0.0, symbols_max, histogram[0],
+           sf, chip_snr_db, sym_passes, trials, locked, locked ? (double)symbols_sum / locked : 0.0, symbols_max, histogram[0],
            histogram[1], histogram[2], histogram[3], histogram[4], worst);
     if (recovery_symbols > 0)
-        printf("MODELREC symsync sf %d snr %.1f wrong %d recoveries %d recovered %d second %d "
+        printf("MODELREC symsync sf %d snr %.1f passes %d wrong %d recoveries %d recovered %d second %d "
                "relock_mean %.1f relock_max %ld\n",
-               sf, chip_snr_db, wrong, recoveries, recovered, second,
+               sf, chip_snr_db, sym_passes, wrong, recoveries, recovered, second,
                recoveries ? (double)relock_sum / recoveries : 0.0, relock_max);
 }

@@ -7,14 +7,14 @@ module tb_symsync_snr;
   import "DPI-C" function int sss_edge();
   import "DPI-C" function int sss_chip();
   import "DPI-C" function real sss_step();
-  import "DPI-C" function void sss_model_restart(int sf, int hist_log2);
+  import "DPI-C" function void sss_model_restart(int sf, int hist_log2, int sym_passes);
   import "DPI-C" function int sss_model_chip(int value);
   import "DPI-C" function int sss_model_lock();
   import "DPI-C" function void sss_model_hold();
   import "DPI-C" function int sss_model_edge();
   import "DPI-C" function int sss_model_boundaries();
-  import "DPI-C" function void sss_model_trials(int seed, real chip_snr_db, int sf, int hist_log2, int trials,
-                                                int recovery_symbols);
+  import "DPI-C" function void sss_model_trials(int seed, real chip_snr_db, int sf, int hist_log2, int sym_passes,
+                                                int trials, int recovery_symbols);
 
   // the design's histogram depth, not the shorter one of the other unit test
   localparam int HIST_LOG2 = 6;
@@ -28,6 +28,7 @@ module tb_symsync_snr;
   logic reg_srst = 1'b0;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
+  logic [2:0] reg_sym_passes = 3'(gb_regs_pkg::REG_CH_SF_RST >> gb_regs_pkg::SF_SYM_PASSES_LSB);
   logic [2:0] seq_state = IDLE;
   logic [10:0] reg_frame_len = 11'd1024;
   logic [3:0] reg_resync = 4'd8;
@@ -48,6 +49,7 @@ module tb_symsync_snr;
       .reg_srst(reg_srst),
       .reg_commit_apply(reg_commit_apply),
       .reg_sf(reg_sf),
+      .reg_sym_passes(reg_sym_passes),
       .seq_state(seq_state),
       .loop_carr_lock(1'b1),
       .reg_frame_len(reg_frame_len),
@@ -170,7 +172,7 @@ module tb_symsync_snr;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
     sss_open(index, snr, sf, true_edge);
-    sss_model_restart(sf, HIST_LOG2);
+    sss_model_restart(sf, HIST_LOG2, int'(reg_sym_passes));
     for (chips = 0; chips < limit_symbols * sf && !sym_lock; chips++) chip(sss_chip());
     if (!sym_lock) begin
       $display("TRIAL symsync sf %0d snr %0.1f index %0d symbols %0d edge_error none NOLOCK", sf, snr, index,
@@ -199,7 +201,7 @@ module tb_symsync_snr;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
     sss_open(index, snr, 12, 4);
-    sss_model_restart(12, HIST_LOG2);
+    sss_model_restart(12, HIST_LOG2, int'(reg_sym_passes));
     for (chips = 0; chips < 1000 * 12 && !sym_lock; chips++) chip(sss_chip());
     if (!sym_lock) fail("forced trial: no lock in PULL_IN");
     // to the first chip of a symbol as the design counts them
@@ -224,6 +226,7 @@ module tb_symsync_snr;
   int recovery = 0;
   int frame_len = 1024;
   int resync = 8;
+  int sym_passes;
   real snrs[$];
 
   initial begin
@@ -234,6 +237,8 @@ module tb_symsync_snr;
     void'($value$plusargs("recovery=%d", recovery));
     void'($value$plusargs("frame_len=%d", frame_len));
     void'($value$plusargs("resync=%d", resync));
+    if ($value$plusargs("sym_passes=%d", sym_passes)) reg_sym_passes = sym_passes[2:0];
+    $display("SYM_PASSES %0d", reg_sym_passes);
     snrs = '{-18.0, -15.0, -10.0, 3.0};
     void'($urandom(1000 + first));
 
@@ -252,9 +257,12 @@ module tb_symsync_snr;
       for (int t = 0; t < trials12; t++) trial(12, snrs[s], first + t, 1000, recovery != 0);
       for (int t = 0; t < trials2046; t++) trial(2046, snrs[s], first + t, 600, 1'b0);
       if (first == 0 && model_trials > 0) begin
-        sss_model_trials(1, snrs[s], 12, HIST_LOG2, model_trials,
+        sss_model_trials(1, snrs[s], 12, HIST_LOG2, int'(reg_sym_passes), model_trials,
                          recovery != 0 ? int'(reg_resync) * period_symbols() : 0);
-        if (trials2046 > 0) sss_model_trials(1, snrs[s], 2046, HIST_LOG2, model_trials / 10, 0);
+        if (trials2046 > 0) begin
+          sss_model_trials(1, snrs[s], 2046, HIST_LOG2, int'(reg_sym_passes), model_trials / 10, 0);
+          sss_model_trials(1, snrs[s], 30690, HIST_LOG2, int'(reg_sym_passes), model_trials / 100, 0);
+        end
       end
     end
 

@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 +incdir+../../model
+../../tb/gb_regs_pkg.sv
 ../../../rtl/gb_symsync.v
 ../../checkers/gb_symsync_chk.sv
 ../../model/gb_back_sym.c

@@ -3,9 +3,9 @@
 package gb_resync_probe_pkg;
   import "DPI-C" function real gb_stim_true_symbol_phase(chandle handle);
   import "DPI-C" function chandle gb_trk_sym_new(int hist_log2);
-  import "DPI-C" function int gb_trk_sym_cycle(chandle handle, int restart, int hold, int sf, int chip_valid,
-                                               int chip_value, int count_hold, int valid_now, int limit,
-                                               int frame_len);
+  import "DPI-C" function int gb_trk_sym_cycle(chandle handle, int restart, int hold, int sf, int sym_passes,
+                                               int chip_valid, int chip_value, int count_hold, int valid_now,
+                                               int limit, int frame_len);
 
   // stimulus of channel 0, set by the test
   chandle stim;
@@ -39,6 +39,7 @@ module gb_resync_probe (
     input logic reg_srst,
     input logic reg_commit_apply,
     input logic [14:0] reg_sf,
+    input logic [2:0] reg_sym_passes,
     input logic [10:0] reg_frame_len,
     input logic [3:0] reg_resync,
     input logic [2:0] seq_state,
@@ -130,7 +131,8 @@ module gb_resync_probe (
       restart = reg_srst || reg_commit_apply || !(seq_state == PULL_IN || seq_state == TRACK);
       hold = !restart && seq_state == PULL_IN && loop_carr_lock !== 1'b1;
       count_hold = restart || seq_state != TRACK || fsy_lock === 1'b1 || reg_resync == 4'd0;
-      result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(trk_desp_valid === 1'b1),
+      result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(reg_sym_passes),
+                                int'(trk_desp_valid === 1'b1),
                                 int'($signed(trk_desp_i)), int'(count_hold), int'(valid_after), int'(reg_resync),
                                 int'(reg_frame_len));
       if (sym_resync !== result[10]) mismatch($sformatf("sym_resync %b, model %b", sym_resync, result[10]));
@@ -175,6 +177,7 @@ bind gb_symsync gb_resync_probe u_resync_probe (
     .reg_srst(reg_srst),
     .reg_commit_apply(reg_commit_apply),
     .reg_sf(reg_sf),
+    .reg_sym_passes(reg_sym_passes),
     .reg_frame_len(reg_frame_len),
     .reg_resync(reg_resync),
     .seq_state(seq_state),

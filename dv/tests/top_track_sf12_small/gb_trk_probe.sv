@@ -1,11 +1,11 @@
 // Probes on the tracking units' ports for the top-level tracking tests
 package gb_trk_probe_pkg;
   import "DPI-C" function chandle gb_trk_sym_new(int hist_log2);
-  import "DPI-C" function int gb_trk_sym_step(chandle handle, int restart, int hold, int sf,
+  import "DPI-C" function int gb_trk_sym_step(chandle handle, int restart, int hold, int sf, int sym_passes,
                                               int chip_valid, int chip_value);
-  import "DPI-C" function int gb_trk_sym_cycle(chandle handle, int restart, int hold, int sf, int chip_valid,
-                                               int chip_value, int count_hold, int valid_now, int limit,
-                                               int frame_len);
+  import "DPI-C" function int gb_trk_sym_cycle(chandle handle, int restart, int hold, int sf, int sym_passes,
+                                               int chip_valid, int chip_value, int count_hold, int valid_now,
+                                               int limit, int frame_len);
   import "DPI-C" function int gb_trk_symbol(int seed, int index);
   import "DPI-C" function real gb_stim_true_code_phase(chandle handle);
 
@@ -33,6 +33,7 @@ package gb_trk_probe_pkg;
   longint sym_cycle_log[PROBES][$];
   longint commit_cycle[PROBES][$];
   int commit_sf[PROBES][$];
+  int commit_passes[PROBES][$];
   longint boundary_cycle[PROBES][$];
   bit log_boundaries = 1'b0;
 
@@ -213,6 +214,7 @@ module gb_trk_sym_probe (
     input logic reg_srst,
     input logic reg_commit_apply,
     input logic [14:0] reg_sf,
+    input logic [2:0] reg_sym_passes,
     input logic [10:0] reg_frame_len,
     input logic [3:0] reg_resync,
     input logic [2:0] seq_state,
@@ -279,12 +281,14 @@ module gb_trk_sym_probe (
       if (reg_commit_apply === 1'b1) begin
         commit_cycle[id].push_back(probe_cycle);
         commit_sf[id].push_back(int'(reg_sf));
+        commit_passes[id].push_back(int'(reg_sym_passes));
       end
 
       // model step of this cycle, with the recovery count of every cycle
       restart = reg_srst || reg_commit_apply || !(seq_state == 3'd4 || seq_state == 3'd5);
       hold = !restart && seq_state == 3'd4 && loop_carr_lock !== 1'b1;
-      result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(trk_desp_valid === 1'b1),
+      result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(reg_sym_passes),
+                                int'(trk_desp_valid === 1'b1),
                                 int'($signed(trk_desp_i)),
                                 int'(restart || seq_state != 3'd5 || fsy_lock === 1'b1 || reg_resync == 4'd0),
                                 int'(valid_after), int'(reg_resync), int'(reg_frame_len));
@@ -365,6 +369,7 @@ bind gb_symsync gb_trk_sym_probe u_trk_sym_probe (
     .reg_srst(reg_srst),
     .reg_commit_apply(reg_commit_apply),
     .reg_sf(reg_sf),
+    .reg_sym_passes(reg_sym_passes),
     .reg_frame_len(reg_frame_len),
     .reg_resync(reg_resync),
     .seq_state(seq_state),
