@@ -217,7 +217,7 @@ Offset Name               Access Reset      Mask       Notes
                                                        [7] DELIVER_FAILED
 0x04   ``CH_STATUS``      RO     --         --         From the channel, with
                                                        COMMIT_PENDING in bit 8
-0x08   ``CH_SF``          RW sh  0x0002000C 0x00077FFF [14:0] spreading factor,
+0x08   ``CH_SF``          RW sh  0x0001000C 0x00077FFF [14:0] spreading factor,
                                                        [18:16] SYM_PASSES
 0x0C   ``CH_SRCH``        RW sh  0x00082325 0x00FFFF37 Search settings
 0x10   ``CH_THETA``       RW sh  0x00004CCD 0x0000FFFF Search threshold

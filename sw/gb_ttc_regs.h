@@ -156,7 +156,7 @@ extern "C" {
 
 /* shadowed channel registers, masks and reset values */
 #define GB_TTC_CH_SF_MASK        0x00077FFFu
-#define GB_TTC_CH_SF_RST         0x0002000Cu
+#define GB_TTC_CH_SF_RST         0x0001000Cu
 #define GB_TTC_SF_LSB            0
 #define GB_TTC_SF_SYM_PASSES_LSB 16
 

@@ -130,7 +130,7 @@ package gb_regs_pkg;
 
   // shadowed per-channel configuration, masks and reset values
   localparam REG_CH_SF_MASK = 32'h0007_7FFF;
-  localparam REG_CH_SF_RST = 32'h0002_000C;
+  localparam REG_CH_SF_RST = 32'h0001_000C;
   localparam SF_LSB = 0;
   localparam SF_SYM_PASSES_LSB = 16;
   localparam SF_SYM_PASSES_W = 3;
