@@ -200,6 +200,59 @@ with ``HIST_LOG2 = 4``. The levels for a few spreading factors are:
    * - 30,690
      - 30,690, 3,838, 480, 60, 8
 
+Choice of the pass count
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset value of ``CH_SF.SYM_PASSES`` is 1, so the final level counts 128
+passes. We chose it with the model's edge search alone (``make
+symsync-passes``) at SF 12 and -18 dB chip SNR, with the chip statistics of
+``make target-symsync``, over 20,000 restarts for every value. A lock is
+wrong when it ends more than one chip off the true edge. The requirement is
+at most 1 wrong lock in 200 restarts, and 1 is the smallest value whose 95 %
+upper bound (one-sided, Clopper-Pearson) meets it. At this SNR no level was
+repeated, so every search locked after exactly as many symbols as its final
+level has passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SYM_PASSES``
+     - passes of the final level
+     - wrong locks
+     - rate
+     - 95 % upper bound
+     - lock time (symbols, mean and worst)
+   * - 0
+     - 64
+     - 864 of 20,000
+     - 4.3 %
+     - 4.6 %
+     - 64
+   * - 1
+     - 128
+     - 38 of 20,000
+     - 0.19 %
+     - 0.25 %
+     - 128
+   * - 2
+     - 256
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 256
+   * - 3
+     - 512
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 512
+   * - 4
+     - 1,024
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 1,024
+
 Soft symbols
 ~~~~~~~~~~~~
 
