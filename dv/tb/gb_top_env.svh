@@ -229,8 +229,15 @@ localparam logic [31:0] LOOP2_DEFAULT = REG_CH_LOOP2_RST;
 localparam int TEST_TFVN = 1;
 localparam int TEST_SCID = 8'hA5;
 
-task automatic channel_config(int ch, int sf, int frame_len, int vcid = 0);
-  apb.write(ch_reg(ch, REG_CH_SF), 32'(sf));
+// CH_SF word of an SF, with SYM_PASSES at its reset value unless given
+function automatic logic [31:0] sf_word(int sf, int sym_passes = -1);
+  logic [31:0] passes;
+  passes = sym_passes < 0 ? REG_CH_SF_RST & ~32'h7FFF : 32'(sym_passes) << SF_SYM_PASSES_LSB;
+  return passes | 32'(sf);
+endfunction
+
+task automatic channel_config(int ch, int sf, int frame_len, int vcid = 0, int sym_passes = -1);
+  apb.write(ch_reg(ch, REG_CH_SF), sf_word(sf, sym_passes));
   apb.write(ch_reg(ch, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h7FF) | 32'(frame_len));
   apb.write(ch_reg(ch, REG_CH_AOS), 32'(TEST_TFVN) | (32'(TEST_SCID) << AOS_SCID_LSB) | (32'h1 << AOS_CHECK_EN));
   apb.write(ch_reg(ch, REG_CH_FLL), (REG_CH_FLL_RST & ~32'h0000_F000) | (32'd1 << FLL_LOCK_COUNT_LSB));

@@ -131,7 +131,7 @@ module tb_top_commit_sf_small;
     // new SF and one more step of dump shift, then COMMIT
     pulses = commit_cycle[0].size();
     log_boundaries = 1'b1;
-    apb.write(ch_reg(0, REG_CH_SF), 32'(NEW_SF));
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(NEW_SF));
     apb.write(ch_reg(0, REG_CH_LOOP0), LOOP0_DEFAULT | (32'd1 << LOOP0_DUMP_SHIFT_LSB));
     apb.read(ch_reg(0, REG_CH_CTRL), data);
     apb.write(ch_reg(0, REG_CH_CTRL), data | (32'h1 << CH_CTRL_COMMIT));

@@ -48,7 +48,7 @@ module tb_top_los_reacq_small;
     check_gaps(0);
 
     // new rate committed while reacquiring, then the new signal
-    apb.write(ch_reg(0, REG_CH_SF), 32'd24);
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(24));
     apb.write(ch_reg(0, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h7FF) | 32'd12);
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     ring_link[RING_CH0] = link_second;

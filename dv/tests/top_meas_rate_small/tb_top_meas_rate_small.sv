@@ -47,7 +47,7 @@ module tb_top_meas_rate_small;
     // records in TRACK at SF 12, then across the switch to SF 24
     meas_run(200000);
     tracking_before = meas_records_tracking;
-    apb.write(ch_reg(0, REG_CH_SF), 32'd24);
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(24));
     apb.write(ch_reg(0, REG_CH_LOOP0), LOOP0_DEFAULT | (32'd1 << DUMP_SHIFT_LSB));
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     meas_run(500000);
@@ -65,7 +65,7 @@ module tb_top_meas_rate_small;
     if (state == ST_TRACK) fail("channel still in TRACK long after the signal went");
 
     // another signal at another rate and Doppler, committed while reacquiring
-    apb.write(ch_reg(0, REG_CH_SF), 32'd12);
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(12));
     apb.write(ch_reg(0, REG_CH_LOOP0), LOOP0_DEFAULT);
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     truth_on = 1'b0;

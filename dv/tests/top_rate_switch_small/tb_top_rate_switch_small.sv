@@ -55,10 +55,10 @@ module tb_top_rate_switch_small;
     // the switch: shadow writes, commit, apply at the next symbol boundary;
     // dumps double in length, so the dump shift goes up by one with the SF
     log_boundaries = 1'b1;
-    apb.write(ch_reg(0, REG_CH_SF), 32'd24);
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(24));
     apb.write(ch_reg(0, REG_CH_LOOP0), LOOP0_DEFAULT | (32'd1 << DUMP_SHIFT_LSB));
     apb.read(ch_reg(0, REG_CH_SF), data);
-    if (data !== 32'd24) fail($sformatf("CH_SF shadow reads %0d after writing 24", data));
+    if (data !== sf_word(24)) fail($sformatf("CH_SF shadow reads 0x%08h after writing SF 24", data));
     if (commit_cycle[0].size() != 0) fail("a shadow write reached the channel without a commit");
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     written = cycle;

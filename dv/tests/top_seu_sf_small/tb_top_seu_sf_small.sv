@@ -114,7 +114,7 @@ module tb_top_seu_sf_small;
     // repair: the shadow written again, then a commit in TRACK
     applies_before = apply_cycle.size();
     apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_PARITY);
-    apb.write(ch_reg(0, REG_CH_SF), 32'(SF));
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(SF));
     commit_at = cycle;
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     while (apply_cycle.size() == applies_before && cycle - commit_at < 20 * APPLY_BOUND) @(posedge clk);

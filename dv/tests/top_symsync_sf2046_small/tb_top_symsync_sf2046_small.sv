@@ -27,7 +27,8 @@ module tb_top_symsync_sf2046_small;
     source[0] = make_track_source(2046, 0.0, 900.0, 0.0, 233.3, 2046, m0, SYMBOLS, SYMBOL_SEED);
     source_on[0] = 1'b1;
     hard_reset();
-    track_config(0, 2046, DUMP_LEN);
+    // SYM_PASSES 0, because 64 more passes of the final level would add 3.5 million cycles
+    track_config(0, 2046, DUMP_LEN, 40, 1, REG_CH_LIMITS_RST, 0);
     channel_start(0);
     wait_state(0, ST_PULL_IN, 5000000, reached, 1000);
     if (!reached) fail("SF 2,046: no PULL_IN within 5,000,000 cycles");

@@ -25,7 +25,8 @@ module tb_top_symsync_sf30690_small;
     source[0] = make_track_source(30690, 0.0, -700.0, 0.0, 901.1, 30690, m0, SYMBOLS, SYMBOL_SEED);
     source_on[0] = 1'b1;
     hard_reset();
-    track_config(0, 30690, 15);
+    // SYM_PASSES 0, because 64 more passes of the final level would add 52 million cycles
+    track_config(0, 30690, 15, 40, 1, REG_CH_LIMITS_RST, 0);
     channel_start(0);
     wait_state(0, ST_PULL_IN, 5000000, reached, 1000);
     if (!reached) fail("SF 30,690: no PULL_IN within 5,000,000 cycles");

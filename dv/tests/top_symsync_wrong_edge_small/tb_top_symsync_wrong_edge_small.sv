@@ -145,7 +145,9 @@ module tb_top_symsync_wrong_edge_small;
     hard_reset();
     start_cycle = cycle;
     ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0800, link);
-    channel_config(0, SF, FRAME_LEN, 5);
+    // SYM_PASSES 0, because the test restarts the search until it ends on a
+    // wrong edge, and at the reset value that is 20 times rarer
+    channel_config(0, SF, FRAME_LEN, 5, 0);
     apb.write(ch_reg(0, REG_CH_FRAME), frame_word_of(resync));
     dma_start();
     apb.write(ch_reg(0, REG_CH_CTRL), CTRL_RUN | (32'h1 << CH_CTRL_COMMIT));

@@ -32,8 +32,8 @@ endfunction
 // tracking set-up: frequency lock after one in-bound update, loop fields at
 // their reset values, dumps every dump_len chips as well as at boundaries
 task automatic track_config(int ch, int sf, int dump_len = 0, int update_limit = 40, int lock_count = 1,
-                            logic [31:0] limits = REG_CH_LIMITS_RST);
-  apb.write(ch_reg(ch, REG_CH_SF), 32'(sf));
+                            logic [31:0] limits = REG_CH_LIMITS_RST, int sym_passes = -1);
+  apb.write(ch_reg(ch, REG_CH_SF), sf_word(sf, sym_passes));
   apb.write(ch_reg(ch, REG_CH_FLL), (REG_CH_FLL_RST & 32'h00FF_0FFF) | (32'(lock_count & 15) << FLL_LOCK_COUNT_LSB) |
             (32'(update_limit & 255) << FLL_UPDATE_LIMIT_LSB));
   apb.write(ch_reg(ch, REG_CH_LOOP0), LOOP0_DEFAULT);

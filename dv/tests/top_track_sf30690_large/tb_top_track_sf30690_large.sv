@@ -33,7 +33,8 @@ module tb_top_track_sf30690_large;
     apb.write(ch_reg(1, REG_CH_CODE_INIT), CH1_INIT);
     apb.write(ch_reg(1, REG_CH_CTRL), 32'h0);
     apb.write(REG_IRQ_ENABLE, 32'(irq_bit(0, IRQ_TRACK) | irq_bit(0, IRQ_LOCK_LOSS)));
-    track_config(0, SF, DUMP_LEN);
+    // SYM_PASSES 0, because 64 more passes of the final level would add 52 million cycles
+    track_config(0, SF, DUMP_LEN, 40, 1, REG_CH_LIMITS_RST, 0);
     channel_start(0);
 
     wait_state(0, ST_TRACK, 6000000, reached);

@@ -82,7 +82,7 @@ module tb_top_tx_turnaround_small;
     switch_at = $realtime;
     tx_commit(24, 8, TX_RUN);
     meas_run(300000);
-    apb.write(ch_reg(0, REG_CH_SF), 32'd12);
+    apb.write(ch_reg(0, REG_CH_SF), sf_word(12));
     apb.write(ch_reg(0, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT));
     meas_run(300000);
     apb.read(REG_TX_STATUS, data);

@@ -171,7 +171,8 @@ module tb_top_weak_large;
     channel_config(0, 12, 16, 1);
 
     // channel 1: one FLL update, then the weak search at one block and sub-band
-    channel_config(1, SF1, FRAME1, 2);
+    // SYM_PASSES 0, because 64 more passes of the final level would add 3.5 million cycles at SF 2,046
+    channel_config(1, SF1, FRAME1, 2, 0);
     apb.write(ch_reg(1, REG_CH_FRAME), (REG_CH_FRAME_RST & ~32'h0300_07FF) | 32'(FRAME1) |
               (32'(node_window1) << FRAME_NODE_WINDOW_LSB));
     apb.write(ch_reg(1, REG_CH_FLL), (REG_CH_FLL_RST & 32'h00FF_FFFF) | (32'd1 << FLL_UPDATE_LIMIT_LSB));
@@ -240,7 +241,7 @@ module tb_top_weak_large;
     // A commit of SF 12 with the weak search selected, and then no signal:
     // reacquisition goes to FREQ_ACQ, the fallback after the update limit to
     // HOLDOFF and HOLDOFF back to FREQ_ACQ, never to WEAK_SEARCH.
-    apb.write(ch_reg(1, REG_CH_SF), 32'd12);
+    apb.write(ch_reg(1, REG_CH_SF), sf_word(12));
     apb.write(ch_reg(1, REG_CH_LIMITS), (REG_CH_LIMITS_RST & ~32'h0000_FFFF) | (32'd1 << LIMIT_HOLDOFF_LSB) |
               (32'd2 << LIMIT_PULL_IN_LSB));
     apb.write(ch_reg(1, REG_CH_CTRL), (32'h1 << CH_CTRL_ENABLE) | (32'h1 << CH_CTRL_COMMIT) |
