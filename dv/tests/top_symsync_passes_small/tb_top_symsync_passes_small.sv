@@ -17,16 +17,21 @@ module tb_top_symsync_passes_small;
   localparam int FRAMES_AFTER = 5;
 
   // Symbol lock of the channel. The boundaries come from the symbol probe's
-  // log, so the search time is the boundaries between a restart and the rise.
+  // log, and the search time is the boundaries from the end of the last
+  // restart or PULL_IN hold to the rise.
   int link;
   longint unsigned lock_rise[$];
+  longint unsigned lock_search[$];
   longint unsigned lock_fall[$];
   logic lock_q = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) lock_q <= 1'b0;
     else begin
-      if (dut.u_core.g_ch[0].u_rx.sym_lock && !lock_q) lock_rise.push_back(cycle);
+      if (dut.u_core.g_ch[0].u_rx.sym_lock && !lock_q) begin
+        lock_rise.push_back(cycle);
+        lock_search.push_back(longint'(search_start[0]));
+      end
       if (!dut.u_core.g_ch[0].u_rx.sym_lock && lock_q) lock_fall.push_back(cycle);
       lock_q <= dut.u_core.g_ch[0].u_rx.sym_lock;
     end
@@ -81,10 +86,12 @@ module tb_top_symsync_passes_small;
     collect(1, FRAMES_BEFORE, 3000000);
     if (lock_rise.size() == 0) fail($sformatf("no symbol lock at SYM_PASSES %0d", FIRST_PASSES));
     else begin
-      int n = boundaries_between(0, lock_rise[0]);
-      $display("SYM_PASSES %0d: first lock at cycle %0d after %0d boundaries", FIRST_PASSES, lock_rise[0], n);
-      if (n < final_passes(FIRST_PASSES))
-        fail($sformatf("lock after %0d boundaries, the final level alone takes %0d", n, final_passes(FIRST_PASSES)));
+      int n = boundaries_between(lock_search[0], lock_rise[0]);
+      $display("SYM_PASSES %0d: first lock at cycle %0d, %0d boundaries after the search began at cycle %0d",
+               FIRST_PASSES, lock_rise[0], n, lock_search[0]);
+      // level 0 waits up to a symbol for position 0 after a hold
+      if (n < final_passes(FIRST_PASSES) || n > final_passes(FIRST_PASSES) + 1)
+        fail($sformatf("lock %0d boundaries after the search began, %0d expected", n, final_passes(FIRST_PASSES)));
     end
     check_gaps(0);
     matched = gbm_sb_matched(link);
@@ -114,9 +121,12 @@ module tb_top_symsync_passes_small;
     if (lock_rise.size() != locks + 1)
       fail($sformatf("%0d symbol locks after the SYM_PASSES commit, 1 expected", lock_rise.size() - locks));
     else if (commit_cycle[0].size() > commits) begin
-      int n = boundaries_between(commit_cycle[0][commits], lock_rise[locks]);
+      int n = boundaries_between(lock_search[locks], lock_rise[locks]);
       $display("SYM_PASSES %0d: lock %0d cycles and %0d boundaries after the apply pulse", SECOND_PASSES,
                lock_rise[locks] - commit_cycle[0][commits], n);
+      if (lock_search[locks] < commit_cycle[0][commits] || lock_search[locks] > commit_cycle[0][commits] + 2)
+        fail($sformatf("the search after the commit began at cycle %0d, apply pulse at %0d", lock_search[locks],
+                       commit_cycle[0][commits]));
       // in TRACK nothing holds the search, so level 0 counts from the first chip
       if (n != final_passes(SECOND_PASSES))
         fail($sformatf("lock %0d boundaries after the commit, %0d expected", n, final_passes(SECOND_PASSES)));

@@ -34,6 +34,8 @@ package gb_trk_probe_pkg;
   longint commit_cycle[PROBES][$];
   int commit_sf[PROBES][$];
   int commit_passes[PROBES][$];
+  // last cycle of a restart or a PULL_IN hold, after which the search runs
+  longint search_start[PROBES];
   longint boundary_cycle[PROBES][$];
   bit log_boundaries = 1'b0;
 
@@ -287,6 +289,7 @@ module gb_trk_sym_probe (
       // model step of this cycle, with the recovery count of every cycle
       restart = reg_srst || reg_commit_apply || !(seq_state == 3'd4 || seq_state == 3'd5);
       hold = !restart && seq_state == 3'd4 && loop_carr_lock !== 1'b1;
+      if (restart || hold) search_start[id] = probe_cycle;
       result = gb_trk_sym_cycle(model, int'(restart), int'(hold), int'(reg_sf), int'(reg_sym_passes),
                                 int'(trk_desp_valid === 1'b1),
                                 int'($signed(trk_desp_i)),
