@@ -33,15 +33,24 @@ static void level_begin(gbm_sym_t *sym, int base, int span, int level)
 }
 
 /* The final level, span 16 or less, counts 2^min(sym_passes, 4) times the
- * passes of an earlier level (CH_SF.SYM_PASSES, values 5 to 7 count as 4). */
-void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes)
+ * passes of an earlier level (CH_SF.SYM_PASSES, values 5 to 7 count as 4).
+ * The field is read live, so an upset of the active word without a restart
+ * changes the limit of a final level in progress. */
+void gbm_sym_passes(gbm_sym_t *sym, int sym_passes)
 {
     int extra = sym_passes < 0 ? 0 : sym_passes > 4 ? 4 : sym_passes;
 
+    sym->final_passes = sym->hist_passes << extra;
+    if (sym->span <= 16)
+        sym->level_passes = sym->final_passes;
+}
+
+void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes)
+{
     memset(sym, 0, sizeof(*sym));
     sym->sf = sf;
     sym->hist_passes = 1 << hist_log2;
-    sym->final_passes = 1 << (hist_log2 + extra);
+    gbm_sym_passes(sym, sym_passes);
     level_begin(sym, 0, sf, 0);
 }
 
@@ -109,7 +118,7 @@ static void edge_search(gbm_sym_t *sym, int value)
         sym->slot = 0;
         if (sym->level > 0)
             sym->in_window = 0;
-        if (sym->passes == sym->level_passes)
+        if (sym->passes >= sym->level_passes)
             level_end(sym);
     }
 }

@@ -193,6 +193,7 @@ typedef struct {
 } gbm_sym_t;
 
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes);
+void gbm_sym_passes(gbm_sym_t *sym, int sym_passes);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
 int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold);
 void gbm_sym_hold(gbm_sym_t *sym);

@@ -32,7 +32,7 @@ void *gb_trk_sym_new(int hist_log2)
 /* One cycle of symbol sync. Bit 8 of the result is a boundary after this
  * chip, bit 9 a sent symbol with its soft value in bits 2:0. Hold is the
  * PULL_IN wait for carrier lock. sf and sym_passes are the fields of the
- * active CH_SF word, taken at a restart. */
+ * active CH_SF word, sf taken at a restart and sym_passes in every cycle. */
 int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int sym_passes, int chip_valid, int chip_value)
 {
     trk_sym_t *t = (trk_sym_t *)handle;
@@ -46,6 +46,7 @@ int gb_trk_sym_step(void *handle, int restart, int hold, int sf, int sym_passes,
         if (restart)
             return 0;
     }
+    gbm_sym_passes(&t->sym, sym_passes);
     if (!chip_valid) {
         if (hold)
             gbm_sym_hold(&t->sym);
