@@ -47,7 +47,10 @@ void gbm_sym_passes(gbm_sym_t *sym, int sym_passes)
 
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes)
 {
+    int decide_cycles = sym->decide_cycles;
+
     memset(sym, 0, sizeof(*sym));
+    sym->decide_cycles = decide_cycles;
     sym->sf = sf;
     sym->hist_passes = 1 << hist_log2;
     gbm_sym_passes(sym, sym_passes);
@@ -66,6 +69,27 @@ static int soft_symbol(long long d, long long m)
     return n;
 }
 
+/* The outcome of a level: the same level again, lock, or the next level. */
+static void decision_apply(gbm_sym_t *sym)
+{
+    sym->decide_pending = 0;
+    if (sym->decide_kind == GBM_SYM_REPEAT) {
+        level_begin(sym, sym->base, sym->span, sym->level);
+        /* in the timed model the chips of the decision were skipped, so
+           even level 0 waits for its base */
+        if (sym->decide_cycles > 0)
+            sym->in_window = 0;
+        return;
+    }
+    sym->edge = sym->decide_edge;
+    if (sym->decide_kind == GBM_SYM_LOCK) {
+        sym->lock = 1;
+        sym->searching_done = 1;
+    } else {
+        level_begin(sym, sym->decide_base, sym->decide_span, sym->level + 1);
+    }
+}
+
 static void level_end(gbm_sym_t *sym)
 {
     int k, best = 0;
@@ -73,16 +97,23 @@ static void level_end(gbm_sym_t *sym)
         if (sym->hist[k] > sym->hist[best])
             best = k;
     if (sym->hist[best] < sym->level_passes / 8) {
-        level_begin(sym, sym->base, sym->span, sym->level);
-        return;
-    }
-    sym->edge = (sym->base + slot_start(sym, best)) % sym->sf;
-    if (sym->span <= 16) {
-        sym->lock = 1;
-        sym->searching_done = 1;
+        sym->decide_kind = GBM_SYM_REPEAT;
     } else {
-        int w = sym->q + (sym->r != 0);
-        level_begin(sym, ((sym->edge - w) % sym->sf + sym->sf) % sym->sf, 2 * w, sym->level + 1);
+        sym->decide_edge = (sym->base + slot_start(sym, best)) % sym->sf;
+        if (sym->span <= 16) {
+            sym->decide_kind = GBM_SYM_LOCK;
+        } else {
+            int w = sym->q + (sym->r != 0);
+            sym->decide_kind = GBM_SYM_NEXT;
+            sym->decide_base = ((sym->decide_edge - w) % sym->sf + sym->sf) % sym->sf;
+            sym->decide_span = 2 * w;
+        }
+    }
+    if (sym->decide_cycles > 0) {
+        sym->decide_pending = 1;
+        sym->decide_due = sym->now + sym->decide_cycles + 1;
+    } else {
+        decision_apply(sym);
     }
 }
 
@@ -134,6 +165,31 @@ void gbm_sym_hold(gbm_sym_t *sym)
     sym->lock = 0;
     sym->send = 0;
     sym->searching_done = 0;
+    sym->decide_pending = 0;
+}
+
+/* Timed model of the edge decision. With cycles above 0 a level's outcome
+ * is written cycles after its last chip, so a chip or a lock check from that
+ * chip's cycle + cycles + 1 on sees it. Chips before then count for the
+ * position, the sum and the boundaries with the old edge and lock, and the
+ * search skips them. 0 (after gbm_sym_restart of a zeroed state) applies the
+ * outcome with the last chip. The setting survives a restart. */
+void gbm_sym_timing(gbm_sym_t *sym, int cycles)
+{
+    sym->decide_cycles = cycles;
+}
+
+void gbm_sym_advance(gbm_sym_t *sym, long long cycle)
+{
+    if (sym->decide_pending && cycle >= sym->decide_due)
+        decision_apply(sym);
+}
+
+int gbm_sym_chip_at(gbm_sym_t *sym, int value, int hold, long long cycle)
+{
+    gbm_sym_advance(sym, cycle);
+    sym->now = cycle;
+    return gbm_sym_chip_held(sym, value, hold);
 }
 
 /* returns a soft symbol 0..7, or -1 when the chip ends no sent symbol */
@@ -161,7 +217,7 @@ int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold)
     }
     if (hold)
         gbm_sym_hold(sym);
-    else
+    else if (!sym->decide_pending)
         edge_search(sym, value);
     sym->pos = (sym->pos + 1) % sym->sf;
     return out;

@@ -190,10 +190,25 @@ typedef struct {
     int resync_symbols;
     int resync_periods;
     int resync_pending;
+    /* timed edge decision: latency, cycle of the chip in hand, and the
+       outcome waiting to be written */
+    int decide_cycles;
+    long long now;
+    int decide_pending;
+    long long decide_due;
+    int decide_kind;
+    int decide_edge;
+    int decide_base;
+    int decide_span;
 } gbm_sym_t;
+
+enum { GBM_SYM_REPEAT = 1, GBM_SYM_LOCK, GBM_SYM_NEXT };
 
 void gbm_sym_restart(gbm_sym_t *sym, int sf, int hist_log2, int sym_passes);
 void gbm_sym_passes(gbm_sym_t *sym, int sym_passes);
+void gbm_sym_timing(gbm_sym_t *sym, int cycles);
+void gbm_sym_advance(gbm_sym_t *sym, long long cycle);
+int gbm_sym_chip_at(gbm_sym_t *sym, int value, int hold, long long cycle);
 int gbm_sym_chip(gbm_sym_t *sym, int value);
 int gbm_sym_chip_held(gbm_sym_t *sym, int value, int hold);
 void gbm_sym_hold(gbm_sym_t *sym);

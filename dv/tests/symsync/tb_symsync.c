@@ -12,6 +12,9 @@ int tb_sym_lock(void);
 int tb_sym_edge(void);
 int tb_sym_boundaries(void);
 int tb_sym_level(void);
+void tb_sym_timing(int cycles);
+int tb_sym_chip_at(int value, int hold, long long cycle);
+void tb_sym_advance(long long cycle);
 
 #ifdef __cplusplus
 }
@@ -52,4 +55,19 @@ int tb_sym_boundaries(void)
 int tb_sym_level(void)
 {
     return model.level;
+}
+
+void tb_sym_timing(int cycles)
+{
+    gbm_sym_timing(&model, cycles);
+}
+
+int tb_sym_chip_at(int value, int hold, long long cycle)
+{
+    return gbm_sym_chip_at(&model, value, hold, cycle);
+}
+
+void tb_sym_advance(long long cycle)
+{
+    gbm_sym_advance(&model, cycle);
 }

@@ -207,7 +207,7 @@ void sss_model_trials(int seed, double chip_snr_db, int sf, int hist_log2, int s
     uint64_t rng = 0xD1B54A32D192ED03ull + (uint64_t)seed;
 
     for (t = 0; t < trials; t++) {
-        gbm_sym_t sym;
+        gbm_sym_t sym = {0};
         int edge = (int)(next64(&rng) % (uint64_t)sf);
         long chip, limit = 2000L * sf;
         gbm_sym_restart(&sym, sf, hist_log2, sym_passes);
