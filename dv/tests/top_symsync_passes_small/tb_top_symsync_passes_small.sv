@@ -135,12 +135,14 @@ module tb_top_symsync_passes_small;
     if (!status[CH_STATUS_SYM_LOCK] || !status[CH_STATUS_FRAME_LOCK])
       fail($sformatf("status 0x%04h at the end, symbol and frame lock expected", status[13:0]));
 
-    // every frame lost to the restart is one the search and frame sync needed
+    // The restart may lose the frame in progress, one whose marker passes
+    // during the relock and node sync, and the frame that frame sync takes in
+    // VERIFY. Any other loss must be in a drop counter.
     repeat (3000) @(posedge clk);
     ring_drain(0, 0);
     drop_count(0, drops_after);
     if (gbm_sb_errors(link) != 0) fail($sformatf("%0d records never sent or repeated", gbm_sb_errors(link)));
-    if (gbm_sb_missing(link) - missing > drops_after - drops_before + 2)
+    if (gbm_sb_missing(link) - missing > drops_after - drops_before + 3)
       fail($sformatf("%0d frames missing after the commit, %0d dropped", gbm_sb_missing(link) - missing,
                      drops_after - drops_before));
     $display("%0d frames delivered, %0d missing after the commit restart", gbm_sb_matched(link),
