@@ -17,6 +17,13 @@ module tb_symsync;
   import "DPI-C" function int tb_sym_edge();
   import "DPI-C" function int tb_sym_boundaries();
   import "DPI-C" function int tb_sym_level();
+  import "DPI-C" function void tb_sym_timing(int cycles);
+  import "DPI-C" function int tb_sym_chip_at(
+    int value,
+    int hold,
+    longint cycle
+  );
+  import "DPI-C" function void tb_sym_advance(longint cycle);
 
   localparam int HIST_LOG2 = 4;
   localparam int CHIP_CYCLES = 26;
@@ -291,10 +298,24 @@ module tb_symsync;
       fail($sformatf("%s: %0d of %0d soft symbols have the data sign", name, soft_right, soft_count));
   endtask
 
+  // Symbols of a search without repeated levels, each level with its wait
+  // for the window, the final level with the passes of reg_sym_passes.
+  function automatic int search_symbols(int sf);
+    int span = sf, levels = 0, w;
+    while (span > 16) begin
+      w = (span >> 4) + ((span & 15) != 0);
+      span = 2 * w;
+      levels++;
+    end
+    return levels * ((1 << HIST_LOG2) + 1) + (1 << (HIST_LOG2 + (reg_sym_passes > 4 ? 4 : int'(reg_sym_passes)))) + 1;
+  endfunction
+
+  // chips is the limit at the shortest final level, and grows with its passes
   task automatic run_case(int sf, int true_edge, int amp, int noise, int chips,
                           int stop_after_lock_symbols);
     int n;
     start_case(sf, true_edge, amp, noise, 1'b1);
+    if (chips < (search_symbols(sf) + 4) * sf) chips = (search_symbols(sf) + 4) * sf;
     run_to_lock(chips, stop_after_lock_symbols, n);
     check_lock($sformatf("SF %0d", sf));
     $display("SF %0d edge %0d: lock after %0d chips, %0d soft symbols", sf, true_edge, n,
@@ -379,27 +400,50 @@ module tb_symsync;
   endtask
 
   // A chip every 4 cycles, the fastest the port allows, so that chips arrive
-  // during every edge decision. The model is not fed, because it takes every
-  // decision within the chip. The search ignores the chips of a decision and
-  // must still lock on the true edge, and from then on every boundary must
-  // follow the last chip of a symbol and every soft symbol have its sign.
-  // With clear 0 or 1 the first decision is cleared in its third cycle by the
-  // PULL_IN hold or by a commit, and must leave no lock behind.
+  // during every edge decision. The model runs with the decision's 20 cycles,
+  // so the chips of a decision count for the position, the sum and the
+  // boundaries only, and boundary, soft symbol and lock are compared with it
+  // chip by chip. The search must still lock on the true edge, and from then
+  // on every boundary must follow the last chip of a symbol and every soft
+  // symbol have its sign. With clear 0 or 1 the first decision is cleared in
+  // its third cycle by the PULL_IN hold or by a commit, and must leave no lock
+  // behind.
+  localparam int DECISION_CYCLES = 20;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // a signal driven at this negedge is in the cycle that ends with the next posedge
+  function automatic longint this_cycle();
+    return cycle + 1;
+  endfunction
+
   task automatic fast_chip(output bit boundary, output bit deciding);
-    int value;
+    int value, out, count_in;
     value = stream_value();
     @(negedge clk);
     trk_desp_valid = 1'b1;
     trk_desp_i = value[4:0];
     trk_desp_q = 5'd1;
     deciding = u_dut.decide_q != 0;
+    count_in = tb_sym_boundaries();
+    out = tb_sym_chip_at(value, held(), this_cycle());
     @(negedge clk);
     trk_desp_valid = 1'b0;
     boundary = sym_boundary;
+    if (sym_boundary != (tb_sym_boundaries() != count_in))
+      fail($sformatf("SF %0d, fast chips: boundary %0d, model %0d", stream_sf, sym_boundary,
+                     tb_sym_boundaries() != count_in));
     @(negedge clk);
+    if (sym_valid != (out >= 0)) fail($sformatf("SF %0d, fast chips: soft valid %0d, model %0d", stream_sf, sym_valid, out));
+    else if (sym_valid && sym_soft != out[2:0])
+      fail($sformatf("SF %0d, fast chips: soft %0d, model %0d", stream_sf, sym_soft, out));
     if (sym_valid && (sym_soft >= 4) != (data_at_edge < 0))
       fail($sformatf("SF %0d, fast chips: soft %0d for data %0d", stream_sf, sym_soft, data_at_edge));
     @(negedge clk);
+    tb_sym_advance(this_cycle());
+    if (sym_lock != (tb_sym_lock() != 0))
+      fail($sformatf("SF %0d, fast chips: lock %0d, model %0d", stream_sf, sym_lock, tb_sym_lock()));
     stream_chip++;
   endtask
 
@@ -407,14 +451,20 @@ module tb_symsync;
     int chips = 0, in_decision = 0, misplaced = 0, pos;
     bit boundary, deciding;
     start_case(sf, true_edge, 5, 4, 1'b1);
+    tb_sym_timing(DECISION_CYCLES);
     if (clear >= 0) begin
       while (u_dut.decide_q == 0 && chips < sf * 400 && errors <= 10) begin
         fast_chip(boundary, deciding);
         chips++;
       end
       @(negedge clk);
-      if (clear == 0) loop_carr_lock = 1'b0;
-      else reg_commit_apply = 1'b1;
+      if (clear == 0) begin
+        loop_carr_lock = 1'b0;
+        tb_sym_hold();
+      end else begin
+        reg_commit_apply = 1'b1;
+        tb_sym_restart(sf, HIST_LOG2, int'(reg_sym_passes));
+      end
       @(negedge clk);
       loop_carr_lock   = 1'b1;
       reg_commit_apply = 1'b0;
@@ -435,6 +485,7 @@ module tb_symsync;
       if (boundary != (pos == sf - 1)) misplaced++;
     end
     if (misplaced != 0) fail($sformatf("SF %0d, fast chips: %0d boundaries off the true edge", sf, misplaced));
+    tb_sym_timing(0);
     $display("SF %0d edge %0d, a chip every 4 cycles%s: lock after %0d chips, %0d of them during decisions",
              sf, true_edge, clear < 0 ? "" : clear == 0 ? ", first decision held" : ", first decision committed",
              chips, in_decision);
@@ -622,8 +673,15 @@ module tb_symsync;
     // long symbols, edge at a random chip
     true_edge = $urandom_range(0, 2045);
     run_case(2046, true_edge, 5, 4, 2046 * 90, 8);
+    // SYM_PASSES 0 here, because SYM_PASSES 4 would add 240 symbols, 7.4
+    // million chips or 190 million cycles, at this rate
     true_edge = $urandom_range(0, 30689);
-    run_case(30690, true_edge, 5, 4, 30690 * 100, 3);
+    begin
+      logic [2:0] run_passes = reg_sym_passes;
+      reg_sym_passes = 3'd0;
+      run_case(30690, true_edge, 5, 4, 30690 * 100, 3);
+      reg_sym_passes = run_passes;
+    end
 
     // carrier lock hold in PULL_IN
     hold_case(100, 63, 100 * 45 + 37, 1'b0);
