@@ -320,6 +320,7 @@ CHAIN_SEEDS ?= 31 32 33 34
 CHAIN_FRAMES ?= 300
 SYMSYNC_TRIALS ?= 200
 SYMSYNC_TRIALS_2046 ?= 16
+SYMSYNC_TRIALS_30690 ?= 4
 SYMSYNC_FRAME_LEN ?= 1024
 SYMSYNC_RESYNC ?= 8
 # CH_SF.SYM_PASSES of the runs, the reset value unless given
@@ -354,8 +355,9 @@ target-symsync:
 	name=symsync_snr; top=tb_$$name; list=dv/tests/$$name/test.f; seed=1; \
 	per=$$(( ($(SYMSYNC_TRIALS) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
 	per2046=$$(( ($(SYMSYNC_TRIALS_2046) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
+	per30690=$$(( ($(SYMSYNC_TRIALS_30690) + $(LOW_SNR_SHARDS) - 1) / $(LOW_SNR_SHARDS) )); \
 	for shard in $$(seq 0 $$(( $(LOW_SNR_SHARDS) - 1 ))); do \
-	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 \
+	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 +trials30690=$$per30690 \
 	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) +recovery=1 +frame_len=$(SYMSYNC_FRAME_LEN) \
 	    +resync=$(SYMSYNC_RESYNC) +sym_passes=$(SYMSYNC_PASSES) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
 	done; wait; status=0; \
@@ -373,8 +375,8 @@ target-symsync:
 	    pulse[key] += $$14; relock[key] += $$16; if ($$16 > relock_max[key]) relock_max[key] = $$16; \
 	    e = $$18 < 0 ? -$$18 : $$18; if ($$NF == "LOCK" && e <= 1) good[key]++ } \
 	  /^FORCED symsync/ { forced[++nf] = $$0 } \
-	  END { for (k in n) printf "%s: design %d trials, %d locked, lock after %.1f symbols (at most %d), edge exact %d, within 1 chip %d, worst %d chips\n", \
-	          k, n[k], lock[k], lock[k] ? sum[k] / lock[k] : 0, most[k], exact[k], near[k], worst[k]; \
+	  END { for (k in n) printf "%s: design %d trials, %d locked, lock after %.1f symbols (at most %d), edge exact %d, within 1 chip %d, more than 1 chip off %d, worst %d chips\n", \
+	          k, n[k], lock[k], lock[k] ? sum[k] / lock[k] : 0, most[k], exact[k], near[k], lock[k] - near[k], worst[k]; \
 	        for (k in rec) { ms = 1000 * $(SYMSYNC_CHIP_S) * sf[k]; \
 	          printf "%s: recovery, %d locks more than 1 chip off, %d recoveries (%d after a second wrong edge), %d ended within 1 chip; lock to pulse %.1f symbols (%.1f ms), pulse to lock %.1f symbols (%.2f ms, at most %d symbols)\n", \
 	          k, wrong[k], rec[k], again[k], good[k], pulse[k] / rec[k], pulse[k] / rec[k] * ms, relock[k] / rec[k], relock[k] / rec[k] * ms, relock_max[k] } \

@@ -448,12 +448,15 @@ module tb_symsync;
   endtask
 
   task automatic fast_case(int sf, int true_edge, int symbols, int clear = -1);
-    int chips = 0, in_decision = 0, misplaced = 0, pos;
+    int chips = 0, in_decision = 0, misplaced = 0, pos, limit;
     bit boundary, deciding;
+    // room for a cleared search and a whole one after it
+    limit = sf * 400;
+    if (limit < (2 * search_symbols(sf) + 8) * sf) limit = (2 * search_symbols(sf) + 8) * sf;
     start_case(sf, true_edge, 5, 4, 1'b1);
     tb_sym_timing(DECISION_CYCLES);
     if (clear >= 0) begin
-      while (u_dut.decide_q == 0 && chips < sf * 400 && errors <= 10) begin
+      while (u_dut.decide_q == 0 && chips < limit && errors <= 10) begin
         fast_chip(boundary, deciding);
         chips++;
       end
@@ -472,7 +475,7 @@ module tb_symsync;
       repeat (20) @(negedge clk);
       if (sym_lock) fail($sformatf("SF %0d: lock from a cleared decision", sf));
     end
-    while (!sym_lock && chips < sf * 400 && errors <= 10) begin
+    while (!sym_lock && chips < limit && errors <= 10) begin
       fast_chip(boundary, deciding);
       in_decision += deciding;
       chips++;
@@ -677,7 +680,8 @@ module tb_symsync;
     // million chips or 190 million cycles, at this rate
     true_edge = $urandom_range(0, 30689);
     begin
-      logic [2:0] run_passes = reg_sym_passes;
+      logic [2:0] run_passes;
+      run_passes = reg_sym_passes;
       reg_sym_passes = 3'd0;
       run_case(30690, true_edge, 5, 4, 30690 * 100, 3);
       reg_sym_passes = run_passes;

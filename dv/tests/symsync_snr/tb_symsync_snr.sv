@@ -223,6 +223,7 @@ module tb_symsync_snr;
 
   int trials12 = 3;
   int trials2046 = 1;
+  int trials30690 = 0;
   int model_trials = 200;
   int first = 0;
   int recovery = 0;
@@ -234,6 +235,7 @@ module tb_symsync_snr;
   initial begin
     void'($value$plusargs("trials12=%d", trials12));
     void'($value$plusargs("trials2046=%d", trials2046));
+    void'($value$plusargs("trials30690=%d", trials30690));
     void'($value$plusargs("model_trials=%d", model_trials));
     void'($value$plusargs("first=%d", first));
     void'($value$plusargs("recovery=%d", recovery));
@@ -258,6 +260,8 @@ module tb_symsync_snr;
     foreach (snrs[s]) begin
       for (int t = 0; t < trials12; t++) trial(12, snrs[s], first + t, 1000, recovery != 0);
       for (int t = 0; t < trials2046; t++) trial(2046, snrs[s], first + t, 600, 1'b0);
+      // about 4 minutes of simulation each, so at the lowest SNR only
+      if (snrs[s] == -18.0) for (int t = 0; t < trials30690; t++) trial(30690, snrs[s], first + t, 800, 1'b0);
       if (first == 0 && model_trials > 0) begin
         sss_model_trials(1, snrs[s], 12, HIST_LOG2, int'(reg_sym_passes), model_trials,
                          recovery != 0 ? int'(reg_resync) * period_symbols() : 0);
