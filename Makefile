@@ -326,6 +326,7 @@ SYMSYNC_RESYNC ?= 8
 # CH_SF.SYM_PASSES of the runs, the reset value unless given
 SYMSYNC_PASSES ?= $$(( $$(sed -n 's/.*REG_CH_SF_RST = 32.h\([0-9A-Fa-f_]*\);.*/\1/p' dv/tb/gb_regs_pkg.sv | tr -d _ | sed 's/^/0x/') >> 16 & 7 ))
 SYMSYNC_SCAN_TRIALS ?= 20000
+SYMSYNC_SCAN_SF ?= 12
 # seconds a chip at 3.069 Mcps, for the recovery times
 SYMSYNC_CHIP_S := 0.000000325839
 SRCH_THETA_CELLS ?= 4000000
@@ -383,13 +384,13 @@ target-symsync:
 	        for (k in model) print model[k]; for (f = 1; f <= nf; f++) print forced[f] }' | sort; \
 	exit $$status
 
-# The model's edge search alone at SF 12 and -18 dB for every SYM_PASSES,
-# on which the reset value of the field was chosen
+# The model's edge search alone at -18 dB for every SYM_PASSES, at SF 12 to
+# choose the reset value of the field
 symsync-passes:
 	@mkdir -p $(LOW_SNR_OUT); \
 	$(CC) -O2 -Idv/model -o $(LOW_SNR_OUT)/passes_scan dv/tests/symsync_snr/passes_scan.c \
 	  dv/tests/symsync_snr/symsync_snr.c dv/model/gb_back_sym.c -lm && \
-	$(LOW_SNR_OUT)/passes_scan $(SYMSYNC_SCAN_TRIALS) -18 12 7 | grep -v "^MODEL"
+	$(LOW_SNR_OUT)/passes_scan $(SYMSYNC_SCAN_TRIALS) -18 $(SYMSYNC_SCAN_SF) 7
 
 srch-theta:
 	@mkdir -p $(LOW_SNR_OUT); \
