@@ -318,6 +318,15 @@ level has passes.
      - 0.015 %
      - 1,024
 
+At higher SF the levels before the final one keep 64 passes, and a wrong
+edge that comes from one of them is not helped by ``SYM_PASSES``. In the same
+model runs at -18 dB (``make symsync-passes SYMSYNC_SCAN_SF=2046
+SYMSYNC_SCAN_TRIALS=400``), 2 of 400 searches at SF 2,046 ended more than one
+chip off at every value from 0 to 4, up to 12 chips off. At SF 30,690 (40
+searches a value) the counts were 2, 1, 0, 0 and 0 for ``SYM_PASSES`` 0 to 4,
+at most 3 chips off. At the reset value a search without repeated levels takes
+320 symbols at SF 2,046 and 384 at SF 30,690.
+
 Soft symbols
 ~~~~~~~~~~~~
 
