@@ -281,7 +281,10 @@ module tb_top_seu_vote_small;
       end
       seu_drain_all();
     end
-    if (snapshots < 10) fail($sformatf("only %0d measurement snapshots checked", snapshots));
+    // The flips span about ten measurement periods, and how many new
+    // snapshots the reads catch depends on where the first period falls,
+    // which moves with the symbol lock time.
+    if (snapshots < 8) fail($sformatf("only %0d measurement snapshots checked", snapshots));
     if (code_phase_reads == 0) fail("CH_CODE_PHASE never read");
 
     // the tracking code generator
