@@ -146,7 +146,7 @@ Features
      - ``cg_seq``
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
-       ``top_symsync_sf30690_small``
+       ``top_symsync_sf30690_small``, ``top_symsync_passes_small``
      - ``cg_vit_soft``
    * - Viterbi decoder
      - ``viterbi``, ``vit_model``, every top-level chain test
