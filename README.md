@@ -114,7 +114,8 @@ make tx-long        # the return link's long steer and a whole frame at SF 30,69
 make seu-seeds      # the upset tests at more injection seeds
 make seu-quiet      # both channels, measurements and the return link without upsets
 make target-chain-low-snr  # reset to frames in memory at SF 12 and -18 dB chip SNR, several stimulus seeds
-make target-symsync # symbol sync lock time, edge error and recovery time at SF 12 and SF 2,046
+make target-symsync # symbol sync lock time, edge error and recovery time at SF 12, 2,046 and 30,690
+make symsync-passes # wrong locks and lock time of the model's edge search for each CH_SF.SYM_PASSES
 make srch-theta     # the search's noise-alone R^ and threshold at each N, on the model
 ```
 
