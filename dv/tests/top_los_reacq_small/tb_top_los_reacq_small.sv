@@ -30,8 +30,19 @@ module tb_top_los_reacq_small;
     collect(1, 3, 3500000);
     check_gaps(0);
 
-    // half a frame after the last one, the signal goes
-    repeat (50000) @(posedge clk);
+    // The signal goes so that the loss of lock, about 40,000 cycles after the
+    // cut, falls near the middle of a frame. A loss of lock while frame sync
+    // checks the marker cuts no frame, so the cut is timed from a record
+    // reaching memory and not from the poll of collect.
+    apb.read(ring_reg(RING_CH0, REG_RING_WPTR), data);
+    begin
+      logic [31:0] wptr;
+      do begin
+        repeat (1000) @(posedge clk);
+        apb.read(ring_reg(RING_CH0, REG_RING_WPTR), wptr);
+      end while (wptr == data && cycle < 6000000);
+    end
+    repeat (20000) @(posedge clk);
     apb.read(ch_reg(0, REG_CH_CNT_DROP_LOCK), data);
     drops_before = int'(data);
     source[0] = source[1];
