@@ -325,6 +325,9 @@ SYMSYNC_FRAME_LEN ?= 1024
 SYMSYNC_RESYNC ?= 8
 # CH_SF.SYM_PASSES of the runs, the reset value unless given
 SYMSYNC_PASSES ?= $$(( $$(sed -n 's/.*REG_CH_SF_RST = 32.h\([0-9A-Fa-f_]*\);.*/\1/p' dv/tb/gb_regs_pkg.sv | tr -d _ | sed 's/^/0x/') >> 16 & 7 ))
+# a second batch at SF 12 and -18 dB with this SYM_PASSES, where wrong locks
+# are frequent enough to measure the recovery on the design (-1 for none)
+SYMSYNC_RECOVERY_PASSES ?= 0
 SYMSYNC_SCAN_TRIALS ?= 20000
 SYMSYNC_SCAN_SF ?= 12
 # seconds a chip at 3.069 Mcps, for the recovery times
@@ -360,21 +363,22 @@ target-symsync:
 	for shard in $$(seq 0 $$(( $(LOW_SNR_SHARDS) - 1 ))); do \
 	  ( $(SIM_TEST) +first=$$(( shard * per )) +trials12=$$per +trials2046=$$per2046 +trials30690=$$per30690 \
 	    +model_trials=$$(( 20 * $(SYMSYNC_TRIALS) )) +recovery=1 +frame_len=$(SYMSYNC_FRAME_LEN) \
-	    +resync=$(SYMSYNC_RESYNC) +sym_passes=$(SYMSYNC_PASSES) > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
+	    +resync=$(SYMSYNC_RESYNC) +sym_passes=$(SYMSYNC_PASSES) +recovery_passes=$(SYMSYNC_RECOVERY_PASSES) \
+	    > $(LOW_SNR_OUT)/symsync_$$shard.log 2>&1 ) & \
 	done; wait; status=0; \
 	for log in $(LOW_SNR_OUT)/symsync_*.log; do \
 	  grep -q "^TEST PASSED" $$log || { echo "$$log: FAILED"; status=1; }; \
 	done; \
 	cat $(LOW_SNR_OUT)/symsync_*.log | awk ' \
-	  /^TRIAL symsync/ { key = sprintf("SF %5d at %5.1f dB", $$4, $$6); n[key]++; \
-	    if ($$NF == "LOCK") { lock[key]++; sum[key] += $$10; if ($$10 > most[key]) most[key] = $$10; \
-	      e = $$12 < 0 ? -$$12 : $$12; if (e == 0) exact[key]++; if (e <= 1) near[key]++; if (e > worst[key]) worst[key] = e } } \
-	  /^MODEL symsync/ { model[sprintf("SF %5d at %5.1f dB", $$4, $$6)] = $$0 } \
-	  /^MODELREC symsync/ { model[sprintf("SF %5d at %5.1f dB, recovery", $$4, $$6)] = $$0 } \
-	  /^RECOVERY symsync/ { key = sprintf("SF %5d at %5.1f dB", $$4, $$6); sf[key] = $$4; rec[key]++; \
-	    if ($$10 == 0) wrong[key]++; else again[key]++; \
-	    pulse[key] += $$14; relock[key] += $$16; if ($$16 > relock_max[key]) relock_max[key] = $$16; \
-	    e = $$18 < 0 ? -$$18 : $$18; if ($$NF == "LOCK" && e <= 1) good[key]++ } \
+	  /^TRIAL symsync/ { key = sprintf("SF %5d at %5.1f dB, SYM_PASSES %d", $$4, $$6, $$8); n[key]++; \
+	    if ($$NF == "LOCK") { lock[key]++; sum[key] += $$12; if ($$12 > most[key]) most[key] = $$12; \
+	      e = $$14 < 0 ? -$$14 : $$14; if (e == 0) exact[key]++; if (e <= 1) near[key]++; if (e > worst[key]) worst[key] = e } } \
+	  /^MODEL symsync/ { model[sprintf("SF %5d at %5.1f dB, SYM_PASSES %d", $$4, $$6, $$8)] = $$0 } \
+	  /^MODELREC symsync/ { model[sprintf("SF %5d at %5.1f dB, SYM_PASSES %d, recovery", $$4, $$6, $$8)] = $$0 } \
+	  /^RECOVERY symsync/ { key = sprintf("SF %5d at %5.1f dB, SYM_PASSES %d", $$4, $$6, $$8); sf[key] = $$4; rec[key]++; \
+	    if ($$12 == 0) wrong[key]++; else again[key]++; \
+	    pulse[key] += $$16; relock[key] += $$18; if ($$18 > relock_max[key]) relock_max[key] = $$18; \
+	    e = $$20 < 0 ? -$$20 : $$20; if ($$NF == "LOCK" && e <= 1) good[key]++ } \
 	  /^FORCED symsync/ { forced[++nf] = $$0 } \
 	  END { for (k in n) printf "%s: design %d trials, %d locked, lock after %.1f symbols (at most %d), edge exact %d, within 1 chip %d, more than 1 chip off %d, worst %d chips\n", \
 	          k, n[k], lock[k], lock[k] ? sum[k] / lock[k] : 0, most[k], exact[k], near[k], lock[k] - near[k], worst[k]; \

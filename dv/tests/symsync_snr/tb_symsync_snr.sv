@@ -177,18 +177,19 @@ module tb_symsync_snr;
     sss_model_restart(sf, HIST_LOG2, int'(reg_sym_passes));
     for (chips = 0; chips < limit_symbols * sf && !sym_lock; chips++) chip(sss_chip());
     if (!sym_lock) begin
-      $display("TRIAL symsync sf %0d snr %0.1f index %0d symbols %0d edge_error none NOLOCK", sf, snr, index,
-               chips / sf);
+      $display("TRIAL symsync sf %0d snr %0.1f passes %0d index %0d symbols %0d edge_error none NOLOCK", sf, snr,
+               reg_sym_passes, index, chips / sf);
       return;
     end
     error = edge_error(sf);
-    $display("TRIAL symsync sf %0d snr %0.1f index %0d symbols %0d edge_error %0d LOCK", sf, snr, index, chips / sf,
-             error);
+    $display("TRIAL symsync sf %0d snr %0.1f passes %0d index %0d symbols %0d edge_error %0d LOCK", sf, snr,
+             reg_sym_passes, index, chips / sf, error);
     seq_state = TRACK;
     for (int attempt = 0; recovery && (error > 1 || error < -1) && attempt < 4 && errors == 0; attempt++) begin
       recover(sf, to_pulse, to_lock);
-      $display("RECOVERY symsync sf %0d snr %0.1f index %0d attempt %0d edge_error %0d pulse_symbols %0d relock_symbols %0d new_error %0d %s",
-               sf, snr, index, attempt, error, to_pulse, to_lock, edge_error(sf), sym_lock ? "LOCK" : "NOLOCK");
+      $display("RECOVERY symsync sf %0d snr %0.1f passes %0d index %0d attempt %0d edge_error %0d pulse_symbols %0d relock_symbols %0d new_error %0d %s",
+               sf, snr, reg_sym_passes, index, attempt, error, to_pulse, to_lock, edge_error(sf),
+               sym_lock ? "LOCK" : "NOLOCK");
       error = sym_lock ? edge_error(sf) : sf;
     end
   endtask
@@ -224,6 +225,7 @@ module tb_symsync_snr;
   int trials12 = 3;
   int trials2046 = 1;
   int trials30690 = 0;
+  int recovery_passes = -1;
   int model_trials = 200;
   int first = 0;
   int recovery = 0;
@@ -236,6 +238,7 @@ module tb_symsync_snr;
     void'($value$plusargs("trials12=%d", trials12));
     void'($value$plusargs("trials2046=%d", trials2046));
     void'($value$plusargs("trials30690=%d", trials30690));
+    void'($value$plusargs("recovery_passes=%d", recovery_passes));
     void'($value$plusargs("model_trials=%d", model_trials));
     void'($value$plusargs("first=%d", first));
     void'($value$plusargs("recovery=%d", recovery));
@@ -270,6 +273,16 @@ module tb_symsync_snr;
           sss_model_trials(1, snrs[s], 30690, HIST_LOG2, int'(reg_sym_passes), model_trials / 100, 0);
         end
       end
+    end
+
+    // At the reset pass count wrong locks are rare, so a second batch at SF 12
+    // and -18 dB with another count measures the recovery on the design.
+    if (recovery_passes >= 0) begin
+      reg_sym_passes = recovery_passes[2:0];
+      for (int t = 0; t < trials12; t++) trial(12, -18.0, 50000 + first + t, 1000, recovery != 0);
+      if (first == 0 && model_trials > 0)
+        sss_model_trials(1, -18.0, 12, HIST_LOG2, recovery_passes, model_trials,
+                         recovery != 0 ? int'(reg_resync) * period_symbols() : 0);
     end
 
     if (pulses != pulses_expected) fail($sformatf("%0d recovery pulses, expected %0d", pulses, pulses_expected));
