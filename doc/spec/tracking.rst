@@ -352,7 +352,8 @@ Recovery without frame lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The edge search stops at lock, and at low SNR it can stop on a wrong edge. At
-SF 12 and -18 dB chip SNR about 5 % of searches end up to 6 chips off. Each
+SF 12 and -18 dB chip SNR about 4 % of searches end more than one chip off at
+``SYM_PASSES`` 0 and about 0.2 % at the reset value, up to 6 chips off. Each
 soft symbol then mixes two channel symbols, the decoder gets little but noise,
 and frame sync never locks. So symbol sync doubts its edge when the channel
 has tracked for a while without frame lock, and searches again.
@@ -409,14 +410,16 @@ until the new search locks, and ``R`` full periods run again from that lock.
 A search that finds a wrong edge again is dropped again. The time from a
 wrong-edge lock to the restarted search is therefore ``R * P`` symbols plus
 the part of a symbol until the first counted boundary, and the new search
-takes what a search takes after the PULL_IN hold, at least ``H`` symbols.
+takes what a search takes after the PULL_IN hold, at least ``H_f`` symbols.
 ``make target-symsync`` runs 200 restarts at SF 12 and -18 dB chip SNR with
 the reset values and takes every lock more than one chip off into TRACK
-without frame lock. It measured 9 such locks, 10 recoveries (one search found
-a wrong edge again) and every one of the 9 channels on an edge within one
-chip afterwards. The pulse came 131,584.2 symbols (514.5 ms) after the wrong
-lock on average, and the new lock 64 symbols (0.25 ms) after the pulse. The
-time from there to frame lock is not measured at this level.
+without frame lock. None of the 200 locked more than one chip off, so the
+target runs a second batch of 200 restarts with ``SYM_PASSES`` 0 and the
+other values at reset. That batch gave 14 such locks, 14 recoveries and every
+one of the 14 channels on an edge within one chip afterwards. The pulse came
+131,584 symbols (514.5 ms) after the wrong lock, and the new lock 64 symbols
+(0.25 ms) after the pulse. At the reset ``SYM_PASSES`` the new lock takes 128
+symbols. The time from there to frame lock is not measured at this level.
 
 Other events meet the recovery as follows.
 
