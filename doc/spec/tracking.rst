@@ -268,6 +268,68 @@ A restart, the PULL_IN hold and the recovery pulse win over a decision in
 progress. They clear it with the rest of the search state, and no part of its
 result is written.
 
+Choice of the pass count
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset value of ``CH_SF.SYM_PASSES`` is 1, so the final level counts 128
+passes. We chose it with the model's edge search alone (``make
+symsync-passes``) at SF 12 and -18 dB chip SNR, with the chip statistics of
+``make target-symsync``, over 20,000 restarts for every value. A lock is
+wrong when it ends more than one chip off the true edge. The requirement is
+at most 1 wrong lock in 200 restarts, and 1 is the smallest value whose 95 %
+upper bound (one-sided, Clopper-Pearson) meets it. At this SNR no level was
+repeated, so every search locked after exactly as many symbols as its final
+level has passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SYM_PASSES``
+     - passes of the final level
+     - wrong locks
+     - rate
+     - 95 % upper bound
+     - lock time (symbols, mean and worst)
+   * - 0
+     - 64
+     - 864 of 20,000
+     - 4.3 %
+     - 4.6 %
+     - 64
+   * - 1
+     - 128
+     - 38 of 20,000
+     - 0.19 %
+     - 0.25 %
+     - 128
+   * - 2
+     - 256
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 256
+   * - 3
+     - 512
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 512
+   * - 4
+     - 1,024
+     - 0 of 20,000
+     - 0
+     - 0.015 %
+     - 1,024
+
+At higher SF the levels before the final one keep 64 passes, and a wrong
+edge that comes from one of them is not helped by ``SYM_PASSES``. In the same
+model runs at -18 dB (``make symsync-passes SYMSYNC_SCAN_SF=2046
+SYMSYNC_SCAN_TRIALS=400``), 2 of 400 searches at SF 2,046 ended more than one
+chip off at every value from 0 to 4, up to 12 chips off. At SF 30,690 (40
+searches a value) the counts were 2, 1, 0, 0 and 0 for ``SYM_PASSES`` 0 to 4,
+at most 3 chips off. At the reset value a search without repeated levels takes
+320 symbols at SF 2,046 and 384 at SF 30,690.
+
 Soft symbols
 ~~~~~~~~~~~~
 
@@ -293,7 +355,8 @@ Recovery without frame lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The edge search stops at lock, and at low SNR it can stop on a wrong edge. At
-SF 12 and -18 dB chip SNR about 5 % of searches end up to 6 chips off. Each
+SF 12 and -18 dB chip SNR about 4 % of searches end more than one chip off at
+``SYM_PASSES`` 0 and about 0.2 % at the reset value, up to 6 chips off. Each
 soft symbol then mixes two channel symbols, the decoder gets little but noise,
 and frame sync never locks. So symbol sync doubts its edge when the channel
 has tracked for a while without frame lock, and searches again.
@@ -350,14 +413,16 @@ until the new search locks, and ``R`` full periods run again from that lock.
 A search that finds a wrong edge again is dropped again. The time from a
 wrong-edge lock to the restarted search is therefore ``R * P`` symbols plus
 the part of a symbol until the first counted boundary, and the new search
-takes what a search takes after the PULL_IN hold, at least ``H`` symbols.
+takes what a search takes after the PULL_IN hold, at least ``H_f`` symbols.
 ``make target-symsync`` runs 200 restarts at SF 12 and -18 dB chip SNR with
 the reset values and takes every lock more than one chip off into TRACK
-without frame lock. It measured 9 such locks, 10 recoveries (one search found
-a wrong edge again) and every one of the 9 channels on an edge within one
-chip afterwards. The pulse came 131,584.2 symbols (514.5 ms) after the wrong
-lock on average, and the new lock 64 symbols (0.25 ms) after the pulse. The
-time from there to frame lock is not measured at this level.
+without frame lock. None of the 200 locked more than one chip off, so the
+target runs a second batch of 200 restarts with ``SYM_PASSES`` 0 and the
+other values at reset. That batch gave 14 such locks, 14 recoveries and every
+one of the 14 channels on an edge within one chip afterwards. The pulse came
+131,584 symbols (514.5 ms) after the wrong lock, and the new lock 64 symbols
+(0.25 ms) after the pulse. At the reset ``SYM_PASSES`` the new lock takes 128
+symbols. The time from there to frame lock is not measured at this level.
 
 Other events meet the recovery as follows.
 

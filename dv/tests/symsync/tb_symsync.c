@@ -5,13 +5,16 @@
 extern "C" {
 #endif
 
-void tb_sym_restart(int sf, int hist_log2);
+void tb_sym_restart(int sf, int hist_log2, int sym_passes);
 int tb_sym_chip_held(int value, int hold);
 void tb_sym_hold(void);
 int tb_sym_lock(void);
 int tb_sym_edge(void);
 int tb_sym_boundaries(void);
 int tb_sym_level(void);
+void tb_sym_timing(int cycles);
+int tb_sym_chip_at(int value, int hold, long long cycle);
+void tb_sym_advance(long long cycle);
 
 #ifdef __cplusplus
 }
@@ -19,9 +22,9 @@ int tb_sym_level(void);
 
 static gbm_sym_t model;
 
-void tb_sym_restart(int sf, int hist_log2)
+void tb_sym_restart(int sf, int hist_log2, int sym_passes)
 {
-    gbm_sym_restart(&model, sf, hist_log2);
+    gbm_sym_restart(&model, sf, hist_log2, sym_passes);
 }
 
 int tb_sym_chip_held(int value, int hold)
@@ -52,4 +55,19 @@ int tb_sym_boundaries(void)
 int tb_sym_level(void)
 {
     return model.level;
+}
+
+void tb_sym_timing(int cycles)
+{
+    gbm_sym_timing(&model, cycles);
+}
+
+int tb_sym_chip_at(int value, int hold, long long cycle)
+{
+    return gbm_sym_chip_at(&model, value, hold, cycle);
+}
+
+void tb_sym_advance(long long cycle)
+{
+    gbm_sym_advance(&model, cycle);
 }

@@ -6,14 +6,14 @@ module tb_symsync_snr;
   import "DPI-C" function int sss_edge();
   import "DPI-C" function int sss_chip();
   import "DPI-C" function real sss_step();
-  import "DPI-C" function void sss_model_restart(int sf, int hist_log2);
+  import "DPI-C" function void sss_model_restart(int sf, int hist_log2, int sym_passes);
   import "DPI-C" function int sss_model_chip(int value);
   import "DPI-C" function int sss_model_lock();
   import "DPI-C" function void sss_model_hold();
   import "DPI-C" function int sss_model_edge();
   import "DPI-C" function int sss_model_boundaries();
-  import "DPI-C" function void sss_model_trials(int seed, real chip_snr_db, int sf, int hist_log2, int trials,
-                                                int recovery_symbols);
+  import "DPI-C" function void sss_model_trials(int seed, real chip_snr_db, int sf, int hist_log2, int sym_passes,
+                                                int trials, int recovery_symbols);
 
   // the design's histogram depth, not the shorter one of the other unit test
   localparam int HIST_LOG2 = 6;
@@ -27,7 +27,7 @@ module tb_symsync_snr;
   logic reg_srst = 1'b0;
   logic reg_commit_apply = 1'b0;
   logic [14:0] reg_sf = 15'd12;
-  logic [2:0] reg_sym_passes = 3'd0;
+  logic [2:0] reg_sym_passes = 3'(gb_regs_pkg::REG_CH_SF_RST >> gb_regs_pkg::SF_SYM_PASSES_LSB);
   logic [2:0] seq_state = IDLE;
   logic [10:0] reg_frame_len = 11'd1024;
   logic [3:0] reg_resync = 4'd8;
@@ -173,21 +173,22 @@ module tb_symsync_snr;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
     sss_open(index, snr, sf, true_edge);
-    sss_model_restart(sf, HIST_LOG2);
+    sss_model_restart(sf, HIST_LOG2, int'(reg_sym_passes));
     for (chips = 0; chips < limit_symbols * sf && !sym_lock; chips++) chip(sss_chip());
     if (!sym_lock) begin
-      $display("TRIAL symsync sf %0d snr %0.1f index %0d symbols %0d edge_error none NOLOCK", sf, snr, index,
-               chips / sf);
+      $display("TRIAL symsync sf %0d snr %0.1f passes %0d index %0d symbols %0d edge_error none NOLOCK", sf, snr,
+               reg_sym_passes, index, chips / sf);
       return;
     end
     error = edge_error(sf);
-    $display("TRIAL symsync sf %0d snr %0.1f index %0d symbols %0d edge_error %0d LOCK", sf, snr, index, chips / sf,
-             error);
+    $display("TRIAL symsync sf %0d snr %0.1f passes %0d index %0d symbols %0d edge_error %0d LOCK", sf, snr,
+             reg_sym_passes, index, chips / sf, error);
     seq_state = TRACK;
     for (int attempt = 0; recovery && (error > 1 || error < -1) && attempt < 4 && errors == 0; attempt++) begin
       recover(sf, to_pulse, to_lock);
-      $display("RECOVERY symsync sf %0d snr %0.1f index %0d attempt %0d edge_error %0d pulse_symbols %0d relock_symbols %0d new_error %0d %s",
-               sf, snr, index, attempt, error, to_pulse, to_lock, edge_error(sf), sym_lock ? "LOCK" : "NOLOCK");
+      $display("RECOVERY symsync sf %0d snr %0.1f passes %0d index %0d attempt %0d edge_error %0d pulse_symbols %0d relock_symbols %0d new_error %0d %s",
+               sf, snr, reg_sym_passes, index, attempt, error, to_pulse, to_lock, edge_error(sf),
+               sym_lock ? "LOCK" : "NOLOCK");
       error = sym_lock ? edge_error(sf) : sf;
     end
   endtask
@@ -202,7 +203,7 @@ module tb_symsync_snr;
     repeat (3) @(negedge clk);
     seq_state = PULL_IN;
     sss_open(index, snr, 12, 4);
-    sss_model_restart(12, HIST_LOG2);
+    sss_model_restart(12, HIST_LOG2, int'(reg_sym_passes));
     for (chips = 0; chips < 1000 * 12 && !sym_lock; chips++) chip(sss_chip());
     if (!sym_lock) fail("forced trial: no lock in PULL_IN");
     // to the first chip of a symbol as the design counts them
@@ -222,21 +223,28 @@ module tb_symsync_snr;
 
   int trials12 = 3;
   int trials2046 = 1;
+  int trials30690 = 0;
+  int recovery_passes = -1;
   int model_trials = 200;
   int first = 0;
   int recovery = 0;
   int frame_len = 1024;
   int resync = 8;
+  int sym_passes;
   real snrs[$];
 
   initial begin
     void'($value$plusargs("trials12=%d", trials12));
     void'($value$plusargs("trials2046=%d", trials2046));
+    void'($value$plusargs("trials30690=%d", trials30690));
+    void'($value$plusargs("recovery_passes=%d", recovery_passes));
     void'($value$plusargs("model_trials=%d", model_trials));
     void'($value$plusargs("first=%d", first));
     void'($value$plusargs("recovery=%d", recovery));
     void'($value$plusargs("frame_len=%d", frame_len));
     void'($value$plusargs("resync=%d", resync));
+    if ($value$plusargs("sym_passes=%d", sym_passes)) reg_sym_passes = sym_passes[2:0];
+    $display("SYM_PASSES %0d", reg_sym_passes);
     snrs = '{-18.0, -15.0, -10.0, 3.0};
     void'($urandom(1000 + first));
 
@@ -254,11 +262,26 @@ module tb_symsync_snr;
     foreach (snrs[s]) begin
       for (int t = 0; t < trials12; t++) trial(12, snrs[s], first + t, 1000, recovery != 0);
       for (int t = 0; t < trials2046; t++) trial(2046, snrs[s], first + t, 600, 1'b0);
+      // about 4 minutes of simulation each, so at the lowest SNR only
+      if (snrs[s] == -18.0) for (int t = 0; t < trials30690; t++) trial(30690, snrs[s], first + t, 800, 1'b0);
       if (first == 0 && model_trials > 0) begin
-        sss_model_trials(1, snrs[s], 12, HIST_LOG2, model_trials,
+        sss_model_trials(1, snrs[s], 12, HIST_LOG2, int'(reg_sym_passes), model_trials,
                          recovery != 0 ? int'(reg_resync) * period_symbols() : 0);
-        if (trials2046 > 0) sss_model_trials(1, snrs[s], 2046, HIST_LOG2, model_trials / 10, 0);
+        if (trials2046 > 0) begin
+          sss_model_trials(1, snrs[s], 2046, HIST_LOG2, int'(reg_sym_passes), model_trials / 10, 0);
+          sss_model_trials(1, snrs[s], 30690, HIST_LOG2, int'(reg_sym_passes), model_trials / 100, 0);
+        end
       end
+    end
+
+    // At the reset pass count wrong locks are rare, so a second batch at SF 12
+    // and -18 dB with another count measures the recovery on the design.
+    if (recovery_passes >= 0) begin
+      reg_sym_passes = recovery_passes[2:0];
+      for (int t = 0; t < trials12; t++) trial(12, -18.0, 50000 + first + t, 1000, recovery != 0);
+      if (first == 0 && model_trials > 0)
+        sss_model_trials(1, -18.0, 12, HIST_LOG2, recovery_passes, model_trials,
+                         recovery != 0 ? int'(reg_resync) * period_symbols() : 0);
     end
 
     if (pulses != pulses_expected) fail($sformatf("%0d recovery pulses, expected %0d", pulses, pulses_expected));
