@@ -243,9 +243,9 @@ The requirements set no target for these.
 | Figure | Measured | Make target |
 |---|---|---|
 | Upset protection area | 112,395 µm² (4.15 % of the standard cells) in the large build and 93,126 µm² (5.13 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists | `make synth` |
-| Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | 200 restarts on the design: none locked more than one chip off, lock after 128 symbols; the model: 10 of 4,000 more than one chip off | `make target-symsync` |
-| Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | 200 restarts: 14 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all 14 ended within one chip; the new lock took 64 symbols | `make target-symsync` |
-| Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols, edge exact in 16 of 16 restarts at each of +3, −10, −15 and −18 dB, and in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 4 of 4 restarts, and in the model 0 of 40 | `make target-symsync` |
+| Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | two runs of 200 restarts on the design (4 and 2 shards): 0 and 1 locked more than one chip off, lock after 128 symbols, and the one wrong lock was dropped 131,584 symbols later and relocked within one chip 128 symbols after the pulse; the model: 10 of 4,000 more than one chip off | `make target-symsync`, `LOW_SNR_SHARDS=2` for the second run |
+| Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | the same two runs, 200 restarts each: 14 and 9 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all ended within one chip; the new lock took 64 symbols | `make target-symsync`, `LOW_SNR_SHARDS=2` for the second run |
+| Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols; edge exact in 16 of 16 restarts at each of +3, −10, −15 and −18 dB in the first run, and in the second 15 of 16 at −18 dB, the other 14 chips off; in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 4 of 4 restarts in each run, and in the model 0 of 40 | `make target-symsync`, `LOW_SNR_SHARDS=2` for the second run |
 | Wrong locks against `SYM_PASSES` at SF 12, −18 dB | 20,000 restarts of the model for each value: 4.3 % more than one chip off at 0, 0.19 % at 1, none at 2 to 4 (table in the tracking specification) | `make symsync-passes` |
 | Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification (a model run) | `make srch-theta` |
 | Pull-in at SF 12, 0 dB, reset settings † | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
