@@ -104,8 +104,10 @@ symbol is taken as G1. Node sync watches the growth of the best path metric
 to check this pairing.
 
 After each step the decoder finds ``best[t]``, the smallest of the 64 new
-metrics, and adds ``best[t] - best[t-1]`` (0 to 14, taken modulo 256, with
-``best[-1] = 0``) to a growth sum ``G``. At the end of every window of
+metrics by the same wrapped comparison as the add-compare-select, so it equals
+the minimum that a model with unbounded metrics finds. It then adds
+``best[t] - best[t-1]`` (0 to 14, taken modulo 256, with ``best[-1] = 0``) to
+a growth sum ``G``. At the end of every window of
 ``S = 256 >> NODE_WINDOW`` steps (steps S-1, 2S-1 and so on after a restart)
 it compares ``G`` with ``T = 224 >> NODE_WINDOW`` and then clears ``G``.
 ``NODE_WINDOW`` is ``CH_FRAME`` bits 25:24 (reset 0, so S = 256 and

@@ -278,6 +278,9 @@ h_d + 2:
   and the next pass begins. With K = 1 there is no slew pulse, because a whole
   chip step adds nothing the scan does not already cover.
 
+Chips h_d + 1 and h_d + 2 belong to no pass, and chip h_d + 3 is chip 0 of
+the next pass. This holds for K = 1 as well, where no slew is pulsed.
+
 A pass count of 0 ends the job with ``srch_found`` = 0 at the first chip sample
 after the code load, in that sample's strobe cycle. ``srch_grant`` falls in the cycle after ``srch_done``.
 
