@@ -553,6 +553,10 @@ it was 10.6 on average and 15.7 at most over 267 updates. With the signal at
 never below 1,316. So 64 rejects noise with a margin of 4 and accepts the
 weakest signal update with a margin of 20.
 
+These ratios come from a run that the repository does not reproduce, because
+no test or make target prints the ratio. ``make target-fll`` runs its trials
+with the reset value and measures lock only.
+
 Timing
 ~~~~~~
 
