@@ -754,7 +754,7 @@ costs prompt power that a dump-level model leaves out, and the dump-level
 figures are about twice as fast.
 
 The repository reproduces neither kind of run, and this holds for every run
-count, median and rate in the rest of this section. The dump-level model is
+count, median and rate in this section. The dump-level model is
 not part of it, and the SF 2,046 runs used copies of ``trk_pull_in_sf2046``
 and ``trk_pull_in_sf2046_weak`` with other stimulus seeds, which no make
 target runs. ``make test`` runs ``trk_pull_in_sf12`` once at 0 dB and holds it
@@ -867,9 +867,9 @@ where the FLL is off, the loop slipped instead of pulling in. With the reset
 ``DLL_GAIN`` the code moved by more than half a chip in single intervals,
 and the code loop could lose the correlation peak for 30 intervals. With
 both of these higher gains, 4 of 16 pull-ins at -35 dB failed, against none
-of the 32 with the values below. These pull-ins ran on the same seeded copies
-of the test as the SF 2,046 rows of the table, so the repository does not
-reproduce them either.
+of the 32 with the values below. The pull-ins of this section ran on the same
+seeded copies of the test as the SF 2,046 rows of the table, so the repository
+does not reproduce them either.
 
 .. list-table::
    :header-rows: 1
