@@ -11,6 +11,9 @@
 ../../tb/gb_apb_chk.sv
 ../../checkers/gb_fft_chk.sv
 ../../checkers/gb_weak_search_chk.sv
+../../checkers/gb_weak_job_chk.sv
+../../checkers/gb_weak_pmf_chk.sv
+../../checkers/gb_weak_chan_chk.sv
 ../../checkers/gb_chan_seq_chk.sv
 ../weak_search/gb_weak_tb_pkg.sv
 ../weak_search/gb_weak_mon.sv

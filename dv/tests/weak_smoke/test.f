@@ -12,4 +12,7 @@
 ../../../rtl/gb_weak_search.v
 ../../checkers/gb_fft_chk.sv
 ../../checkers/gb_weak_search_chk.sv
+../../checkers/gb_weak_job_chk.sv
+../../checkers/gb_weak_pmf_chk.sv
+../../checkers/gb_weak_chan_chk.sv
 tb_weak_smoke.sv

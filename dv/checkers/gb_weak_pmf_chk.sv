@@ -1,0 +1,56 @@
+// Assertions on the weak search's pair queue, code loads and point writes
+module gb_weak_pmf_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic pmf_visit_start,
+    input logic pmf_pair,
+    input logic pmf_running,
+    input logic pmf_waiting,
+    input logic pmf_last_step,
+    input logic pmf_code_req,
+    input logic [5:0] pmf_cleft,
+    input logic pmf_bit_done,
+    input logic pmf_done_half,
+    input logic pmf_zero_run,
+    input logic pmf_zero_half,
+    input logic pmf_wr_valid,
+    input logic pmf_wr_block
+);
+
+  // pair queue of one running and one waiting entry
+  a_pair_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (pmf_pair && pmf_running && !pmf_last_step) |-> !pmf_waiting);
+
+  // every code load ends before the next one is asked for
+  a_code_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) (pmf_code_req && !pmf_visit_start) |-> (pmf_cleft == 6'd0));
+
+  // A finished bit goes to its transforms, so the zero padding of its half
+  // must be written by then.
+  a_padding_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pmf_bit_done |-> !(pmf_zero_run && (pmf_zero_half == pmf_done_half)));
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pmf_bit_done |=> !pmf_bit_done);
+  a_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pmf_wr_valid |-> !pmf_wr_block);
+
+endmodule
+
+bind gb_weak_pmf gb_weak_pmf_chk u_weak_pmf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pmf_visit_start(pmf_visit_start),
+    .pmf_pair(pmf_pair),
+    .pmf_running(pmf_running),
+    .pmf_waiting(pmf_waiting),
+    .pmf_last_step(pmf_last_step),
+    .pmf_code_req(pmf_code_req),
+    .pmf_cleft(pmf_cleft),
+    .pmf_bit_done(pmf_bit_done),
+    .pmf_done_half(pmf_done_half),
+    .pmf_zero_run(pmf_zero_run),
+    .pmf_zero_half(pmf_zero_half),
+    .pmf_wr_valid(pmf_wr_valid),
+    .pmf_wr_block(pmf_wr_block)
+);
