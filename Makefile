@@ -269,25 +269,33 @@ target-weak:
 	  ( $(SIM_TEST) +spacing=$$1 +snr=$$2 +bits=$$3 +frames=$$4 +track=$$5 +limit=$$6 +pullin_limit=40000000 \
 	    +watchdog=$$(($$6 + 80000000)) > $$log 2>&1 ) & \
 	done; \
-	list=dv/tests/weak_search/trials.f; top=tb_weak_trials; \
+	list=dv/tests/weak_search/trials.f; top=tb_weak_trials; wanted=; \
 	for job in "-35 16 0 $(WEAK_TRIALS)" "-40 32 0 $(WEAK_TRIALS)" "-35 16 1 $(WEAK_NOISE_TRIALS)"; do \
 	  set -- $$job; per=$$((($$4 + $(TARGET_SHARDS) - 1) / $(TARGET_SHARDS))); first=0; shard=0; \
 	  while [ $$first -lt $$4 ]; do \
 	    count=$$per; [ $$((first + count)) -gt $$4 ] && count=$$(($$4 - first)); \
-	    log=$(WEAK_OUT)/trials_$${1#-}dB_q$$2_n$$3_$$shard.log; \
+	    log=$(WEAK_OUT)/trials_$${1#-}dB_q$$2_n$$3_$$shard.log; wanted="$$wanted $$log:$$count"; \
 	    ( $(SIM_TEST) +snr=$$1 +bits=$$2 +noise=$$3 +first=$$first +trials=$$count > $$log 2>&1 ) & \
 	    first=$$((first + count)); shard=$$((shard + 1)); \
 	  done; \
 	done; wait; status=0; \
 	for log in $(WEAK_OUT)/top_*.log; do \
 	  if grep -q "^TEST PASSED" $$log; then echo "$$log: passed"; \
-	  else echo "$$log: FAILED"; grep -E "Error|ERROR|FATAL|Fatal" $$log | head -5; status=1; fi; \
+	  else echo "$$log: FAILED"; grep -iE "error|fatal" $$log | head -5; status=1; fi; \
+	done; \
+	for item in $$wanted; do \
+	  log=$${item%:*}; count=$${item##*:}; got=$$(cat $$log 2>/dev/null | grep -c "^TRIAL weak"); \
+	  [ -f $$log ] || { echo "$$log: FAILED, no log"; status=1; }; \
+	  if grep -qi "error" $$log; then echo "$$log: FAILED, error lines"; grep -i "error" $$log | head -5; status=1; fi; \
+	  if [ "$$got" -ne "$$count" ]; then echo "$$log: FAILED, $$got of $$count trials reported"; status=1; fi; \
+	  if ! grep -qE "^TEST PASSED|[0-9]+ errors, [0-9]+ from the monitor" $$log; then \
+	    echo "$$log: FAILED, no summary line"; status=1; fi; \
 	done; \
 	cat $(WEAK_OUT)/trials_*.log | awk ' \
 	  /^TRIAL weak snr/ { key = $$4 " dB, Q " $$8; n[key]++; if ($$NF == "DETECT") hit[key]++; if ($$(NF-1) == 1) pass[key]++ } \
 	  /^TRIAL weak noise/ { nn++; if ($$NF == 1) npass++ } \
 	  /^CELLS weak/ { over[$$6] += $$8; cells[$$6] += $$10 } \
-	  /watchdog|Error|ERROR|FATAL|Fatal/ { bad++ } \
+	  tolower($$0) ~ /watchdog|error|fatal/ { bad++ } \
 	  END { for (k in n) printf "weak search %s: detected %d of %d dwells = %.3f (passed the threshold %d)\n", k, hit[k], n[k], hit[k] / n[k], pass[k]; \
 	        printf "noise alone: %d of %d dwells passed the threshold\n", npass, nn; \
 	        for (a in cells) printf "alpha %.2f: %d of %d noise cells above the threshold = %.2e per cell\n", a / 256, over[a], cells[a], over[a] / cells[a]; \

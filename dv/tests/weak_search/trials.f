@@ -8,9 +8,14 @@
 ../../../rtl/gb_weak_pmf.v
 ../../../rtl/gb_weak_acc.v
 ../../../rtl/gb_weak_job.v
+../../../rtl/gb_weak_serial.v
+../../../rtl/gb_weak_chan.v
 ../../../rtl/gb_weak_search.v
 ../../checkers/gb_fft_chk.sv
 ../../checkers/gb_weak_search_chk.sv
+../../checkers/gb_weak_job_chk.sv
+../../checkers/gb_weak_pmf_chk.sv
+../../checkers/gb_weak_chan_chk.sv
 ../../model/gb_rx_code.c
 ../../model/gb_rx_dpi.c
 ../../model/gb_rx_fft.c
