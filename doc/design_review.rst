@@ -542,6 +542,22 @@ came with a test that failed on the tree before it.
      - Metal5 stripes at a 12.6 µm pitch, and the report check fails on any
        part of the grid that is cut off.
      - ``make pnr`` (the flow's power-grid check and ``pnr-check``).
+
+Review of the laid-out design
+-----------------------------
+
+The laid-out design was read unit by unit against its synthesis figures and
+the CI run times. The cases below came out of that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - DR-47
      - The macro power grid kept the core grid 2 µm away from each macro. The
        first Metal1 rail beside a macro is as close as 2 µm, so the pads of
@@ -551,3 +567,52 @@ came with a test that failed on the tree before it.
      - A 1 µm halo on the macro grid, and the report check fails on any
        PDN-0257 warning of the power-grid step.
      - ``make pnr-layout`` and ``make pnr-check`` of both builds.
+   * - DR-48
+     - Symbol sync took its edge decision in one cycle, a 16-way maximum and
+       the slot offset, edge and window wraps in one path. The path missed
+       the synthesis aim, and synthesis grew the unit to about 95,000 µm² a
+       channel to speed it up.
+     - Medium
+     - The histogram is scanned one bin a cycle and the offsets and wraps
+       follow, 20 cycles in all. A restart, hold or recovery clears a
+       decision in progress. The unit is about 49,000 µm² a channel.
+     - ``symsync`` (chips every 26 cycles against the model, and a chip every
+       4 cycles against the timed model), the checker's decision-length
+       assertions, ``make synth``.
+   * - DR-49
+     - At SF 12 and −18 dB chip SNR about 4 % of edge searches ended more
+       than one chip off with 64 passes, and the recovery then waits
+       0.51 s.
+     - Medium
+     - ``CH_SF.SYM_PASSES`` sets the passes of the one-chip level (64 to
+       1,024), reset 128, which gives 0.19 % in the model.
+     - ``make symsync-passes``, ``make target-symsync``, ``symsync``
+       (random pass counts), ``top_symsync_passes_small``.
+   * - DR-50
+     - Frequency acquisition held about a dozen multipliers for products that
+       come once every 16 cycles or once per transform.
+     - Low
+     - The capture products share one multiplier over the 16 cycles of a
+       sample, and the fraction search and update share one more, bit for
+       bit as before and 17 cycles longer per job.
+     - ``freq_acq``, ``make target-fll``, ``make synth``.
+   * - DR-51
+     - The area ratio held only while synthesis shared the voted DMA burst
+       address's next-state logic between its copies. In two runs it built
+       that logic once per copy and the ratio reached 1.81 and 1.83.
+     - High
+     - Every voted register is a ``gb_vote_reg`` instance whose border
+       synthesis keeps, so its copies load one next value by construction.
+       ``make synth`` fails if the copies of a bit load different nets, if a
+       keep pattern matches nothing, or if the ratio reaches 1.6.
+     - ``make synth``, ``make pnr-equiv`` (copies in the routed netlists),
+       ``vote_vote_reg`` in ``make formal``.
+   * - DR-52
+     - The DMA and AXI proof took 388 s of its 420 s limit in a loaded CI run,
+       so a slower machine would fail CI on a time-out.
+     - Medium
+     - The proof is split: the AXI rules and the drain bound by k-induction,
+       ring placement, record order and record accounting bounded at depth
+       20, each well under half the limit.
+     - ``make formal`` (``dma_axi``, ``dma_drain``, ``dma_ring_place``,
+       ``dma_ring_order``, ``dma_record``).

@@ -340,7 +340,7 @@ bits themselves gives the same signs without storing the flips.
 A run starts in cycle 3 after the strobe of its chip, and its last tap cycle is
 cycle 18, or 24 at N = 64, so the window holds still for the whole run. The
 products of a tap cycle go into the adder tree in the same cycle, and the
-squares of a segment into the sum of |T|²/4, so the first row read comes in
+squares of a segment into the sum of \|T\|²/4, so the first row read comes in
 cycle 5 and the last segment of a run in cycle 21, or 27 at N = 64.
 
 Two squarers per finished segment form (Re T/2)² and (Im T/2)², so a cycle
