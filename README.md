@@ -158,9 +158,9 @@ jobs and vary two-fold from run to run.
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
 | Tests | every test passes | 91 test folders, the NumPy check of the model's FFT and the check of the register header against the register map all pass; none is listed as failing | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,201 of 3,254 (98.37 %), branches 1,598 of 1,646 (97.08 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 147 of 147 cover bins in 41 cover points hit | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 30 proofs and 1 cover run pass, 23 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 72 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 30 proofs and 1 cover run pass, 23 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 81 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 46 drawn faults: 41 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
-| CI | about half an hour | 27 minutes on a clean clone with an empty HOME (lint 7 s, elab 1 s, test 469 s, test-verilator 23 s, mutants 190 s, formal 304 s, coverage 649 s), on a machine shared with the layout run | `.ci/run` |
+| CI | about half an hour | 22 minutes on a clean clone with an empty HOME (lint 5 s, elab 1 s, test 252 s, test-verilator 12 s, mutants 130 s, formal 315 s, coverage 586 s) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
 each with its reason. No test is listed as failing.
@@ -239,41 +239,41 @@ voted copies now load one next value by construction.
 ### Formal proofs
 
 One run of `make formal` in the CI run of this version (`FORMAL_JOBS=2`,
-304 s in all). Each proof has a limit of 420 s.
+315 s in all). Each proof has a limit of 420 s.
 
 | Proof | Engine | Result | Time |
 |---|---|---|---|
-| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 72 s |
-| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 54 s |
-| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 64 s |
-| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 39 s |
-| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 58 s |
-| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 20 s |
+| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 81 s |
+| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 62 s |
+| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 57 s |
+| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 27 s |
+| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 53 s |
+| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 15 s |
 | `meas` | smtbmc yices | bounded, depth 30 | 17 s |
 | `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 8 s |
-| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 9 s |
+| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 10 s |
 | `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 6 s |
 | `vote_vote_reg` | abc pdr | unbounded, PDR | 0 s |
 | `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
-| `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
-| `fft_arb_bound` | abc pdr | unbounded, PDR | 14 s |
+| `fft_arb_safety` | abc pdr | unbounded, PDR | 0 s |
+| `fft_arb_bound` | abc pdr | unbounded, PDR | 19 s |
 | `frame_sync` | smtbmc yices | unbounded, k-induction at depth 4 | 0 s |
-| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 33 s |
-| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 27 s |
-| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 19 s |
-| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 17 s |
-| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 7 s |
-| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 12 s |
+| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 34 s |
+| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 30 s |
+| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 22 s |
+| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 16 s |
+| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 10 s |
+| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 17 s |
 | `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 1 s |
 | `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 3 s |
-| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 16 s |
-| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 14 s |
-| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 8 s |
-| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 13 s |
-| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 25 s |
+| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 19 s |
+| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 16 s |
+| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 10 s |
+| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 15 s |
+| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 30 s |
 
 The DMA's ring and record properties are three bounded proofs at depth 20.
 `make formal-deep`, outside CI, runs ring placement and order and the record
