@@ -21,8 +21,8 @@ Port            Dir   Width Description
 ``rst_n``       in    1     Asynchronous reset, active low
 ``adc0_data``   in    10    Channel 0 ADC samples, two's complement, one per clock
 ``adc1_data``   in    10    Channel 1 ADC samples (large build only)
-``dac_i``       out   12    Return-link I samples, one per clock
-``dac_q``       out   12    Return-link Q samples, one per clock
+``dac_i``       out   12    Return-link I samples, one per clock, on the carrier
+``dac_q``       out   12    Return-link Q samples, one per clock, on the carrier
 ``meas_trig``   in    1     External measurement pulse, asynchronous
 ``irq``         out   1     Interrupt, a level
 ``psel``        in    1     APB4 select
@@ -153,10 +153,13 @@ is the first cycle out of reset.
    * - ``TX_CTRL.SRST``
      - The TX FIFO with a partial frame, the frame on air (without a frame
        event), the encoder, the code phase and epoch, the correction, the
-       held rate and the slave pipeline. ``dac_i`` is 0.
+       held rate and the slave pipeline, and the carrier's phase, residue,
+       quotient, remainder, divided and held words, error sum and any job in
+       flight. ``dac_i`` and ``dac_q`` are 0.
      - Registers, ``TX_CNT_*`` counters and every other unit. Every cycle in
        reset is a frame boundary, so a pending ``TX_SF`` or ``TX_FRAME``
-       commit is copied.
+       commit is copied. A pending carrier commit stays pending and is the
+       carrier's first job after the release.
      - A ``TX_FIFO_DATA`` write completes with ``pslverr``, also one right
        after the write that sets ``SRST``, and ``TX_CNT_REFUSED`` counts it.
        ``TX_STATUS`` shows ``IN_RESET``.
@@ -275,6 +278,8 @@ Offset    Name                 Access Reset      Contents
 0x08C     ``MEAS_DROP_CNT``    RO     0x00000000 Triggers dropped, queue full
 0x090     ``MEAS_SEQ``         RO     0x00000000 [15:0] sequence number of the
                                                  snapshot
+0x0A0+4j  ``MEAS_SNAP16``      RO     0x00000000 Word 16 + j (j = 0 to 2) of the
+                                                 last record latched
 0x0C0+4i  ``MEAS_SNAP``        RO     0x00000000 Word i (0 to 15) of the last
                                                  record latched
 0x300     ``TX_CTRL``          RW     0x00000000 [0] ENABLE, [1] SRST,
@@ -294,6 +299,11 @@ Offset    Name                 Access Reset      Contents
 0x32C     ``TX_CODE_PHASE``    RO     --         [9:0] chip, [23:16] fraction
                                                  in 1/256 chip, [31] SLAVED
 0x330     ``TX_EPOCH``         RO     --         Return-link code epoch count
+0x334     ``TX_COH_CTRL``      RW sh  0x00000000 [0] EN, [1] SIGN, [2] CH
+0x338     ``TX_COH_RATIO``     RW sh  0x00DD00F0 [11:0] M, [27:16] N
+0x33C     ``TX_COH_CWORD``     RW sh  0x00000000 Carrier constant word C
+0x340     ``TX_COH_CNUM``      RW sh  0x00000000 [11:0] numerator K of C, over N
+0x344     ``TX_CARR_PHASE``    RO     0x00000000 Return-link carrier phase P
 ========= ==================== ====== ========== ==================================
 
 ``BUILD`` holds the channel count in bits [1:0], the weak-search option in bit 4
@@ -326,6 +336,13 @@ configuration to repair upsets without losing a record. To restart a ring at
 the same base and size, software writes ``RING_SIZE`` with 0 and then with the
 size. The record format and the meaning of the pointers are given in the
 back-end specification.
+
+``TX_COH_CTRL``, ``TX_COH_RATIO``, ``TX_COH_CWORD`` and ``TX_COH_CNUM`` set
+the return-link carrier (return-link specification, "Carrier"). ``EN`` turns
+coherence on, ``SIGN`` makes the sign of the turnaround term negative and
+``CH`` picks the receive channel whose carrier the return link follows (the
+small build always follows channel 0). ``TX_CARR_PHASE`` reads the carrier
+phase ``P`` of the access cycle.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -526,6 +543,17 @@ frame is on air waits for its end, even after ``TX_CTRL.ENABLE`` is cleared. The
 rules as above hold for a shadow write or a ``COMMIT`` write in the cycle of
 the copy.
 
+The same ``COMMIT`` write also sets the carrier's own pending flag, shown in
+``TX_STATUS.COH_PENDING`` and ORed into ``TX_STATUS.COMMIT_PENDING``. The
+carrier words ``TX_COH_CTRL``, ``TX_COH_RATIO``, ``TX_COH_CWORD`` and
+``TX_COH_CNUM`` move to their active copies together, with their parity
+bits, at the end of the load cycle of the carrier's commit job, and are used
+from the next cycle, at most 108 cycles after the ``COMMIT`` write. While
+``COH_PENDING`` is set, a write to one of the four words completes with
+``pslverr`` and changes nothing. A read returns the shadow copy as for the
+other shadowed words. Software waits for ``COH_PENDING`` to clear before it
+writes the next set.
+
 Interrupts
 ----------
 
@@ -589,9 +617,10 @@ So the interconnect never waits for beats, and software sees the event in
 Measurement record
 ------------------
 
-A measurement record carries 16 payload words, so its DMA record is 72 bytes
-(the two header words and the payload). The same 16 words are readable as
-``MEAS_SNAP0`` to ``MEAS_SNAP15``. Every field refers to one ADC sample, as
+A measurement record carries 19 payload words, so its DMA record is 84 bytes
+(the two header words and the payload). Words 0 to 15 are readable as
+``MEAS_SNAP0`` to ``MEAS_SNAP15`` and words 16 to 18 as ``MEAS_SNAP16`` to
+``MEAS_SNAP18``. Every field refers to one ADC sample, as
 the measurement specification states. Channel c's five words start at word
 2 + 5·c. In the small build the channel 1 words read zero.
 
@@ -621,7 +650,22 @@ c+4    31:0    Doppler word
 13     31:0    Return-link code epoch count
 14     15:0    Triggers dropped so far, low 16 bits
 15     15:0    Sequence number, records latched since reset, modulo 65,536
+16     31:0    Return-link carrier phase ``P``
+17     31:0    Followed Doppler word ``D_src`` of the carrier
+18     11:0    Carrier residue ``r``
+18     28      Carrier channel ``CH`` (0 in the small build)
+18     29      Carrier error sum ``S`` not 0, a repayment is pending
+18     30      Carrier follows its channel
+18     31      Coherence on (active ``EN``)
 ====== ======= ===========================================================
+
+The carrier fields are the carrier unit's values in the take cycle. For two
+records at samples *t1* < *t2* with the carrier following in every cycle
+from *t1 - 1* to *t2 - 1*, no carrier commit between them and bit 29 clear
+in both, ``N·(P2 - P1) + r2 - r1 = σ·M·(Φ2 - Φ1 - D2 + D1) + (N·C + K)·(t2 - t1)``
+modulo ``N·2^32``, where ``Φ`` is the followed channel's Doppler phase
+(words c+2 and c+3, in 2^-32 cycle) and ``D`` is word 17. So software and the
+tests check the turnaround ratio from records alone.
 
 Upset status
 ------------
@@ -706,6 +750,9 @@ Group      Number Word
 4 return   5      ``TX_CODE_TAPS``
 4 return   6      ``TX_CODE_INIT``
 4 return   7      ``TX_AMP``
+4 return   8-11   Shadow copies of ``TX_COH_CTRL``, ``TX_COH_RATIO``,
+                  ``TX_COH_CWORD``, ``TX_COH_CNUM``, in this order
+4 return   12-15  Active copies of the same words, in the same order
 ========== ====== ==========================================================
 
 For example, an upset in bit 5 of channel 1's active ``CH_LOOP1`` reads as
@@ -726,7 +773,8 @@ value. An initialization while the word still fails halts the ring again.
 sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3
 frequency acquisition, 4 the N-segment search, 5 the weak search, 6 the loop
 processor, 7 the Viterbi decoder, 8 frame sync, 9 the DMA, 10 the
-measurement latch, 11 the return link and 12 the register block. A bit is
+measurement latch, 11 the return link, 12 the register block and 13 the
+return-link carrier's engine. A bit is
 set by its unit's detection and cleared by writing 1, and a detection in the
 cycle of the clear wins. ``SEU_ILLEGAL_CNT`` counts every detection, so two
 units in one cycle add 2. The register block has no state machine (its only
@@ -794,6 +842,8 @@ A ``COMMIT`` write and a commit copy in     The flag stays set and a second copy
 one cycle                                   follows.
 A write to ``TX_FIFO_DATA`` with the FIFO   ``pslverr``, the word is dropped and
 full or the return link in reset            ``TX_CNT_REFUSED`` counts it.
+A write to a ``TX_COH_*`` word while        ``pslverr``, the word keeps its value.
+``TX_STATUS.COH_PENDING`` is set
 An upset of a register word and a write of  The write wins, and the word has no
 the word in one cycle                       error.
 An illegal-state detection and a W1C write  The detection wins and the bit stays
@@ -887,6 +937,26 @@ TX FIFO meet requests as below. The unit specifications give the full rules.
    * - A measurement trigger while a channel is in soft reset
      - A record is taken. The channel's fields show bit 30 set and the lock
        bits at 0.
+   * - A Doppler word change of the followed channel in the cycle a carrier
+       commit job starts
+     - The job takes the word of that cycle, the one before the change, and
+       the changed word starts a compare job after the commit, so it is in
+       use at most 108 cycles later. The difference meanwhile goes into
+       ``S`` and is repaid, so no phase is lost.
+   * - A TX soft reset in the cycle of a Doppler word change, or in the
+       middle of a carrier job
+     - The reset wins. The job ends without a load, ``P``, ``r``, ``q``,
+       ``s``, ``D_div``, ``S`` and ``D_src`` are 0 at the end of the cycle,
+       and the word change is seen only after the reset, if the channel
+       still follows.
+   * - A carrier commit that changes ``CH`` while the channel it selects
+       loses lock (large build)
+     - The commit job takes the new channel's word if that channel is in
+       TRACK with carrier lock in the job's start cycle, and the held word
+       otherwise. From the effect cycle the carrier follows the new channel
+       whenever it is locked and holds otherwise, so a loss of lock of
+       either channel during the job never mixes one channel's word with the
+       other's ratio.
 
 Unit specifications
 -------------------

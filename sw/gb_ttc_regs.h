@@ -299,9 +299,17 @@ extern "C" {
 #define GB_TTC_PAR_TX_CODE_TAPS           5
 #define GB_TTC_PAR_TX_CODE_INIT           6
 #define GB_TTC_PAR_TX_AMP                 7
+#define GB_TTC_PAR_TX_COH_CTRL            8
+#define GB_TTC_PAR_TX_COH_RATIO           9
+#define GB_TTC_PAR_TX_COH_CWORD           10
+#define GB_TTC_PAR_TX_COH_CNUM            11
+#define GB_TTC_PAR_TX_COH_CTRL_ACTIVE     12
+#define GB_TTC_PAR_TX_COH_RATIO_ACTIVE    13
+#define GB_TTC_PAR_TX_COH_CWORD_ACTIVE    14
+#define GB_TTC_PAR_TX_COH_CNUM_ACTIVE     15
 
 /* SEU_ILLEGAL bits, one per checked state machine */
-#define GB_TTC_SEU_UNIT_W                 13
+#define GB_TTC_SEU_UNIT_W                 14
 #define GB_TTC_SEU_UNIT_SEQ0              0
 #define GB_TTC_SEU_UNIT_SEQ1              1
 #define GB_TTC_SEU_UNIT_FFT               2
@@ -315,6 +323,7 @@ extern "C" {
 #define GB_TTC_SEU_UNIT_MEAS              10
 #define GB_TTC_SEU_UNIT_TX                11
 #define GB_TTC_SEU_UNIT_REGS              12
+#define GB_TTC_SEU_UNIT_CARRIER           13
 
 /* DMA_STATUS upset fields */
 #define GB_TTC_DMA_STATUS_RANGE_LSB       8
@@ -332,9 +341,10 @@ extern "C" {
 #define GB_TTC_MEAS_DROP_CNT              0x08Cu
 #define GB_TTC_MEAS_SEQ                   0x090u
 #define GB_TTC_MEAS_SNAP0                 0x0C0u
-#define GB_TTC_MEAS_WORDS                 16
-#define GB_TTC_MEAS_REC_W                 512
-#define GB_TTC_MEAS_RECORD_BYTES          72
+#define GB_TTC_MEAS_SNAP16                0x0A0u
+#define GB_TTC_MEAS_WORDS                 19
+#define GB_TTC_MEAS_REC_W                 608
+#define GB_TTC_MEAS_RECORD_BYTES          84
 #define GB_TTC_MEAS_CTRL_MASK             0x00000003u
 #define GB_TTC_MEAS_CTRL_RST              0x00000000u
 #define GB_TTC_MEAS_CTRL_PERIODIC         0
@@ -355,6 +365,15 @@ extern "C" {
 #define GB_TTC_MREC_SRC_PERIODIC          16
 #define GB_TTC_MREC_SRC_EXTERNAL          17
 #define GB_TTC_MREC_SRC_REGISTER          18
+#define GB_TTC_MREC_CARR_PHASE            16
+#define GB_TTC_MREC_CARR_WORD             17
+#define GB_TTC_MREC_CARR_STATE            18
+#define GB_TTC_MREC_CARR_RESIDUE_LSB      0
+#define GB_TTC_MREC_CARR_RESIDUE_W        12
+#define GB_TTC_MREC_CARR_CH               28
+#define GB_TTC_MREC_CARR_PENDING          29
+#define GB_TTC_MREC_CARR_FOLLOW           30
+#define GB_TTC_MREC_CARR_COH_EN           31
 #define GB_TTC_MREC_CH_EPOCH              0
 #define GB_TTC_MREC_CH_PHASE              1
 #define GB_TTC_MREC_CH_DPH_CYCLES         2
@@ -384,6 +403,11 @@ extern "C" {
 #define GB_TTC_TX_CNT_REFUSED             0x328u
 #define GB_TTC_TX_CODE_PHASE              0x32Cu
 #define GB_TTC_TX_EPOCH                   0x330u
+#define GB_TTC_TX_COH_CTRL                0x334u
+#define GB_TTC_TX_COH_RATIO               0x338u
+#define GB_TTC_TX_COH_CWORD               0x33Cu
+#define GB_TTC_TX_COH_CNUM                0x340u
+#define GB_TTC_TX_CARR_PHASE              0x344u
 
 #define GB_TTC_TX_CTRL_MASK               0x0000001Bu
 #define GB_TTC_TX_CTRL_RST                0x00000000u
@@ -399,6 +423,10 @@ extern "C" {
 #define GB_TTC_TX_STATUS_FRAMES_LSB       4
 #define GB_TTC_TX_STATUS_FRAMES_W         2
 #define GB_TTC_TX_STATUS_IDLE_FRAME       6
+#define GB_TTC_TX_STATUS_COH_FOLLOW       8
+#define GB_TTC_TX_STATUS_COH_HOLD         9
+#define GB_TTC_TX_STATUS_COH_N_ZERO       10
+#define GB_TTC_TX_STATUS_COH_PENDING      11
 #define GB_TTC_TX_STATUS_WORDS_LSB        16
 #define GB_TTC_TX_STATUS_WORDS_W          9
 #define GB_TTC_TX_SF_MASK                 0x00007FFFu
@@ -414,6 +442,20 @@ extern "C" {
 #define GB_TTC_TX_PHASE_CHIP_LSB          0
 #define GB_TTC_TX_PHASE_FRAC_LSB          16
 #define GB_TTC_TX_PHASE_SLAVED            31
+#define GB_TTC_TX_COH_CTRL_MASK           0x00000007u
+#define GB_TTC_TX_COH_CTRL_RST            0x00000000u
+#define GB_TTC_TX_COH_CTRL_EN             0
+#define GB_TTC_TX_COH_CTRL_SIGN           1
+#define GB_TTC_TX_COH_CTRL_CH             2
+#define GB_TTC_TX_COH_RATIO_MASK          0x0FFF0FFFu
+#define GB_TTC_TX_COH_RATIO_RST           0x00DD00F0u
+#define GB_TTC_TX_COH_RATIO_M_LSB         0
+#define GB_TTC_TX_COH_RATIO_N_LSB         16
+#define GB_TTC_TX_COH_RATIO_W             12
+#define GB_TTC_TX_COH_CWORD_MASK          0xFFFFFFFFu
+#define GB_TTC_TX_COH_CWORD_RST           0x00000000u
+#define GB_TTC_TX_COH_CNUM_MASK           0x00000FFFu
+#define GB_TTC_TX_COH_CNUM_RST            0x00000000u
 
 /* weak-signal search, per channel, large build only */
 #define GB_TTC_CH_WEAK_RESULT             0x5Cu

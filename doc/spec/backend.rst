@@ -441,9 +441,9 @@ holds words of both runs.
 
 For example a frame record of 40 bytes at offset 0x3FF8 of a 16 KB ring at
 base 0x8000_0000 is written as eight payload beats at 0x8000_0000 and then
-the two header beats at 0x8000_3FF8. A 72-byte measurement record at offset
-0x3FF8 of the same ring is written as two beats at 0x8000_3FF8 and sixteen
-at 0x8000_0000, the latter as one burst.
+the two header beats at 0x8000_3FF8. An 84-byte measurement record at offset
+0x3FF8 of the same ring is written as two beats at 0x8000_3FF8 and nineteen
+at 0x8000_0000, the latter as a burst of sixteen and one of three.
 
 .. list-table::
    :header-rows: 1

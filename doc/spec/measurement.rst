@@ -3,13 +3,13 @@ Measurement latch
 
 The measurement latch (``gb_meas``) takes a picture of the whole receiver in
 one clock cycle: the time, the code and carrier phase of every channel, their
-lock and sequencer states and the code phase of the return link. Software
+lock and sequencer states and the code and carrier phase of the return link. Software
 forms pseudo-range and Doppler from these pictures, so every field of one
 record must refer to the same ADC sample. A record is taken on a periodic
 epoch, on the external ``meas_trig`` pulse or on a write of ``MEAS_TRIG``.
 It goes into a two-entry queue that the DMA empties into the measurement
 ring (ring 2), and the last record taken stays readable over APB as
-``MEAS_SNAP0`` to ``MEAS_SNAP15``.
+``MEAS_SNAP0`` to ``MEAS_SNAP18``.
 
 The unit has two pipeline stages. In the detect cycle it decides whether any
 trigger fires, and in the next cycle, the take cycle, it either latches every
@@ -65,6 +65,13 @@ compensation and the record gives the exact phase of sample *t*:
    * - return link slaved
      - ``tx_slaved``
      - the slave flag in cycle *t*
+   * - return-link carrier phase, residue and followed word
+     - ``car_phase``, ``car_residue``, ``car_src_word``
+     - ``P``, ``r`` and ``D_src`` of cycle *t*, the phase that the DAC
+       sample of cycle *t + 2* carries
+   * - carrier flags
+     - ``car_follow``, ``car_pending``, active ``TX_COH_CTRL.EN`` and ``CH``
+     - the flags of cycle *t*
 
 The prompt code phase of the sample in the record is therefore
 ``1023 E + n + f / 256`` chips, with ``E``, ``n`` and ``f`` the epoch count,
@@ -128,7 +135,7 @@ If it is written below the current count plus one, the epoch fires in the
 first cycle that sees the new value, and the counting restarts from there.
 The shortest period is one sample, and 0 acts as 1, so either gives a
 record in every cycle. Any period shorter than the time the DMA needs for one
-record (18 beats and their responses) fills the queue, and the
+record (21 beats and their responses) fills the queue, and the
 triggers that find it full are dropped.
 
 External pulse
@@ -179,8 +186,8 @@ The queue holds two records. ``meas_rec_valid`` is high while it holds at
 least one, ``meas_rec_data`` is the oldest, and the record leaves the queue
 at the end of a cycle in which ``meas_rec_valid`` and ``dma_meas_ready`` are
 both high. Payload word *i* is bits ``32i + 31`` to ``32i`` of
-``meas_rec_data``, so the DMA record is 72 bytes: the two header words and
-16 payload words.
+``meas_rec_data``, so the DMA record is 84 bytes: the two header words and
+19 payload words.
 
 A take cycle that starts with two records in the queue drops the trigger,
 even if the DMA takes a record in that same cycle. This keeps

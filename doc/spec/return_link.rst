@@ -7,9 +7,11 @@ into a two-slot frame FIFO over APB. The modulator puts the ASM in front of
 every frame, sends an idle frame whenever no data frame is waiting, runs the
 bit stream through the same rate 1/2, K = 7 convolutional code that the
 receive decoder undoes, spreads every coded symbol over SF chips of its own
-Gold code and puts one BPSK sample per clock on ``dac_i``. Its code NCO can
-be slaved to a receive channel, so the ground measures the two-way range from
-the transmitted code phase.
+Gold code and hands one chip level per clock to the carrier unit
+(``gb_tx_carrier``), which puts it on the DAC pair. Its code NCO can be
+slaved to a receive channel, so the ground measures the two-way range from
+the transmitted code phase, and the carrier can follow a receive channel's
+carrier by a turnaround ratio, so the ground measures two-way Doppler.
 
 Everything after the FIFO runs at the symbol rate or slower, so one bit-serial
 datapath does it. At SF 12 a coded symbol lasts 12 chips, about 320 cycles,
@@ -90,7 +92,14 @@ Ports
    * - ``dac_i``, ``dac_q``
      - out
      - 12
-     - two's complement samples
+     - two's complement samples without the carrier, used by the unit tests
+       only (the core takes the DAC pair from the carrier unit)
+   * - ``tx_chip_on``, ``tx_chip_neg``
+     - out
+     - 1, 1
+     - chip level of cycle *s*, which the DAC sample of cycle *s + 1*
+       carries: ``tx_chip_on`` is 1 while frames are sent and
+       ``tx_chip_neg`` is ``v``, see "Chip value and DAC sample"
    * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
      - out
      - 10, 32, 32, 1
@@ -229,13 +238,17 @@ Chip value and DAC sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Chip ``n`` of a symbol ``d`` carries ``v = c(n) XOR d``, with ``c(n)`` the
-code bit of code index ``n``. While frames are sent, the DAC sample of cycle
-*s + 1* is ``+A`` for ``v = 0`` and ``-A`` for ``v = 1``, where ``A`` is
-``TX_AMP`` (0 .. 2,047) in cycle *s* and ``v`` belongs to the chip of the
-code phase of cycle *s*. So code bit 0 and channel bit 0 are both +1, as the
-receiver expects. While no frame is sent, ``dac_i`` is 0. ``dac_q`` is always
-0, because BPSK puts everything on I and the DAC pair is driven at mid-scale
-on Q.
+code bit of code index ``n``. While frames are sent, the modulator's own
+``dac_i`` of cycle *s + 1* is ``+A`` for ``v = 0`` and ``-A`` for ``v = 1``,
+where ``A`` is ``TX_AMP`` (0 .. 2,047) in cycle *s* and ``v`` belongs to the
+chip of the code phase of cycle *s*. So code bit 0 and channel bit 0 are both
++1, as the receiver expects. While no frame is sent, ``dac_i`` is 0, and its
+``dac_q`` is always 0. In cycle *s* the modulator also shows the same chip on
+``tx_chip_on`` (1 while frames are sent) and ``tx_chip_neg`` (``v``), and the
+carrier unit turns it into the DAC pins' sample of cycle *s + 1*, as
+"Carrier" below gives. With the carrier's phase at 0, which it keeps from
+reset while ``TX_COH_CWORD`` and ``TX_COH_CNUM`` are 0 and coherence is off,
+the pins carry exactly the modulator's ``dac_i`` and ``dac_q``.
 
 Start, stop and frame boundaries
 --------------------------------
@@ -405,6 +418,349 @@ receive epoch, and ranging taken with it cleared is not two-way. The
 measurement latch takes ``tx_code_*`` and ``tx_slaved`` in the same cycle,
 and the phase is that of the DAC sample one cycle later.
 
+Carrier
+-------
+
+The carrier unit (``gb_tx_carrier``) puts the chip on a carrier of its own.
+Its frequency word per sample is ``C + σ·M·D/N``, where ``D`` is the Doppler
+word of a chosen receive channel, ``M/N`` the turnaround ratio, ``σ`` = ±1
+a sign for the spectral inversion between the two paths, and ``C`` a constant
+that software derives from the frequency plan. Both words are in units of
+fs/2^32, because the DAC runs on the ADC's clock. So in coherent mode the
+downlink carrier follows the uplink carrier by exactly M/N, and the ground
+measures two-way Doppler. We never divide in the sample path: a serial
+engine divides once per change of ``D``, and the remainder is carried in a
+residue, so the ratio is applied without drift.
+
+The words come from ``TX_COH_CTRL`` (``EN``, ``SIGN``, ``CH``),
+``TX_COH_RATIO`` (``M``, ``N``), ``TX_COH_CWORD`` (``C``) and
+``TX_COH_CNUM`` (``K``, a numerator over ``N`` that gives ``C`` a fraction).
+All four are shadowed and move to their active copies together at a commit
+(below). ``σ`` is -1 when ``SIGN`` is 1 and +1 otherwise. Below, ``M``,
+``N``, ``σ``, ``C``, ``K``, ``EN`` and ``CH`` are the active copies.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 12 48
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``reg_tx_srst``
+     - in
+     - 1
+     - ``TX_CTRL.SRST``
+   * - ``reg_tx_amp``
+     - in
+     - 11
+     - ``TX_AMP``
+   * - ``tx_chip_on``, ``tx_chip_neg``
+     - in
+     - 1, 1
+     - chip level of the modulator
+   * - ``reg_coh_en``, ``reg_coh_sign``, ``reg_coh_ch``
+     - in
+     - 1, 1, 1
+     - active ``TX_COH_CTRL``
+   * - ``reg_coh_m``, ``reg_coh_n``, ``reg_coh_cnum``, ``reg_coh_cword``
+     - in
+     - 12, 12, 12, 32
+     - active ``TX_COH_RATIO``, ``TX_COH_CNUM``, ``TX_COH_CWORD``
+   * - ``reg_coh_en_shadow``, ``reg_coh_sign_shadow``, ``reg_coh_ch_shadow``,
+       ``reg_coh_m_shadow``, ``reg_coh_n_shadow``, ``reg_coh_cnum_shadow``
+     - in
+     - 1, 1, 1, 12, 12, 12
+     - shadow copies, read by a commit job
+   * - ``reg_coh_pending``
+     - in
+     - 1
+     - carrier commit pending (``TX_STATUS.COH_PENDING``)
+   * - ``ch_doppler_fcw``
+     - in
+     - 32·NCH
+     - Doppler word of every channel (``ddc_doppler_fcw``), channel c in
+       bits 32c + 31 .. 32c
+   * - ``ch_track``, ``ch_carr_lock``
+     - in
+     - NCH, NCH
+     - channel c in TRACK, and its carrier lock (``loop_carr_lock``)
+   * - ``car_apply``
+     - out
+     - 1
+     - load cycle of a commit job. The register block copies the four
+       shadow words, with their parity bits, to the active copies at the end
+       of this cycle and clears ``COH_PENDING``
+   * - ``dac_i``, ``dac_q``
+     - out
+     - 12
+     - DAC samples, registered
+   * - ``car_phase``, ``car_residue``, ``car_src_word``
+     - out
+     - 32, 12, 32
+     - ``P``, ``r`` and ``D_src`` of the current cycle
+   * - ``car_follow``, ``car_hold``, ``car_pending``, ``car_n_zero``
+     - out
+     - 1 each
+     - following, holding, ``S ≠ 0``, active ``N = 0``
+   * - ``car_illegal``
+     - out
+     - 1
+     - upset check pulse
+
+The parameter ``NCH`` is the channel count. With one channel ``CH`` is
+ignored and channel 0 is followed.
+
+Phase and residue
+~~~~~~~~~~~~~~~~~
+
+The phase ``P`` is 32 bits, in units of 2^-32 cycle, and the residue ``r``
+counts fractions of ``1/N`` of a phase LSB. The engine keeps ``q`` (32
+bits) and ``s`` (12 bits), the quotient and remainder of
+``σ·M·D_div + K`` by ``N`` for the word ``D_div`` it divided last, so that
+``N·q + s = σ·M·D_div + K`` modulo ``N·2^32``. In every cycle *t* outside
+reset
+
+* ``P(t+1) = P(t) + C + q + Q + c`` modulo 2^32,
+* ``r(t+1) = r(t) + s + R - c·N``,
+
+with ``c = 2`` if ``r + s + R >= 2N``, ``c = 1`` if it is at least ``N``, and
+``c = 0`` otherwise. ``Q`` and ``R`` are the repayment of a job's load cycle
+(below) and 0 in every other cycle. While ``N = 0`` the coherent terms are
+off: ``q``, ``Q``, ``s``, ``R`` and ``c`` count as 0, so ``P`` steps by ``C``
+and ``r`` keeps its value.
+
+``r`` stays below ``N`` in every cycle, except after a commit that lowers
+``N`` below the ``r`` in hand. ``r`` then falls by at least 1 a cycle until it
+is below ``N``, and ``P`` takes the carries meanwhile, so nothing is lost.
+``r`` is never above 4,094, and 14 bits hold ``r + s + R``.
+
+Followed word
+~~~~~~~~~~~~~
+
+The unit follows channel ``CH`` in cycle *t* when ``EN`` is 1, the
+channel's ``ch_track`` and ``ch_carr_lock`` are both 1, and the unit is out
+of reset. The followed word ``D_src`` is held in three copies
+(``u_car_src``, a ``gb_vote_reg``), and its next value is
+
+* 0 in reset and while ``EN`` is 0,
+* the commit job's word ``D_new`` in a commit's load cycle,
+* ``ch_doppler_fcw`` of channel ``CH`` while following,
+* its own majority otherwise, so the last followed word is held.
+
+So ``D_src(t) = D(t-1)`` while following, and the downlink keeps its last
+frequency while the channel is out of lock. ``D_src`` is 0 from reset or a
+TX soft reset until the first lock, and the word is then ``C + K/N`` alone.
+
+The error sum ``S`` (40 bits, two's complement) collects what the engine has
+not divided yet. In every cycle ``S(t+1) = S(t) + D_src(t) - D_div(t) - S_take``,
+where ``S_take`` is the ``S`` that a job took at its start, in that job's load
+cycle, and 0 otherwise. While ``N = 0``, ``S`` is cleared and ``D_div`` takes
+``D_src`` in every cycle (unless a job loads), because nothing needs dividing.
+
+With these rules, in every cycle in which the ratio does not change,
+
+``N·P + r + σ·M·S`` grows by exactly ``N·C + K + σ·M·D_src``
+
+modulo ``N·2^32``. Summed from any start, ``N·P + r + σ·M·S = σ·M·ΣD_src +
+(N·C + K)·t + constant``: the carrier phase is ``M/N`` times the followed
+Doppler phase plus ``C + K/N`` per sample, with a pending error of
+``σ·M·S/N`` phase LSB that the next job repays.
+
+Engine
+~~~~~~
+
+The engine runs one job at a time. A job that starts in cycle *j* takes its
+operands from the values of cycle *j* and loads its results at the end of
+cycle *j + 53*, so the new ``q``, ``s``, ``D_div`` and the repayment are in
+use from cycle *j + 54*, where the engine is free to start the next job. A
+job divides two numerators at once, one bit of the operand a cycle:
+
+* ``σ_d·M_d·X_d + K_d`` by ``N_d``, giving ``q_new`` (modulo 2^32) and
+  ``s_new``, with ``X_d`` the 32-bit word ``D_new``,
+* ``σ_s·M_s·S_take`` by ``N_s``, giving ``Q`` (modulo 2^32) and ``R``.
+
+Both quotients are floors, so the remainders lie in 0 .. N-1 whatever the
+signs. A divisor of 0 gives 0 and 0. At the load the unit writes
+``q ← q_new``, ``s ← s_new`` and ``D_div ← D_new``, adds ``Q`` and ``R`` in
+that cycle's phase step and takes ``S_take`` off ``S``. For a job other than
+a commit, ``D_new`` is ``D_src(j)``, both divisions use the active ``M``,
+``N``, ``σ`` and the second has ``K_d = K``.
+
+In a cycle in which the engine is free and the unit is out of reset, it
+starts the first job that is due, in this order:
+
+#. commit: ``reg_coh_pending`` is 1,
+#. compare: ``N ≠ 0`` and ``D_src ≠ D_div``,
+#. repayment: ``N ≠ 0`` and ``S ≠ 0``,
+#. refresh: ``N ≠ 0`` and the refresh flag is set.
+
+Every job divides ``D_new`` and repays ``S``, so the kinds differ only in
+what started them. The refresh flag is set in reset, and then every 2^16
+cycles by a 16-bit cycle counter when it wraps, and any job start clears it.
+So ``q`` and ``s`` are recomputed at least every 2^16 + 54 cycles, and the
+first job after a reset is the refresh (or a pending commit).
+
+A changed ``D_src`` is in ``D_div`` at most 108 cycles later: the job running
+when it changes ends within 53 cycles, and the next job takes it. ``S``
+therefore never holds more than two jobs' worth of differences,
+``|S| < 108·(2^32 - 1) < 2^39``, however fast the word changes, and 40 bits
+never wrap. The pending phase error ``σ·M·S/N`` is at most ``(M/N)·108·ΔD``
+LSB for a word that changed by ``ΔD``. For example, a loop step of 1,000 LSB
+(19 Hz) at 880/749 leaves at most 126,900 LSB (3.0·10^-5 cycle) pending, and
+a job repays it within 108 cycles.
+
+Commit
+~~~~~~
+
+A write of 1 to ``TX_CTRL.COMMIT`` sets ``COH_PENDING`` as well as the
+modulator's own commit flag. The next job is a commit job, which takes the
+new settings from the shadow copies:
+
+* ``D_new`` is 0 if the shadow ``EN`` is 0, the shadow channel's
+  ``ch_doppler_fcw`` if that channel is in TRACK with carrier lock in cycle
+  *j*, and ``D_src(j)`` otherwise,
+* ``M_d``, ``N_d``, ``σ_d`` and ``K_d`` are the shadow copies,
+* ``M_s``, ``N_s`` and ``σ_s`` are the active copies, so the ``S`` pending
+  at the start is repaid under the old ratio.
+
+Its load cycle *e = j + 53* gives ``car_apply``. At the end of that cycle the
+register block copies the shadow ``TX_COH_*`` words to the active ones, the
+unit loads ``q``, ``s``, ``D_div`` and ``D_src`` with the job's results and
+``D_new``, and the repayment enters the step of cycle *e* under the old
+ratio. Cycle *e + 1* is the commit's effect cycle: from there on every
+sample uses the new ratio, ``C``, ``K``, channel and ``EN`` together, and
+no sample uses the new ratio on the old channel's word or the reverse. What
+``S`` collected during the commit job is repaid by the next job, under the
+new ratio. The relation above holds with the old ratio up to cycle *e* and
+with the new ratio from *e + 1*, each with its own constant. ``P`` and ``r``
+are not reloaded, so a commit moves the frequency and never the phase.
+
+While ``COH_PENDING`` is set, a write to any ``TX_COH_*`` word is refused
+with ``pslverr`` and changes nothing, so the shadow copies a commit job read
+are the ones it applies. A commit becomes effective at most 108 cycles after
+the ``COMMIT`` write (53 cycles for the job in progress, 54 for its own), and
+``COH_PENDING`` reads 0 from the effect cycle on. A ``COMMIT`` write while
+``COH_PENDING`` is set changes nothing for the carrier.
+
+Entering or leaving coherence (``EN``), a new channel, a new ratio and new
+constant words all go through a commit. Software normally sets ``CH`` to
+``TX_CTRL.SLAVE_CH``, so that code and carrier follow the same channel.
+
+DAC samples
+~~~~~~~~~~~
+
+The sine table is the DDC's quarter wave without its half-step offset, so
+that phase 0 gives exactly the amplitude and 0. It holds 256 unsigned 9-bit
+entries
+
+``T[k] = min(511, round(512·sin(2πk/1024)))``, for k = 0 .. 255,
+
+so ``T[0] = 0``. With ``A`` the ``TX_AMP`` of the cycle, the magnitude for
+``k`` = 0 .. 256 is
+
+``V(0) = 0``, ``V(256) = A``, ``V(k) = (A·T[k] + 256) >> 9`` otherwise.
+
+The top ten bits of a phase, ``p = P[31:22]``, give the quadrant
+``p[9:8]`` and ``a = p[7:0]``, and the sine and cosine are
+
+.. list-table::
+   :header-rows: 1
+
+   * - quadrant
+     - sine
+     - cosine
+   * - 0
+     - ``V(a)``
+     - ``V(256 - a)``
+   * - 1
+     - ``V(256 - a)``
+     - ``-V(a)``
+   * - 2
+     - ``-V(a)``
+     - ``-V(256 - a)``
+   * - 3
+     - ``-V(256 - a)``
+     - ``V(a)``
+
+The DAC sample of cycle *s + 1* is formed in cycle *s* from the chip level
+of cycle *s* and the phase of cycle *s - 1* (the table is read one cycle
+ahead, so the chip-to-DAC latency stays one cycle):
+
+* ``dac_i = cos``, ``dac_q = sin`` when ``tx_chip_on`` is 1 and
+  ``tx_chip_neg`` is 0,
+* ``dac_i = -cos``, ``dac_q = -sin`` when ``tx_chip_on`` is 1 and
+  ``tx_chip_neg`` is 1,
+* 0 and 0 when ``tx_chip_on`` is 0,
+
+with ``A`` taken in cycle *s* and ``sin``, ``cos`` from ``P(s - 1)``. The
+registered table entries reset to those of phase 0, so the first sample
+after a reset has the phase-0 values. At phase 0 the pair is (±A, 0), which
+is what the modulator alone gives, and a positive word turns the pair
+counter-clockwise.
+
+Reset
+~~~~~
+
+A hard reset and the TX soft reset clear ``P``, ``r``, ``q``, ``s``,
+``D_div``, ``S``, ``D_src`` and the refresh counter, set the refresh flag,
+and end any job in flight without a load. They hold so for as long as the
+reset lasts. The soft reset leaves the register words alone, a pending
+commit included, so the first job after it is that commit, or else the
+refresh, which restores ``q`` and ``s`` for the ``K`` in force. From the
+load cycle of that first job the relation holds again. These are the only
+reloads of ``P`` and ``r``.
+
+Carrier status
+~~~~~~~~~~~~~~
+
+``car_follow`` is the follow condition of the cycle, ``car_hold`` is ``EN``
+and not following, out of reset, ``car_pending`` is ``S ≠ 0`` and
+``car_n_zero`` is active ``N = 0``. They show in ``TX_STATUS`` bits 8 to 10
+and, with ``P``, ``D_src`` and ``r``, in measurement record words 16 to 18.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+The held word ``D_src`` has three copies with the majority written back in
+every cycle, so one upset is outvoted at once. An upset of ``D_div`` starts
+a compare job, one of ``S`` a repayment, and one of ``q`` or ``s`` lasts
+until the next job, at most 2^16 + 54 cycles. Each costs a carrier error for
+that time and leaves a constant phase offset. The engine's job counter
+(0 .. 53) and job kind (one-hot over the four kinds while a job runs, all
+zero when free) are checked in every cycle. Any other value gives a
+one-cycle ``car_illegal`` (``SEU_ILLEGAL`` bit 13), and the engine is free
+from the next cycle without loading anything. A pending commit then runs
+next. The carrier words are register words with parity.
+
+Frequency plan
+~~~~~~~~~~~~~~
+
+Let the uplink carrier be ``f_up + f_d`` with Doppler ``f_d``, and let the
+transmit chain put a baseband frequency ``f_b`` at ``f_dn = f_LO + κ·f_b``,
+with ``κ`` = +1 for a chain that keeps the spectrum and -1 for one that
+inverts it. The receive Doppler word is ``D = -f_d·2^32/fs``, because the
+receive alias is inverted. Coherence wants ``f_dn = (M/N)(f_up + f_d)``, so
+
+* ``σ = -κ``,
+* ``X = round(κ·(M·f_up - N·f_LO)·2^32/fs)``, an integer,
+* ``C = floor(X/N)`` modulo 2^32 and ``K = X - N·floor(X/N)``.
+
+The word is then exact to ``1/(2N)`` LSB. For example, at S band with
+240/221, ``f_up`` = 2,034 MHz, ``f_LO`` = 2,200 MHz and ``κ = 1``,
+``X = 1,960 MHz · 2^32/81.92 MHz = 102,760,448,000``, so ``C`` = 464,979,402
+(0x1BB705CA), ``K`` = 158 and ``σ = -1``, and the baseband carrier sits at
+8.868778 MHz. At X band with 880/749, ``f_up`` = 7,175 MHz and
+``f_LO`` = 8,420 MHz, ``X = 389,021,696,000``, ``C`` = 519,388,112
+(0x1EF53BD0) and ``K`` = 112, for 9.906542 MHz.
+
 Status
 ------
 
@@ -433,6 +789,18 @@ Status
    * - 6
      - IDLE_FRAME
      - an idle frame is being sent
+   * - 8
+     - COH_FOLLOW
+     - the carrier follows its channel (``car_follow``)
+   * - 9
+     - COH_HOLD
+     - coherence is on and the carrier holds its last word (``car_hold``)
+   * - 10
+     - COH_N_ZERO
+     - the active ``N`` is 0, so the carrier has no coherent term
+   * - 11
+     - COH_PENDING
+     - set by the register block while a carrier commit is pending
    * - 24:16
      - WORDS
      - words written so far into the frame being filled (0 .. 255)
