@@ -740,6 +740,36 @@ one-cycle ``car_illegal`` (``SEU_ILLEGAL`` bit 13), and the engine is free
 from the next cycle without loading anything. A pending commit then runs
 next. The carrier words are register words with parity.
 
+The registers are named as below inside ``u_tx_carrier`` of the core, so that
+the tests can upset them and synthesis can keep the copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - register
+     - bits
+     - value
+   * - ``u_car_src`` (``copy0`` .. ``copy2``)
+     - 32
+     - ``D_src``
+   * - ``car_div_q``
+     - 32
+     - ``D_div``
+   * - ``car_sum_q``
+     - 40
+     - ``S``
+   * - ``car_quot_q``, ``car_rem_q``
+     - 32, 12
+     - ``q``, ``s``
+   * - ``car_phase_q``, ``car_residue_q``
+     - 32, 12
+     - ``P``, ``r``
+   * - ``car_count_q``, ``car_kind_q``
+     - 6, 4
+     - job counter and job kind (bit 0 commit, 1 compare, 2 repayment,
+       3 refresh)
+
 Frequency plan
 ~~~~~~~~~~~~~~
 
