@@ -63,7 +63,7 @@ module gb_regs #(
     output wire [         1:0] reg_meas_ctrl,
     output wire [        31:0] reg_meas_period,
     output wire                reg_meas_trig,
-    input  wire [       511:0] meas_snapshot,
+    input  wire [       607:0] meas_snapshot,
     input  wire [        15:0] meas_seq,
     input  wire [        31:0] meas_drop_count,
     output wire [         4:0] reg_tx_ctrl,
@@ -83,7 +83,26 @@ module gb_regs #(
     input  wire [        31:0] tx_code_frac,
     input  wire [        31:0] tx_code_epoch,
     input  wire                tx_slaved,
-    input  wire [        12:0] core_illegal,
+    input  wire                car_apply,
+    input  wire [        31:0] car_phase,
+    input  wire                car_follow,
+    input  wire                car_hold,
+    input  wire                car_n_zero,
+    output wire                reg_coh_en,
+    output wire                reg_coh_sign,
+    output wire                reg_coh_ch,
+    output wire [        11:0] reg_coh_m,
+    output wire [        11:0] reg_coh_n,
+    output wire [        11:0] reg_coh_cnum,
+    output wire [        31:0] reg_coh_cword,
+    output wire                reg_coh_en_shadow,
+    output wire                reg_coh_sign_shadow,
+    output wire                reg_coh_ch_shadow,
+    output wire [        11:0] reg_coh_m_shadow,
+    output wire [        11:0] reg_coh_n_shadow,
+    output wire [        11:0] reg_coh_cnum_shadow,
+    output wire                reg_coh_pending,
+    input  wire [        13:0] core_illegal,
     output wire                reg_evt_parity,
     output wire [        23:0] reg_irq_enable,
     output wire [        23:0] reg_irq_clear,
@@ -117,6 +136,8 @@ module gb_regs #(
   localparam MEAS_SEQ_W = 16;
   localparam SNAP_LSB = 6;
   localparam SNAP_INDEX_W = 4;
+  localparam [ADDR_W-1:0] REG_MEAS_SNAP17 = REG_MEAS_SNAP16 + 12'h4;
+  localparam [ADDR_W-1:0] REG_MEAS_SNAP18 = REG_MEAS_SNAP16 + 12'h8;
   localparam SCRUB_W = SEU_PARITY_WORD_W;
 
   // channel word order
@@ -144,7 +165,7 @@ module gb_regs #(
   localparam GLOBAL_WORDS = 6;
   localparam RING_WORDS = 3;
   localparam CH_WORDS = 34;
-  localparam TX_WORDS = 8;
+  localparam TX_WORDS = 16;
   localparam PG_IF_FCW = 0;
   localparam PG_CODE_FCW = 1;
   localparam PG_IRQ_ENABLE = 2;
@@ -434,6 +455,9 @@ module gb_regs #(
       REG_MEAS_TRIG: global_rdata = {DATA_W{1'b0}};
       REG_MEAS_DROP_CNT: global_rdata = meas_drop_count;
       REG_MEAS_SEQ: global_rdata[MEAS_SEQ_W-1:0] = meas_seq;
+      REG_MEAS_SNAP16: global_rdata = meas_snapshot[MREC_CARR_PHASE*DATA_W+:DATA_W];
+      REG_MEAS_SNAP17: global_rdata = meas_snapshot[MREC_CARR_WORD*DATA_W+:DATA_W];
+      REG_MEAS_SNAP18: global_rdata = meas_snapshot[MREC_CARR_STATE*DATA_W+:DATA_W];
       default: begin
         global_hit   = snap_sel;
         global_rdata = meas_snapshot[snap_index*DATA_W+:DATA_W];
@@ -633,6 +657,8 @@ module gb_regs #(
 
   // return link
   reg tx_fifo_sel_q;
+  reg tx_coh_sel_q;
+  wire tx_coh_word;
   wire tx_hit;
   wire [DATA_W-1:0] tx_rdata;
   wire [DATA_W-1:0] tx_mask;
@@ -655,6 +681,11 @@ module gb_regs #(
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_apply(car_apply),
+      .car_phase(car_phase),
+      .car_follow(car_follow),
+      .car_hold(car_hold),
+      .car_n_zero(car_n_zero),
       .reg_tx_ctrl(reg_tx_ctrl),
       .reg_tx_sf(reg_tx_sf),
       .reg_tx_frame_len(reg_tx_frame_len),
@@ -663,6 +694,21 @@ module gb_regs #(
       .reg_tx_amp(reg_tx_amp),
       .reg_tx_wr_valid(reg_tx_wr_valid),
       .reg_tx_wr_data(reg_tx_wr_data),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_sign(reg_coh_sign),
+      .reg_coh_ch(reg_coh_ch),
+      .reg_coh_m(reg_coh_m),
+      .reg_coh_n(reg_coh_n),
+      .reg_coh_cnum(reg_coh_cnum),
+      .reg_coh_cword(reg_coh_cword),
+      .reg_coh_en_shadow(reg_coh_en_shadow),
+      .reg_coh_sign_shadow(reg_coh_sign_shadow),
+      .reg_coh_ch_shadow(reg_coh_ch_shadow),
+      .reg_coh_m_shadow(reg_coh_m_shadow),
+      .reg_coh_n_shadow(reg_coh_n_shadow),
+      .reg_coh_cnum_shadow(reg_coh_cnum_shadow),
+      .reg_coh_pending(reg_coh_pending),
+      .coh_word(tx_coh_word),
       .hit(tx_hit),
       .rdata(tx_rdata),
       .write_mask(tx_mask),
@@ -698,7 +744,8 @@ module gb_regs #(
   // Read data and the error flag are taken from the address one cycle ahead,
   // in the setup phase or a wait state, so that no path runs from PADDR to
   // PRDATA or PSLVERR through the decoder. A TX FIFO write is refused with
-  // PSLVERR when the FIFO is not ready in the access cycle itself.
+  // PSLVERR when the FIFO is not ready in the access cycle itself, and a
+  // carrier word write when a carrier commit is pending in that cycle.
   reg  [DATA_W-1:0] read_q;
   reg               error_q;
   wire              apb_pending = psel && !(penable && ready_q);
@@ -708,19 +755,23 @@ module gb_regs #(
       read_q <= {DATA_W{1'b0}};
       error_q <= 1'b0;
       tx_fifo_sel_q <= 1'b0;
+      tx_coh_sel_q <= 1'b0;
     end else if (apb_pending) begin
       read_q <= pwrite ? {DATA_W{1'b0}} : any_rdata;
       error_q <= !any_hit;
       tx_fifo_sel_q <= pwrite && (word_addr == REG_TX_FIFO_DATA);
+      tx_coh_sel_q <= pwrite && tx_coh_word;
     end else begin
       read_q <= {DATA_W{1'b0}};
       error_q <= 1'b0;
       tx_fifo_sel_q <= 1'b0;
+      tx_coh_sel_q <= 1'b0;
     end
   end
 
-  assign pready  = ready_q;
-  assign pslverr = apb_access && (error_q || (tx_fifo_sel_q && !tx_wr_ready));
-  assign prdata  = read_q;
+  assign pready = ready_q;
+  assign pslverr = apb_access && (error_q || (tx_fifo_sel_q && !tx_wr_ready) ||
+      (tx_coh_sel_q && reg_coh_pending));
+  assign prdata = read_q;
 
 endmodule

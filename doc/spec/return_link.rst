@@ -648,7 +648,9 @@ with ``pslverr`` and changes nothing, so the shadow copies a commit job read
 are the ones it applies. A commit becomes effective at most 108 cycles after
 the ``COMMIT`` write (53 cycles for the job in progress, 54 for its own), and
 ``COH_PENDING`` reads 0 from the effect cycle on. A ``COMMIT`` write while
-``COH_PENDING`` is set changes nothing for the carrier.
+``COH_PENDING`` is set changes nothing for the carrier, except one in the
+load cycle *e* itself. That write leaves ``COH_PENDING`` set, as for the
+other commits, so a second commit job follows with the same shadow words.
 
 Entering or leaving coherence (``EN``), a new channel, a new ratio and new
 constant words all go through a commit. Software normally sets ``CH`` to

@@ -24,10 +24,13 @@ module gb_regs_chk #(
     input logic              reg_tx_wr_valid,
     input logic              tx_wr_ready,
     input logic              reg_meas_trig,
+    input logic              reg_coh_pending,
     input logic [       5:0] scrub_q
 );
 
   localparam logic [2:0] SEQ_TRACK = 3'd5;
+  localparam logic [11:0] TX_COH_FIRST = 12'h334;
+  localparam logic [11:0] TX_COH_LAST = 12'h340;
 
   wire access = psel && penable && pready;
 
@@ -136,6 +139,16 @@ module gb_regs_chk #(
   a_fifo_write_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) reg_tx_wr_valid |-> tx_wr_ready && access && pwrite);
 
+  wire coh_word = {paddr[11:2], 2'b00} >= TX_COH_FIRST && {paddr[11:2], 2'b00} <= TX_COH_LAST;
+
+  a_coh_write_refused_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && coh_word && reg_coh_pending |-> pslverr);
+
+  a_coh_write_taken_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && coh_word && !reg_coh_pending |-> !pslverr);
+
   a_trigger_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) reg_meas_trig |=> !reg_meas_trig);
 
@@ -175,6 +188,7 @@ bind gb_regs gb_regs_chk #(
     .reg_tx_wr_valid(reg_tx_wr_valid),
     .tx_wr_ready(tx_wr_ready),
     .reg_meas_trig(reg_meas_trig),
+    .reg_coh_pending(reg_coh_pending),
     .scrub_q(scrub_q)
 );
 
@@ -264,11 +278,22 @@ bind gb_regs_ch gb_regs_par_chk #(
 );
 
 bind gb_regs_tx gb_regs_par_chk #(
-    .N(6)
+    .N(10)
 ) u_gb_regs_tx_par_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .write({wr_ctrl, wr_sf, wr_frame, wr_code_taps, wr_code_init, wr_amp}),
+    .write({
+      wr_ctrl,
+      wr_sf,
+      wr_frame,
+      wr_code_taps,
+      wr_code_init,
+      wr_amp,
+      wr_coh_ctrl,
+      wr_coh_ratio,
+      wr_coh_cword,
+      wr_coh_cnum
+    }),
     .value({
       27'h0,
       ctrl_new,
@@ -279,7 +304,62 @@ bind gb_regs_tx gb_regs_par_chk #(
       code_taps_new,
       code_init_new,
       21'h0,
-      amp_new
+      amp_new,
+      29'h0,
+      coh_ctrl_new,
+      coh_ratio_new,
+      coh_cword_new,
+      20'h0,
+      coh_cnum_new
     }),
     .write_parity(write_parity)
+);
+
+// Carrier words: a pending commit freezes the shadow copies and their parity,
+// the active copies move only at the carrier's apply pulse, and the pending
+// flag is set only by a COMMIT write and cleared only at an apply.
+module gb_regs_tx_coh_chk (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            commit_write,
+    input logic            car_apply,
+    input logic            coh_pending_q,
+    input logic [4*32-1:0] shadow,
+    input logic [4*32-1:0] active,
+    input logic [     7:0] parity
+);
+
+  a_shadow_frozen_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_pending_q |=> $stable(shadow) && $stable(parity[3:0]));
+
+  a_active_moves_on_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !car_apply |=> $stable(active) && $stable(parity[7:4]));
+
+  a_active_takes_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_apply |=> active == $past(shadow) && parity[7:4] == $past(parity[3:0]));
+
+  a_pending_set_by_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !coh_pending_q ##1 coh_pending_q |-> $past(commit_write));
+
+  a_pending_cleared_by_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_pending_q ##1 !coh_pending_q |-> $past(car_apply) && !$past(commit_write));
+
+endmodule
+
+bind gb_regs_tx gb_regs_tx_coh_chk u_gb_regs_tx_coh_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_write(commit_write),
+    .car_apply(car_apply),
+    .coh_pending_q(coh_pending_q),
+    .shadow({29'h0, coh_ctrl_q, coh_ratio_q, coh_cword_q, 20'h0, coh_cnum_q}),
+    .active({
+      29'h0, coh_ctrl_active_q, coh_ratio_active_q, coh_cword_active_q, 20'h0, coh_cnum_active_q
+    }),
+    .parity(coh_par_q)
 );
