@@ -28,10 +28,17 @@ module gb_meas #(
     input wire [31:0] tx_code_frac,
     input wire [31:0] tx_code_epoch,
     input wire tx_slaved,
+    input wire [31:0] car_phase,
+    input wire [31:0] car_src_word,
+    input wire [11:0] car_residue,
+    input wire car_follow,
+    input wire car_pending,
+    input wire reg_coh_en,
+    input wire reg_coh_ch,
     output wire meas_rec_valid,
-    output wire [511:0] meas_rec_data,
+    output wire [607:0] meas_rec_data,
     input wire dma_meas_ready,
-    output wire [511:0] meas_snapshot,
+    output wire [607:0] meas_snapshot,
     output wire [15:0] meas_seq,
     output wire [31:0] meas_drop_count,
     output wire meas_evt_record,
@@ -272,6 +279,21 @@ module gb_meas #(
     {(WORD_W - DROP_FIELD_W) {1'b0}}, meas_drop_total[DROP_FIELD_W-1:0]
   };
   assign meas_record[MREC_SEQ*WORD_W+:WORD_W] = {{(WORD_W - SEQ_W) {1'b0}}, meas_seq_next};
+
+  // Return-link carrier. With one channel the carrier follows channel 0
+  // whatever CH holds, so the record shows 0 there.
+  wire meas_carr_ch = (NCH > 1) ? reg_coh_ch : 1'b0;
+
+  assign meas_record[MREC_CARR_PHASE*WORD_W+:WORD_W] = car_phase;
+  assign meas_record[MREC_CARR_WORD*WORD_W+:WORD_W] = car_src_word;
+  assign meas_record[MREC_CARR_STATE*WORD_W+:WORD_W] = {
+    reg_coh_en,
+    car_follow,
+    car_pending,
+    meas_carr_ch,
+    {(MREC_CARR_CH - MREC_CARR_RESIDUE_W) {1'b0}},
+    car_residue
+  };
 
   // Record slots
   reg [REC_W-1:0] meas_slot0;

@@ -265,9 +265,22 @@ job to an upset).
      - in
      - 10, 32, 32, 1
      - return-link code phase and whether it is slaved
+   * - ``car_phase``, ``car_src_word``, ``car_residue``
+     - in
+     - 32, 32, 12
+     - return-link carrier phase, followed Doppler word and residue
+   * - ``car_follow``, ``car_pending``
+     - in
+     - 1, 1
+     - carrier follows its channel, carrier error sum not 0
+   * - ``reg_coh_en``, ``reg_coh_ch``
+     - in
+     - 1, 1
+     - active ``TX_COH_CTRL.EN`` and ``CH`` (``CH`` is recorded as 0 with
+       one channel)
    * - ``meas_rec_valid``, ``meas_rec_data``
      - out
-     - 1, 512
+     - 1, 608
      - record payload to the DMA, held until ``dma_meas_ready``
    * - ``dma_meas_ready``
      - in
@@ -275,8 +288,8 @@ job to an upset).
      - record taken
    * - ``meas_snapshot``
      - out
-     - 512
-     - last record latched, for ``MEAS_SNAP``
+     - 608
+     - last record latched, for ``MEAS_SNAP0`` to ``MEAS_SNAP18``
    * - ``meas_seq``, ``meas_drop_count``
      - out
      - 16, 32

@@ -7,7 +7,7 @@ module gb_meas_chk (
     input logic meas_pop,
     input logic [1:0] meas_queue_count,
     input logic meas_rec_valid,
-    input logic [511:0] meas_rec_data,
+    input logic [607:0] meas_rec_data,
     input logic dma_meas_ready,
     input logic meas_evt_record,
     input logic meas_evt_drop,

@@ -47,8 +47,8 @@ module gb_meas_formal #(
   assign fsy_lock = {2{tag[6]}};
 
   logic meas_rec_valid;
-  logic [511:0] meas_rec_data;
-  logic [511:0] meas_snapshot;
+  logic [MEAS_REC_W-1:0] meas_rec_data;
+  logic [MEAS_REC_W-1:0] meas_snapshot;
   logic [15:0] meas_seq;
   logic [31:0] meas_drop_count;
   logic meas_evt_record;
@@ -78,6 +78,13 @@ module gb_meas_formal #(
       .tx_code_frac({tag, 24'h00_0000}),
       .tx_code_epoch({8'h44, tag, 8'h55, tag}),
       .tx_slaved(tag[7]),
+      .car_phase({8'h66, tag, 8'h77, tag}),
+      .car_src_word({tag, 8'h88, tag, 8'h99}),
+      .car_residue({4'hA, tag}),
+      .car_follow(tag[0]),
+      .car_pending(tag[1]),
+      .reg_coh_en(tag[2]),
+      .reg_coh_ch(tag[3]),
       .meas_rec_valid(meas_rec_valid),
       .meas_rec_data(meas_rec_data),
       .dma_meas_ready(dma_meas_ready),
@@ -153,7 +160,7 @@ module gb_meas_formal #(
   end
 
   // fields of the record at the head of the queue
-  function automatic logic [WORD_W-1:0] rec_word(input logic [511:0] rec, input int index);
+  function automatic logic [WORD_W-1:0] rec_word(input logic [MEAS_REC_W-1:0] rec, input int index);
     return rec[index*WORD_W+:WORD_W];
   endfunction
 
@@ -169,7 +176,7 @@ module gb_meas_formal #(
             value, 6'd0, 2'b01, value};
   endfunction
 
-  function automatic logic fields_match(input logic [511:0] rec, input logic [7:0] value);
+  function automatic logic fields_match(input logic [MEAS_REC_W-1:0] rec, input logic [7:0] value);
     logic match;
     int ch;
     int base;
@@ -184,6 +191,10 @@ module gb_meas_formal #(
     end
     match = match && rec_word(rec, MREC_TX_PHASE) == {value[7], 7'd0, value, 6'd0, 2'b10, value};
     match = match && rec_word(rec, MREC_TX_EPOCH) == {8'h44, value, 8'h55, value};
+    match = match && rec_word(rec, MREC_CARR_PHASE) == {8'h66, value, 8'h77, value};
+    match = match && rec_word(rec, MREC_CARR_WORD) == {value, 8'h88, value, 8'h99};
+    match = match && rec_word(rec, MREC_CARR_STATE) == {value[2], value[0], value[1], value[3],
+                                                        16'd0, 4'hA, value};
     return match;
   endfunction
 
