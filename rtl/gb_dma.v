@@ -40,7 +40,7 @@ module gb_dma #(
     input wire fsy_fb_rvalid,
     input wire [31:0] fsy_fb_rdata,
     input wire meas_rec_valid,
-    input wire [511:0] meas_rec_data,
+    input wire [607:0] meas_rec_data,
     output wire dma_meas_ready,
     output wire [3:0] awid,
     output wire [31:0] awaddr,
@@ -85,8 +85,10 @@ module gb_dma #(
   localparam OUTSTANDING_MAX = 4;
   localparam OUT_W = 3;
   localparam OWED_W = 7;
-  localparam [ADDR_W-1:0] MEAS_RECORD_BYTES = 32'd72;
-  localparam [15:0] MEAS_PAYLOAD_BYTES = 16'd64;
+  localparam HEADER_WORDS = 2;
+  localparam WORD_BYTES = 4;
+  localparam [15:0] MEAS_PAYLOAD_BYTES = MEAS_WORDS * WORD_BYTES;
+  localparam [ADDR_W-1:0] MEAS_RECORD_BYTES = (MEAS_WORDS + HEADER_WORDS) * WORD_BYTES;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
   localparam [2:0] AXI_SIZE_WORD = 3'd2;
@@ -188,7 +190,7 @@ module gb_dma #(
   reg rec_slot;
   reg [10:0] rec_bytes;
   reg [31:0] rec_status;
-  reg [511:0] rec_meas;
+  reg [MEAS_REC_W-1:0] rec_meas;
   reg rec_prefer_meas;
   reg [ADDR_W-1:0] rec_record_bytes;
   reg [SEQ_W-1:0] rec_seq;
@@ -258,7 +260,7 @@ module gb_dma #(
       rec_slot <= 1'b0;
       rec_bytes <= 11'd0;
       rec_status <= 32'd0;
-      rec_meas <= 512'd0;
+      rec_meas <= {MEAS_REC_W{1'b0}};
       rec_prefer_meas <= 1'b0;
       rec_record_bytes <= {ADDR_W{1'b0}};
       rec_seq <= {SEQ_W{1'b0}};

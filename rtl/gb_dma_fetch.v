@@ -25,7 +25,7 @@ module gb_dma_fetch (
     input  wire [  1:0] rec_ring,
     input  wire [ 10:0] rec_bytes,
     input  wire [ 31:0] rec_status,
-    input  wire [511:0] rec_meas,
+    input  wire [607:0] rec_meas,
     input  wire         fsy_fb_ack,
     input  wire         fsy_fb_rvalid,
     input  wire [ 31:0] fsy_fb_rdata,
@@ -51,6 +51,11 @@ module gb_dma_fetch (
     output wire         fill_mode_q
 );
 
+  // shared register map, for the record width
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_regmap.vh"
+  // verilator lint_on UNUSEDPARAM
+
   localparam DATA_W = 32;
   localparam WORDS_W = 9;
   localparam OWED_W = 7;
@@ -58,7 +63,7 @@ module gb_dma_fetch (
   localparam WFIFO_PTR_W = 3;
   localparam WFIFO_COUNT_W = 4;
   localparam FRAME_BYTES_W = 11;
-  localparam MEAS_INDEX_W = 4;
+  localparam MEAS_INDEX_W = 5;
   localparam HEADER_WORDS = 2;
   localparam [15:0] CRC_INIT = 16'hFFFF;
   localparam [15:0] CRC_POLY = 16'h1021;
@@ -137,6 +142,10 @@ module gb_dma_fetch (
 
   assign meas_index = src_index - 9'd2;
 
+  // Index values past the record read zero, so that an upset index gives no X.
+  localparam MEAS_SLOTS = 1 << MEAS_INDEX_W;
+  wire [MEAS_SLOTS*DATA_W-1:0] meas_words = {{(MEAS_SLOTS * DATA_W - MEAS_REC_W) {1'b0}}, rec_meas};
+
   assign wfifo_claimed = {1'b0, wfifo_count} + {3'd0, fetch_in_flight} + {4'd0, fb_req} +
       {4'd0, src_push};
   assign header_word = (src_index == {WORDS_W{1'b0}}) ?
@@ -204,7 +213,7 @@ module gb_dma_fetch (
       end else if (!take_frame) begin
         if (header_push || meas_push) begin
           src_push <= 1'b1;
-          src_word <= header_push ? header_word : rec_meas[meas_index[MEAS_INDEX_W-1:0]*32+:32];
+          src_word <= header_push ? header_word : meas_words[meas_index[MEAS_INDEX_W-1:0]*DATA_W+:DATA_W];
           src_index <= src_index + 1'b1;
           src_words_left <= src_words_left - 1'b1;
         end

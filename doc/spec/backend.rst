@@ -411,8 +411,8 @@ A frame's payload is ``L`` bytes, with frame byte ``k`` at byte ``8 + k`` of
 the record (AXI byte lanes, so byte ``k`` is in ``wdata`` bits
 ``8(k mod 4) + 7 .. 8(k mod 4)``). It is padded with zero bytes to whole
 words, so ``R = 8 + 4 * ceil(L / 4)``, 1,032 bytes at most. A measurement
-payload is 64 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of the 512-bit
-``meas_rec_data``, so ``R = 72``. The sequence number counts the records
+payload is 76 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of the 608-bit
+``meas_rec_data``, so ``R = 84``. The sequence number counts the records
 started on the ring since its last init, modulo 256, and is 0 for the first.
 
 Record bytes go to ring offsets ``iptr``, ``iptr + 1`` and so on, modulo the

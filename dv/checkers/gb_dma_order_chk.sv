@@ -33,6 +33,8 @@ module gb_dma_order_chk (
 );
 
   localparam RINGS = 3;
+  localparam logic [9:0] MEAS_RECORD_WORDS = 10'd21;
+  localparam logic [10:0] MEAS_RECORD_BYTES = 11'd84;
 
   // burst lengths waiting for their W beats
   logic [4:0] len_queue[8];
@@ -167,8 +169,8 @@ module gb_dma_order_chk (
         run_header <= 1'b0;
         run_iptr <= record_start[2];
         run_offset <= record_start[2];
-        run_words <= 10'd18;
-        run_bytes <= 11'd72;
+        run_words <= MEAS_RECORD_WORDS;
+        run_bytes <= MEAS_RECORD_BYTES;
       end else if (aw_fire) begin
         if (run_last_burst && run_frame && !run_header) begin
           run_header <= 1'b1;

@@ -32,7 +32,7 @@ module gb_dma_formal (
   logic [3*32-1:0] reg_ring_base;
   logic [3*32-1:0] reg_ring_size;
   logic [31:0] fsy_fb_rdata;
-  logic [511:0] meas_rec_data;
+  logic [607:0] meas_rec_data;
   logic [3*32-1:0] reg_ring_rptr;
   logic [2:0] reg_ring_init;
   logic [2:0] reg_ring_par_err;
@@ -72,7 +72,7 @@ module gb_dma_formal (
   assign reg_ring_base = RING_BASE;
   assign reg_ring_size = RING_SIZE;
   assign fsy_fb_rdata = 32'd0;
-  assign meas_rec_data = 512'd0;
+  assign meas_rec_data = 608'd0;
   assign reg_ring_init = 3'b000;
   assign reg_ring_par_err = 3'b000;
 
@@ -413,8 +413,8 @@ module gb_dma_formal (
       run_header <= 1'b0;
       run_iptr <= record_start[2];
       run_offset <= record_start[2];
-      run_words <= 10'd18;
-      run_bytes <= 10'd72;
+      run_words <= 10'd21;
+      run_bytes <= 10'd84;
     end else if (aw_fire) begin
       if (aw_words == run_words[4:0] && run_words[9:5] == 5'd0 && run_frame && !run_header) begin
         run_header <= 1'b1;
