@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
+../../../rtl/gb_vote_reg.v
+../../../rtl/gb_tx_carrier.v
+../../model/gb_car_model.c
+../../model/gb_car_dpi.c
+tb_tx_carrier.sv
