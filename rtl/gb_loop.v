@@ -504,7 +504,10 @@ module gb_loop #(
           5'd16: g_dll_q <= gain_out;
           5'd17: g_pp_q <= gain_out;
           5'd18: g_pi_q <= gain_out;
-          5'd19: g_fll_q <= fll_out;
+          // An interval that passes the carrier test takes no FLL term.
+          // Once the phase holds, the FLL only adds its noise, which at
+          // weak signals keeps the PLL from settling.
+          5'd19: g_fll_q <= carr_good ? {FLL_TERM_W{1'b0}} : fll_out;
           STEP_FREQ: word_q <= word_new;
           STEP_AID_HI_P: aid_hi_q <= prod_q;
           default: ;

@@ -70,8 +70,8 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     long long ei = sat(asr(sums[0], shift), 16), eq = sat(asr(sums[1], shift), 16);
     long long pi = sat(asr(sums[2], shift), 16), pq = sat(asr(sums[3], shift), 16);
     long long li = sat(asr(sums[4], shift), 16), lq = sat(asr(sums[5], shift), 16);
-    long long e_code, e_pll, e_fll, w, aid;
-    int power, carr_shift, code_shift, length_bits, fll_down, fll_up;
+    long long e_code, e_pll, e_fll, fll_term, w, aid;
+    int carr_pass, power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
 
@@ -116,8 +116,11 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     e_code = sat(asr(loop->se - loop->sl, code_shift), 16);
     e_pll = sat(asr(loop->sc, carr_shift), 16);
     e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, carr_shift + fll_down), 16) : 0;
-    loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + gain(loop->loop0 >> 12, e_fll) * (1ll << fll_up),
-                     48);
+    carr_pass = 16 * loop->sn >= carr_th * loop->sp;
+
+    /* no FLL term in an interval that passes the carrier test */
+    fll_term = carr_pass ? 0 : gain(loop->loop0 >> 12, e_fll) * (1ll << fll_up);
+    loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + fll_term, 48);
     w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
     aid = asr(w * (long long)ratio, 24);
     loop->word = (int32_t)w;
@@ -125,7 +128,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
 
     detector(8 * loop->sp >= code_th * (loop->se + loop->sl), &loop->code_lock, &loop->code_count,
              (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
-    detector(16 * loop->sn >= carr_th * loop->sp, &loop->carr_lock, &loop->carr_count,
+    detector(carr_pass, &loop->carr_lock, &loop->carr_count,
              (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
 
     loop->se = loop->sl = loop->sp = loop->sn = loop->sc = loop->sx = 0;
