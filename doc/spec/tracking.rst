@@ -708,10 +708,20 @@ proportion to the signal.
 The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
 fraction bits of a Doppler word LSB) and the code filter keeps none:
 
-* ``F <- sat_48(F + g_PLL_I(e_pll) + (g_FLL(e_fll) << v))``
+* ``F <- sat_48(F + g_PLL_I(e_pll) + (g_FLL(e_fll) << v))`` in an interval
+  that fails the carrier lock test, and ``F <- sat_48(F + g_PLL_I(e_pll))``
+  in one that passes it
 * ``W = sat_32((F + g_PLL_P(e_pll)) >>> 16)``, the new Doppler word
 * ``O = sat_32((g_DLL(e_code) >>> 7) - ((W*AID_RATIO) >>> 24))``, the new
   code-rate offset
+
+The carrier test is the one of the lock detectors below, made on the same
+interval's sums, whatever the lock bit holds. Once the PLL holds the phase,
+the FLL term carries nothing but its noise, and at -40 dB chip SNR that noise
+alone moved the Doppler word by up to 110 Hz in PULL_IN and kept the PLL
+from settling. Dropping the term in passing intervals leaves the FLL to pull in
+the frequency while the phase is not yet held, and at the reset
+``FLL_GAIN`` of 0 nothing changes.
 
 The shift ``v`` is applied to the FLL term and not to ``e_fll``, because
 at short dumps the interval noise of ``SX >>> s`` is already several hundred
@@ -964,6 +974,103 @@ does not reproduce them either.
 At a spacing of 26 the code error ``(SE - SL)/SP`` has about a tenth of the
 slope it has at the reset spacing, so a ``DLL_GAIN`` of 0x140, half the
 reset value, closes 5 to 10 % of the code error per interval at this length.
+
+At ``SPACING`` 13 the early and late taps sit half a chip from prompt, the
+discriminator is about ten times steeper, and ``DLL_GAIN`` 0x140 then moves
+the code by most of its error in one interval. A ``DLL_GAIN`` of 0x020 is
+used there instead. With it and the other values above, but ``LOOP2``
+0x3386_5B6C (``CARR_LOCK_TH`` 8, ``CODE_LOCK_TH`` 6, ``LOCK_IN`` 3), pull-ins
+at -35 dB reached TRACK from -700 Hz and +0.5 chip after 24.5 million cycles
+(seed 5) and from +740 Hz and -0.5 chip after 12.0 million cycles (seed 6),
+and held it for the 20 million cycles run after. At ``SPACING`` 26 with
+``DLL_GAIN`` 0x040 the first case reached TRACK after 13.1 million cycles,
+and the second did not within 80 million cycles.
+
+Half a weak-search bin (750 Hz at P = 128) is the edge of the FLL's range
+with dumps of 1,023 chips. ``SX`` takes the data sign from the dot product
+of two dumps 1,023 chips apart, so the discriminator changes sign where the
+carrier turns a quarter cycle between them, at 750 Hz. The 300 Hz/s Doppler
+rate of the stimulus carries a handoff near that edge across it, and the FLL
+then pulls towards the false lock 1.5 kHz off, as in the failed case above
+and in one of the -40 dB cases below. A handoff error of 700 Hz or less,
+against the rate, was pulled in by every run at -35 dB.
+
+Settings for -40 dB chip SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At -40 dB a dump of 1,023 chips has a prompt SNR ρ of about 4.5 dB (2.8),
+and before symbol lock a dump that holds a data transition loses more. The
+carrier test's ``SN/SP`` over eight dumps then has a mean of about
+``ρ/(ρ + 1) = 0.74`` for a perfect phase, less with phase jitter and code
+error, and a standard deviation of about ``sqrt(2ρ + 1)/((ρ + 1) sqrt(8))``,
+0.24. Noise alone gives a mean of 0 and a standard deviation of
+``1/sqrt(8)``, 0.35. A ``CARR_LOCK_TH`` of 6 (0.375) or 8 (0.5) with a
+balance of 16 intervals (``LOCK_IN`` 3) tells the two apart, while the reset
+11 (0.69) passes only about half the intervals of a locked carrier.
+
+The FLL limits the loop at this level. By the same reckoning the noise of
+``e_fll`` over one interval amounts to a frequency error of about 120 Hz
+rms, so an
+``FLL_GAIN`` of 0x6C0, which removes 12 to 24 % of the error per interval,
+moved the Doppler word by up to 110 Hz in PULL_IN before the carrier test
+dropped the FLL term in passing intervals. A smaller gain lags the Doppler
+rate instead. At 0x5C0 the FLL left a steady error of 10 to 30 Hz at -35 dB,
+where the PLL slips instead of pulling in, and the run from -700 Hz reached
+TRACK only after 59.2 million cycles.
+
+The values below are the ones of the test ``trk_weak_lock``. They are not yet
+a working set for this level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - fields
+   * - ``CH_TRK``
+     - 0x03FF_000D
+     - ``DUMP_LEN`` 1,023, ``SPACING`` 13
+   * - ``CH_LOOP0``
+     - 0x306C_0020
+     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x6C0, ``DLL_GAIN`` 0x020
+   * - ``CH_LOOP1``
+     - 0x6844_0580
+     - as for -35 dB
+   * - ``CH_LOOP2``
+     - 0x3366_5B6C
+     - ``LOCK_OUT`` 3, ``LOCK_IN`` 3, ``CARR_LOCK_TH`` 6, ``CODE_LOCK_TH``
+       6
+   * - ``CH_LIMITS``
+     - 0x1010_4040
+     - ``LIMIT_PULL_IN`` 64 (0.82 s)
+
+The pull-ins run so far at -40 dB, SF 2,046 and 300 Hz/s on the bench of
+``trk_weak_lock`` (its plusargs set the other cases) are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - settings
+     - handoff error
+     - result
+   * - as in the table, ``CARR_LOCK_TH`` 8
+     - +300 Hz and +0.25 chip, +700 Hz and +0.4 chip, -700 Hz and -0.4 chip
+     - no TRACK within 80 million cycles, code lock only, the Doppler word
+       within 20 Hz at times
+   * - as in the table
+     - -700 Hz and -0.4 chip
+     - pulled towards the false lock 1.5 kHz off
+   * - without the FLL gate, ``SPACING`` 26, ``FLL_GAIN`` 0x4C0,
+       ``DLL_GAIN`` 0x040, ``CARR_LOCK_TH`` 8, ``CODE_LOCK_TH`` 8
+     - +156 Hz and +0.25 chip
+     - TRACK after 16.6 million cycles (203 ms), held for 40 million
+   * - the same
+     - +700 Hz and +0.4 chip
+     - TRACK after 54.0 million cycles (0.66 s)
+
+So at -40 dB the loop still needs a longer coherent integration than
+half a symbol, which would halve the FLL noise and the lock test's spread,
+and an FLL with a range beyond half a bin. Neither is built.
 
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
