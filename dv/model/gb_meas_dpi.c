@@ -11,6 +11,8 @@ void gb_meas_ref_restart(int model);
 void gb_meas_ref_chan(int model, int chan, int epoch, int chip, int frac, int dop_hi, int dop_lo, int dop_word,
                       int state, int srst, int code_lock, int carr_lock, int frame_lock);
 void gb_meas_ref_tx(int model, int chip, int frac, int epoch, int slaved);
+void gb_meas_ref_car(int model, int phase, int src_word, int residue, int follow, int pending, int coh_en,
+                     int coh_ch);
 void gb_meas_ref_step(int model, int ctrl, int period, int reg_trig, int ext_level, int dma_ready);
 int gb_meas_ref_valid(int model);
 int gb_meas_ref_queue_word(int model, int index);
@@ -78,6 +80,19 @@ void gb_meas_ref_tx(int model, int chip, int frac, int epoch, int slaved)
     tx->frac = (uint32_t)frac;
     tx->epoch = (uint32_t)epoch;
     tx->slaved = slaved;
+}
+
+void gb_meas_ref_car(int model, int phase, int src_word, int residue, int follow, int pending, int coh_en,
+                     int coh_ch)
+{
+    gb_meas_ref_car_t *car = &slot(model)->car;
+    car->phase = (uint32_t)phase;
+    car->src_word = (uint32_t)src_word;
+    car->residue = (uint32_t)residue;
+    car->follow = follow;
+    car->pending = pending;
+    car->coh_en = coh_en;
+    car->coh_ch = coh_ch;
 }
 
 void gb_meas_ref_step(int model, int ctrl, int period, int reg_trig, int ext_level, int dma_ready)

@@ -35,6 +35,13 @@ void gb_meas_ref_pack_words(const gb_meas_ref_t *m, uint64_t time, int sources, 
     words[13] = m->tx.epoch;
     words[14] = drops & 0xFFFF;
     words[15] = seq & 0xFFFF;
+
+    /* the small build has only channel 0 to follow */
+    words[16] = m->car.phase;
+    words[17] = m->car.src_word;
+    words[18] = (m->car.residue & 0xFFF) | ((uint32_t)(m->nch > 1 && m->car.coh_ch) << 28) |
+                ((uint32_t)(m->car.pending != 0) << 29) | ((uint32_t)(m->car.follow != 0) << 30) |
+                ((uint32_t)(m->car.coh_en != 0) << 31);
 }
 
 void gb_meas_ref_step_cycle(gb_meas_ref_t *m, uint32_t ctrl, uint32_t period, int reg_trig, int ext_level, int dma_ready)

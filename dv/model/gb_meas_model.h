@@ -8,7 +8,7 @@
 extern "C" {
 #endif
 
-#define GB_MEAS_REF_WORDS 16
+#define GB_MEAS_REF_WORDS 19
 #define GB_MEAS_REF_MAX_CHAN 2
 #define GB_MEAS_REF_QUEUE 2
 
@@ -37,12 +37,24 @@ typedef struct {
     int slaved;
 } gb_meas_ref_tx_t;
 
+/* return-link carrier outputs and its active control bits */
+typedef struct {
+    uint32_t phase;
+    uint32_t src_word;
+    uint32_t residue;
+    int follow;
+    int pending;
+    int coh_en;
+    int coh_ch;
+} gb_meas_ref_car_t;
+
 typedef struct {
     int nch;
 
     /* inputs of the cycle being stepped */
     gb_meas_ref_chan_t chan[GB_MEAS_REF_MAX_CHAN];
     gb_meas_ref_tx_t tx;
+    gb_meas_ref_car_t car;
 
     /* state */
     uint64_t time;

@@ -6,6 +6,8 @@ package gb_meas_ref_pkg;
                                                 int dop_lo, int dop_word, int state, int srst, int code_lock,
                                                 int carr_lock, int frame_lock);
   import "DPI-C" function void gb_meas_ref_tx(int model, int chip, int frac, int epoch, int slaved);
+  import "DPI-C" function void gb_meas_ref_car(int model, int phase, int src_word, int residue, int follow,
+                                               int pending, int coh_en, int coh_ch);
   import "DPI-C" function void gb_meas_ref_step(int model, int ctrl, int period, int reg_trig, int ext_level,
                                                 int dma_ready);
   import "DPI-C" function int gb_meas_ref_valid(int model);
@@ -20,6 +22,7 @@ package gb_meas_ref_pkg;
   import "DPI-C" function int gb_meas_ref_time_lo(int model);
 
   localparam int PROBES = 4;
+  localparam int WORDS = 19;
 
   int meas_probes = 0;
   longint meas_checked[PROBES];
@@ -34,7 +37,9 @@ package gb_meas_ref_pkg;
   int meas_illegal_expected[PROBES];
 endpackage
 
-module gb_meas_ref_probe #(
+module gb_meas_ref_probe
+  import gb_meas_ref_pkg::*;
+#(
     parameter int NCH = 2
 ) (
     input logic clk,
@@ -57,18 +62,23 @@ module gb_meas_ref_probe #(
     input logic [31:0] tx_code_frac,
     input logic [31:0] tx_code_epoch,
     input logic tx_slaved,
+    input logic [31:0] car_phase,
+    input logic [31:0] car_src_word,
+    input logic [11:0] car_residue,
+    input logic car_follow,
+    input logic car_pending,
+    input logic reg_coh_en,
+    input logic reg_coh_ch,
     input logic meas_rec_valid,
-    input logic [511:0] meas_rec_data,
+    input logic [32*WORDS-1:0] meas_rec_data,
     input logic dma_meas_ready,
-    input logic [511:0] meas_snapshot,
+    input logic [32*WORDS-1:0] meas_snapshot,
     input logic [15:0] meas_seq,
     input logic [31:0] meas_drop_count,
     input logic meas_evt_record,
     input logic meas_evt_drop,
     input logic meas_illegal
 );
-  import gb_meas_ref_pkg::*;
-
   int id;
   int model;
 
@@ -91,9 +101,9 @@ module gb_meas_ref_probe #(
     if (meas_errors[id] <= 8) $error("meas probe %0d: %s", id, what);
   endfunction
 
-  function automatic logic [511:0] model_words(bit snapshot);
-    logic [511:0] words;
-    for (int i = 0; i < 16; i++)
+  function automatic logic [32*WORDS-1:0] model_words(bit snapshot);
+    logic [32*WORDS-1:0] words;
+    for (int i = 0; i < WORDS; i++)
       words[32*i+:32] = 32'(snapshot ? gb_meas_ref_snap_word(model, i) : gb_meas_ref_queue_word(model, i));
     return words;
   endfunction
@@ -102,7 +112,7 @@ module gb_meas_ref_probe #(
     if (!rst_n) begin
       gb_meas_ref_restart(model);
     end else begin
-      logic [511:0] expected;
+      logic [32*WORDS-1:0] expected;
 
       // outputs of the cycle that ends here
       meas_checked[id]++;
@@ -112,14 +122,14 @@ module gb_meas_ref_probe #(
       if (gb_meas_ref_valid(model) != 0) begin
         expected = model_words(1'b0);
         if (meas_rec_data !== expected)
-          for (int i = 0; i < 16; i++)
+          for (int i = 0; i < WORDS; i++)
             if (meas_rec_data[32*i+:32] !== expected[32*i+:32])
               mismatch($sformatf("meas_rec_data word %0d 0x%08h, model 0x%08h (model time %0d)", i,
                                  meas_rec_data[32*i+:32], expected[32*i+:32], gb_meas_ref_time_lo(model)));
       end
       expected = model_words(1'b1);
       if (meas_snapshot !== expected)
-        for (int i = 0; i < 16; i++)
+        for (int i = 0; i < WORDS; i++)
           if (meas_snapshot[32*i+:32] !== expected[32*i+:32])
             mismatch($sformatf("meas_snapshot word %0d 0x%08h, model 0x%08h (model time %0d)", i,
                                meas_snapshot[32*i+:32], expected[32*i+:32], gb_meas_ref_time_lo(model)));
@@ -146,6 +156,8 @@ module gb_meas_ref_probe #(
                          int'(seq_srst[c]), int'(loop_code_lock[c]), int'(loop_carr_lock[c]), int'(fsy_lock[c]));
       end
       gb_meas_ref_tx(model, int'(tx_code_chip), int'(tx_code_frac), int'(tx_code_epoch), int'(tx_slaved));
+      gb_meas_ref_car(model, int'(car_phase), int'(car_src_word), int'(car_residue), int'(car_follow),
+                      int'(car_pending), int'(reg_coh_en), int'(reg_coh_ch));
       if (gb_meas_ref_pending(model) != 0) begin
         int sources;
         sources = gb_meas_ref_pending(model);

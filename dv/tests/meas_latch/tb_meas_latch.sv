@@ -27,13 +27,20 @@ module tb_meas_latch;
   logic [31:0] tx_code_frac = '0;
   logic [31:0] tx_code_epoch = '0;
   logic tx_slaved = 1'b0;
+  logic [31:0] car_phase = '0;
+  logic [31:0] car_src_word = '0;
+  logic [11:0] car_residue = '0;
+  logic car_follow = 1'b0;
+  logic car_pending = 1'b0;
+  logic reg_coh_en = 1'b0;
+  logic reg_coh_ch = 1'b0;
   logic dma_meas_ready = 1'b0;
   logic meas_pin = 1'b0;
   wire pin_sync;
 
   wire rec_valid[3];
-  wire [511:0] rec_data[3];
-  wire [511:0] snapshot[3];
+  wire [32*WORDS-1:0] rec_data[3];
+  wire [32*WORDS-1:0] snapshot[3];
   wire [15:0] seq[3];
   wire [31:0] drop_count[3];
   wire evt_record[3];
@@ -86,6 +93,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[0]),
       .meas_rec_data(rec_data[0]),
       .dma_meas_ready(dma_meas_ready),
@@ -120,6 +134,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[1]),
       .meas_rec_data(rec_data[1]),
       .dma_meas_ready(dma_meas_ready),
@@ -163,6 +184,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[2]),
       .meas_rec_data(rec_data[2]),
       .dma_meas_ready(1'b1),
@@ -198,6 +226,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[0]),
       .meas_rec_data(rec_data[0]),
       .dma_meas_ready(dma_meas_ready),
@@ -232,6 +267,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[1]),
       .meas_rec_data(rec_data[1]),
       .dma_meas_ready(dma_meas_ready),
@@ -266,6 +308,13 @@ module tb_meas_latch;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(rec_valid[2]),
       .meas_rec_data(rec_data[2]),
       .dma_meas_ready(1'b1),
@@ -308,7 +357,44 @@ module tb_meas_latch;
     tx_code_frac <= rnd();
     tx_code_epoch <= rnd();
     tx_slaved <= chance(50);
+    car_phase <= rnd();
+    car_src_word <= rnd();
+    car_residue <= 12'(rnd());
+    car_follow <= chance(50);
+    car_pending <= chance(50);
+    reg_coh_en <= chance(50);
+    reg_coh_ch <= chance(50);
     dma_meas_ready <= chance(ready_percent);
+  end
+
+  // Carrier words of the records of both register-trigger instances against
+  // the carrier inputs of the take cycle, apart from the model. The channel
+  // bit reads 0 in the one-channel latch.
+  logic [31:0] car_take[3];
+  int car_checked = 0;
+
+  function automatic logic [31:0] car_state_word(bit two_channels);
+    return {reg_coh_en, car_follow, car_pending, reg_coh_ch & two_channels, 16'd0, car_residue};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        if (evt_record[d] === 1'b1) begin
+          logic [31:0] state_word;
+          car_checked++;
+          state_word = d == 0 ? car_take[2] : {car_take[2][31:29], 1'b0, car_take[2][27:0]};
+          if (snapshot[d][32*16+:32] !== car_take[0] || snapshot[d][32*17+:32] !== car_take[1] ||
+              snapshot[d][32*18+:32] !== state_word)
+            fail($sformatf("latch %0d, cycle %0d: carrier words %08h %08h %08h, take cycle %08h %08h %08h", d,
+                           cycle, snapshot[d][32*16+:32], snapshot[d][32*17+:32], snapshot[d][32*18+:32],
+                           car_take[0], car_take[1], state_word));
+        end
+      end
+    end
+    car_take[0] <= car_phase;
+    car_take[1] <= car_src_word;
+    car_take[2] <= car_state_word(1'b1);
   end
 
   // watchdog
@@ -568,6 +654,8 @@ module tb_meas_latch;
     foreach (PIN_PHASES[i]) pin_pulse(PIN_PHASES[i], checked);
 
     repeat (20) @(posedge clk);
+    $display("carrier words checked in %0d records", car_checked);
+    if (car_checked < 1000) fail($sformatf("carrier words checked in only %0d records", car_checked));
     for (int p = 0; p < meas_probes; p++) begin
       $display("meas probe %0d: %0d cycles, %0d records, %0d drops, %0d with several sources, %0d errors", p,
                meas_checked[p], meas_records[p], meas_drops[p], meas_multi[p], meas_errors[p]);

@@ -24,10 +24,17 @@ module tb_meas_smoke;
   logic [31:0] tx_code_frac;
   logic [31:0] tx_code_epoch;
   logic tx_slaved;
+  logic [31:0] car_phase;
+  logic [31:0] car_src_word;
+  logic [11:0] car_residue;
+  logic car_follow;
+  logic car_pending;
+  logic reg_coh_en;
+  logic reg_coh_ch;
   logic meas_rec_valid;
-  logic [511:0] meas_rec_data;
+  logic [607:0] meas_rec_data;
   logic dma_meas_ready = 1'b0;
-  logic [511:0] meas_snapshot;
+  logic [607:0] meas_snapshot;
   logic [15:0] meas_seq;
   logic [31:0] meas_drop_count;
   logic meas_evt_record;
@@ -35,8 +42,8 @@ module tb_meas_smoke;
   logic meas_illegal;
 
   logic small_rec_valid;
-  logic [511:0] small_rec_data;
-  logic [511:0] small_snapshot;
+  logic [607:0] small_rec_data;
+  logic [607:0] small_snapshot;
   logic [15:0] small_seq;
   logic [31:0] small_drop_count;
   logic small_evt_record;
@@ -71,6 +78,13 @@ module tb_meas_smoke;
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(small_rec_valid),
       .meas_rec_data(small_rec_data),
       .dma_meas_ready(dma_meas_ready),
@@ -121,6 +135,18 @@ module tb_meas_smoke;
   function automatic logic f_lock(longint s, int c, int which);
     return 1'(s >> (3 + which + c));
   endfunction
+  function automatic logic [31:0] f_car_phase(longint s);
+    return 32'(s) * 32'h3C6E_F372 + 32'h0BAD_F00D;
+  endfunction
+  function automatic logic [31:0] f_car_word(longint s);
+    return 32'(s) ^ 32'h5EED_0000;
+  endfunction
+  function automatic logic [11:0] f_car_residue(longint s);
+    return 12'((s * 37) % 4095);
+  endfunction
+  function automatic logic [3:0] f_car_flags(longint s);
+    return 4'(s >> 2) ^ 4'(s >> 7);
+  endfunction
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -138,13 +164,17 @@ module tb_meas_smoke;
     tx_code_frac  = 32'(cycle) << 20;
     tx_code_epoch = 32'(cycle) * 32'd5 + 32'd77;
     tx_slaved     = cycle[6];
+    car_phase     = f_car_phase(cycle);
+    car_src_word  = f_car_word(cycle);
+    car_residue   = f_car_residue(cycle);
+    {reg_coh_en, car_follow, car_pending, reg_coh_ch} = f_car_flags(cycle);
   end
 
   // Record expected for sample s from the record layout of the interface
-  function automatic logic [511:0] expect_record(longint s, logic [2:0] src, logic [1:0] srst,
+  function automatic logic [607:0] expect_record(longint s, logic [2:0] src, logic [1:0] srst,
                                                  logic [31:0] drops, logic [15:0] seq,
                                                  int channels);
-    logic [511:0] r;
+    logic [607:0] r;
     logic [ 47:0] time48;
     logic [ 31:0] frac;
     r = '0;
@@ -173,6 +203,10 @@ module tb_meas_smoke;
     r[13*32+:32] = 32'(s) * 32'd5 + 32'd77;
     r[14*32+:32] = {16'd0, drops[15:0]};
     r[15*32+:32] = {16'd0, seq};
+    r[16*32+:32] = f_car_phase(s);
+    r[17*32+:32] = f_car_word(s);
+    r[18*32+:32] = {f_car_flags(s), 16'd0, f_car_residue(s)};
+    if (channels < 2) r[18*32+28] = 1'b0;
     return r;
   endfunction
 
@@ -182,8 +216,8 @@ module tb_meas_smoke;
     logic [31:0] count;
     logic prev;
     logic [2:0] src;
-    logic [511:0] queue[$];
-    logic [511:0] snap;
+    logic [607:0] queue[$];
+    logic [607:0] snap;
     logic [15:0] seq;
     logic [31:0] drops;
     logic evt_record;
@@ -213,7 +247,7 @@ module tb_meas_smoke;
       logic edge_seen;
       logic full;
       logic pop;
-      logic [511:0] rec;
+      logic [607:0] rec;
       epoch = ctrl[0] && ({1'b0, count} + 33'd1 >= {1'b0, period});
       edge_seen = ctrl[1] && ext && !prev;
       full = queue.size() >= 2;
@@ -245,8 +279,8 @@ module tb_meas_smoke;
   latch_model model_small = new(1);
   bit compare_on = 1'b1;
 
-  task automatic compare(string name, latch_model m, logic valid, logic [511:0] data,
-                         logic [511:0] snap, logic [15:0] seq, logic [31:0] drops, logic evt_rec,
+  task automatic compare(string name, latch_model m, logic valid, logic [607:0] data,
+                         logic [607:0] snap, logic [15:0] seq, logic [31:0] drops, logic evt_rec,
                          logic evt_drop, logic illegal);
     logic exp_valid;
     exp_valid = m.queue.size() > 0;
@@ -293,7 +327,7 @@ module tb_meas_smoke;
   end
 
   // Directed checks
-  function automatic longint record_time(logic [511:0] r);
+  function automatic longint record_time(logic [607:0] r);
     return longint'({r[32+:16], r[0+:32]});
   endfunction
 
