@@ -37,7 +37,7 @@ module tb_dma;
   logic fsy_fb_rvalid = 1'b0;
   logic [31:0] fsy_fb_rdata = '0;
   logic meas_rec_valid = 1'b0;
-  logic [511:0] meas_rec_data = '0;
+  logic [607:0] meas_rec_data = '0;
   logic dma_meas_ready;
   logic [3:0] awid;
   logic [31:0] awaddr;
@@ -347,13 +347,13 @@ module tb_dma;
     if (meas_rec_valid && dma_meas_ready) begin
       logic [31:0] words[$];
       words.delete();
-      for (int i = 0; i < 16; i++) words.push_back(payload_word(meas_id, i));
-      reference_take(2, 64, meas_id, 32'd0, words);
+      for (int i = 0; i < 19; i++) words.push_back(payload_word(meas_id, i));
+      reference_take(2, 76, meas_id, 32'd0, words);
       meas_id++;
       meas_rec_valid <= 1'b0;
     end else if (!meas_rec_valid && traffic && rng[15:11] == 5'd3) begin
       meas_rec_valid <= 1'b1;
-      for (int i = 0; i < 16; i++) meas_rec_data[i*32+:32] <= payload_word(meas_id, i);
+      for (int i = 0; i < 19; i++) meas_rec_data[i*32+:32] <= payload_word(meas_id, i);
     end
   end
 

@@ -48,7 +48,7 @@ module tb_dma_model;
   logic fsy_fb_rvalid = 1'b0;
   logic [31:0] fsy_fb_rdata = '0;
   logic meas_rec_valid = 1'b0;
-  logic [511:0] meas_rec_data = '0;
+  logic [607:0] meas_rec_data = '0;
   logic dma_meas_ready;
   logic [3:0] awid;
   logic [31:0] awaddr;
@@ -338,10 +338,10 @@ module tb_dma_model;
   endtask
 
   task automatic offer_meas();
-    logic [511:0] data;
+    logic [607:0] data;
     logic [31:0] payload[$];
     @(posedge clk);
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 19; i++) begin
       data[32*i+:32] = meas_rnd();
       payload.push_back(data[32*i+:32]);
     end
@@ -349,7 +349,7 @@ module tb_dma_model;
     meas_rec_data <= data;
     @(posedge clk);
     while (!dma_meas_ready) @(posedge clk);
-    record_taken(2, 64, 32'h0, payload);
+    record_taken(2, 76, 32'h0, payload);
     meas_rec_valid <= 1'b0;
   endtask
 

@@ -116,7 +116,7 @@ module tb_top_meas_fft_large;
     // its record: every field of sample d + 1, checked against the channels'
     // outputs of that cycle by the payload check, both channels in FREQ_ACQ
     found = 1'b0;
-    for (int r = 0; r + 16 <= meas_words.size(); r += 16) begin
+    for (int r = 0; r + MEAS_WORDS <= meas_words.size(); r += MEAS_WORDS) begin
       if ({meas_words[r+1][15:0], meas_words[r]} == epoch_sample) begin
         found = 1'b1;
         if (meas_words[r+1][18:16] !== 3'b001)

@@ -24,10 +24,13 @@ int meas_records_tracking = 0;
 int meas_record_errors = 0;
 int meas_expect_seq = 1;
 int meas_ring_seq = 0;
-logic [31:0] meas_prev[16];
+logic [31:0] meas_prev[MEAS_WORDS];
 bit meas_have_prev = 1'b0;
 longint meas_period_expected = 0;
 int meas_carrier_pairs = 0;
+// set while every TX_COH_* word holds its reset value, so the carrier words
+// of a record must be 0
+bit meas_coh_reset = 1'b1;
 int meas_code_pairs = 0;
 real meas_worst_code = 0.0;
 real meas_worst_carrier = 0.0;
@@ -81,12 +84,13 @@ function automatic void meas_after_reset();
 endfunction
 
 // the snapshot over APB, read until MEAS_SEQ is the same before and after
-task automatic meas_snapshot(output logic [31:0] w[16]);
+task automatic meas_snapshot(output logic [31:0] w[MEAS_WORDS]);
   logic [31:0] seq_first;
   logic [31:0] seq_second;
   do begin
     apb.read(REG_MEAS_SEQ, seq_first);
     for (int i = 0; i < 16; i++) apb.read(REG_MEAS_SNAP0 + 12'(4 * i), w[i]);
+    for (int i = 16; i < MEAS_WORDS; i++) apb.read(REG_MEAS_SNAP16 + 12'(4 * (i - 16)), w[i]);
     apb.read(REG_MEAS_SEQ, seq_second);
   end while (seq_first !== seq_second);
   if (w[MREC_SEQ] !== seq_first) fail($sformatf("snapshot word 15 is %0d, MEAS_SEQ %0d", w[MREC_SEQ], seq_first));
@@ -108,7 +112,7 @@ endfunction
 
 // one record against the channels' phase outputs of its sample, bit for
 // bit, and against the stimulus in TRACK
-function automatic void check_meas_payload(logic [31:0] w[16]);
+function automatic void check_meas_payload(logic [31:0] w[MEAS_WORDS]);
   longint unsigned t;
   int slot;
   t = {w[1][15:0], w[0]};
@@ -200,6 +204,20 @@ function automatic void check_meas_payload(logic [31:0] w[16]);
     meas_fail($sformatf("record of sample %0d: no return-link history for it", t));
   end
 
+  // carrier fields against the carrier unit's outputs of the same cycle
+  if (car_hist_cycle[slot] == t) begin
+    if (w[MREC_CARR_PHASE] !== car_hist_phase[slot] || w[MREC_CARR_WORD] !== car_hist_word[slot] ||
+        w[MREC_CARR_STATE] !== car_hist_state[slot])
+      meas_fail($sformatf("record of sample %0d: carrier %08h %08h %08h, the carrier shows %08h %08h %08h", t,
+                          w[MREC_CARR_PHASE], w[MREC_CARR_WORD], w[MREC_CARR_STATE], car_hist_phase[slot],
+                          car_hist_word[slot], car_hist_state[slot]));
+  end else begin
+    meas_fail($sformatf("record of sample %0d: no carrier history for it", t));
+  end
+  if (meas_coh_reset && (w[MREC_CARR_PHASE] != 0 || w[MREC_CARR_WORD] != 0 || w[MREC_CARR_STATE] != 0))
+    meas_fail($sformatf("record of sample %0d: carrier words %08h %08h %08h with coherence at its reset words", t,
+                        w[MREC_CARR_PHASE], w[MREC_CARR_WORD], w[MREC_CARR_STATE]));
+
   // periodic records one period apart
   if (meas_have_prev && meas_period_expected != 0 && w[1][MREC_SRC_PERIODIC] &&
       meas_prev[1][MREC_SRC_PERIODIC]) begin
@@ -219,7 +237,7 @@ task automatic meas_drain();
   apb.read(ring_reg(RING_MEAS, REG_RING_WPTR), wptr);
   while (meas_rptr != wptr) begin
     logic [31:0] word0 = ring_word(RING_MEAS, meas_rptr);
-    logic [31:0] w[16];
+    logic [31:0] w[MEAS_WORDS];
     int count;
     if (word0 !== 32'(gbm_rec_header(MEAS_RING_PAYLOAD, RING_MEAS, meas_ring_seq)))
       meas_fail($sformatf("measurement record at offset 0x%0h: header 0x%08h, expected length %0d sequence %0d",
@@ -227,7 +245,7 @@ task automatic meas_drain();
     if (ring_word(RING_MEAS, meas_rptr + 4) !== 32'h0)
       meas_fail($sformatf("measurement record at offset 0x%0h: status word 0x%08h", meas_rptr,
                           ring_word(RING_MEAS, meas_rptr + 4)));
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < MEAS_WORDS; i++) begin
       w[i] = ring_word(RING_MEAS, meas_rptr + 8 + 4 * i);
       meas_words.push_back(w[i]);
     end

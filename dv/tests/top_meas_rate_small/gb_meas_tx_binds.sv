@@ -26,6 +26,20 @@ bind gb_tx_mod gb_tx_phase_probe u_tx_phase_probe (
     .tx_slaved(tx_slaved)
 );
 
+bind gb_tx_carrier gb_car_phase_probe #(
+    .NCH(NCH)
+) u_car_phase_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .car_phase(car_phase),
+    .car_src_word(car_src_word),
+    .car_residue(car_residue),
+    .car_follow(car_follow),
+    .car_pending(car_pending),
+    .reg_coh_en(reg_coh_en),
+    .reg_coh_ch(reg_coh_ch)
+);
+
 bind gb_meas gb_meas_ref_probe #(
     .NCH(NCH)
 ) u_meas_ref_probe (
@@ -49,6 +63,13 @@ bind gb_meas gb_meas_ref_probe #(
     .tx_code_frac(tx_code_frac),
     .tx_code_epoch(tx_code_epoch),
     .tx_slaved(tx_slaved),
+    .car_phase(car_phase),
+    .car_src_word(car_src_word),
+    .car_residue(car_residue),
+    .car_follow(car_follow),
+    .car_pending(car_pending),
+    .reg_coh_en(reg_coh_en),
+    .reg_coh_ch(reg_coh_ch),
     .meas_rec_valid(meas_rec_valid),
     .meas_rec_data(meas_rec_data),
     .dma_meas_ready(dma_meas_ready),

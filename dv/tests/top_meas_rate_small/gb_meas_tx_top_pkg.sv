@@ -2,7 +2,7 @@
 package gb_meas_tx_top_pkg;
 
   // record sizes in the ring and the turnaround delay of the return link
-  localparam int MEAS_RING_PAYLOAD = 64;
+  localparam int MEAS_RING_PAYLOAD = 76;
   localparam int TURNAROUND_SAMPLES = 3;
 
   // phase history of every channel, one entry per core cycle
@@ -38,6 +38,12 @@ package gb_meas_tx_top_pkg;
   logic [31:0] tx_hist_epoch[HIST];
   logic tx_hist_slaved[HIST];
   longint unsigned tx_hist_cycle[HIST];
+
+  // carrier words as the carrier unit shows them, in record layout
+  logic [31:0] car_hist_phase[HIST];
+  logic [31:0] car_hist_word[HIST];
+  logic [31:0] car_hist_state[HIST];
+  longint unsigned car_hist_cycle[HIST];
 
   // frequency acquisition updates in order: phase probe and core cycle
   int update_probe[$];
@@ -142,6 +148,39 @@ module gb_tx_phase_probe (
       tx_hist_epoch[slot] = tx_code_epoch;
       tx_hist_slaved[slot] = tx_slaved;
       tx_hist_cycle[slot] = count;
+      count++;
+    end
+  end
+endmodule
+
+// return-link carrier outputs into the history
+module gb_car_phase_probe #(
+    parameter int NCH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [31:0] car_phase,
+    input logic [31:0] car_src_word,
+    input logic [11:0] car_residue,
+    input logic car_follow,
+    input logic car_pending,
+    input logic reg_coh_en,
+    input logic reg_coh_ch
+);
+  import gb_meas_tx_top_pkg::*;
+
+  longint unsigned count = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count = 0;
+    end else begin
+      int slot;
+      slot = int'(count % HIST);
+      car_hist_phase[slot] = car_phase;
+      car_hist_word[slot] = car_src_word;
+      car_hist_state[slot] = {reg_coh_en, car_follow, car_pending, reg_coh_ch & (NCH > 1), 16'd0, car_residue};
+      car_hist_cycle[slot] = count;
       count++;
     end
   end

@@ -27,9 +27,10 @@ module tb_top_meas_rate_small;
     apb.expect_read(REG_MEAS_SEQ, 32'h0);
     apb.expect_read(REG_MEAS_DROP_CNT, 32'h0);
     apb.expect_read(REG_MEAS_SNAP0 + 12'd4, 32'h0);
+    apb.expect_read(REG_MEAS_SNAP16 + 12'd8, 32'h0);
     apb.expect_read(REG_MEAS_PERIOD, REG_MEAS_PERIOD_RST);
 
-    // seven records fit a ring of 544 bytes, so the records wrap past its end
+    // six records fit a ring of 544 bytes, so the records wrap past its end
     meas_ring_setup(32'h3000_0000, 32'd544);
     dma_start();
     apb.write(REG_MEAS_PERIOD, 32'(PERIOD));

@@ -12,10 +12,10 @@ module tb_top_meas_trig_large;
   localparam real PIN_BEFORE_NS[9] = '{0.01, 1.0, 3.0, 5.0, 6.0, 7.0, 9.0, 11.0, 12.19};
 
   // every record taken, by sample, from the ring
-  function automatic int find_record(longint unsigned t, output logic [31:0] w[16]);
-    for (int r = 0; r + 16 <= meas_words.size(); r += 16) begin
+  function automatic int find_record(longint unsigned t, output logic [31:0] w[MEAS_WORDS]);
+    for (int r = 0; r + MEAS_WORDS <= meas_words.size(); r += MEAS_WORDS) begin
       if ({meas_words[r+1][15:0], meas_words[r]} == t) begin
-        for (int i = 0; i < 16; i++) w[i] = meas_words[r+i];
+        for (int i = 0; i < MEAS_WORDS; i++) w[i] = meas_words[r+i];
         return 1;
       end
     end
@@ -32,7 +32,7 @@ module tb_top_meas_trig_large;
   initial begin
     bit reached;
     logic [31:0] data;
-    logic [31:0] w[16];
+    logic [31:0] w[MEAS_WORDS];
     longint unsigned access;
     longint unsigned start;
     longint unsigned m;
@@ -168,7 +168,7 @@ module tb_top_meas_trig_large;
     apb.read(ch_reg(1, REG_CH_STATUS), data);
     meas_run(10000, 5000);
     srst_records = 0;
-    for (int r = 0; r + 16 <= meas_words.size(); r += 16) begin
+    for (int r = 0; r + MEAS_WORDS <= meas_words.size(); r += MEAS_WORDS) begin
       if (meas_words[r+MREC_CH0+MREC_CH_WORDS+1][30]) begin
         srst_records++;
         if (meas_words[r+MREC_CH0+1][26:24] != 3'(ST_TRACK) || meas_words[r+MREC_CH0+1][30])

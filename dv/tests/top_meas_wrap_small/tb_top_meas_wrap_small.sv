@@ -47,7 +47,7 @@ module tb_top_meas_wrap_small;
   endtask
 
   // sample counter, trigger bits, drop count and sequence number of one record
-  function automatic void check_wrap_record(logic [31:0] w[16]);
+  function automatic void check_wrap_record(logic [31:0] w[MEAS_WORDS]);
     longint unsigned t = {w[1][15:0], w[0]};
     int drops = int'(w[MREC_DROPS][15:0]);
     if (w[1][31:16] !== 16'h1) begin
@@ -83,10 +83,10 @@ module tb_top_meas_wrap_small;
     apb.read(ring_reg(RING_MEAS, REG_RING_WPTR), wptr);
     while (meas_rptr != wptr) begin
       logic [31:0] word0 = ring_word(RING_MEAS, meas_rptr);
-      logic [31:0] w[16];
+      logic [31:0] w[MEAS_WORDS];
       if (word0 !== 32'(gbm_rec_header(MEAS_RING_PAYLOAD, RING_MEAS, meas_ring_seq)))
         fail($sformatf("measurement record at offset 0x%0h: header 0x%08h", meas_rptr, word0));
-      for (int i = 0; i < 16; i++) w[i] = ring_word(RING_MEAS, meas_rptr + 8 + 4 * i);
+      for (int i = 0; i < MEAS_WORDS; i++) w[i] = ring_word(RING_MEAS, meas_rptr + 8 + 4 * i);
       check_wrap_record(w);
       meas_ring_seq++;
       meas_rptr = (meas_rptr + MEAS_RECORD_BYTES) % ring_size[RING_MEAS];
@@ -104,7 +104,7 @@ module tb_top_meas_wrap_small;
 
   initial begin
     logic [31:0] data;
-    logic [31:0] w[16];
+    logic [31:0] w[MEAS_WORDS];
     int model;
 
     source[0] = make_track_source(311, 3.0, 900.0, 0.0, 201.3, 12, 3, 256, 3111);

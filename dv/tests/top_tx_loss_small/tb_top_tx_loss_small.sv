@@ -119,7 +119,7 @@ module tb_top_tx_loss_small;
     meas_run(300000);
 
     foreach (meas_words[i]) begin
-      if (i % 16 == MREC_TX_PHASE) begin
+      if (i % MEAS_WORDS == MREC_TX_PHASE) begin
         if (meas_words[i][31]) slaved_records++;
         else freewheel_records++;
       end
