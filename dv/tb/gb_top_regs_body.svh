@@ -7,6 +7,7 @@ localparam int K_RO = 1;
 localparam int K_W1C = 2;
 localparam int K_CTRL = 3;
 localparam int K_ENABLE = 4;
+localparam int K_COH = 5;
 
 // expected values, all from the register package
 localparam logic [31:0] LOOP0_RST = REG_CH_LOOP0_RST;
@@ -69,15 +70,17 @@ function automatic void build_map();
   add(REG_DMA_CTRL, "DMA_CTRL", K_RW, 0, 32'h3, '1);
   add(REG_DMA_STATUS, "DMA_STATUS", K_RO, 0, 32'h7771, 32'h7770);
   add(REG_SEU_PARITY, "SEU_PARITY", K_RO, 0, '1, '1);
-  add(REG_SEU_ILLEGAL, "SEU_ILLEGAL", K_W1C, 0, 32'h1FFF, '1);
+  add(REG_SEU_ILLEGAL, "SEU_ILLEGAL", K_W1C, 0, (32'h1 << SEU_UNIT_W) - 1, '1);
   add(REG_SEU_ILLEGAL_CNT, "SEU_ILLEGAL_CNT", K_RO, 0, '1, '1);
   add(REG_SEU_BUF_ERR_CNT, "SEU_BUF_ERR_CNT", K_RO, 0, '1, '1);
   add(REG_MEAS_CTRL, "MEAS_CTRL", K_RW, REG_MEAS_CTRL_RST, REG_MEAS_CTRL_MASK, '1);
   add(REG_MEAS_PERIOD, "MEAS_PERIOD", K_RW, REG_MEAS_PERIOD_RST, REG_MEAS_PERIOD_MASK, '1);
   add(REG_MEAS_DROP_CNT, "MEAS_DROP_CNT", K_RO, 0, '1, 0);
   add(REG_MEAS_SEQ, "MEAS_SEQ", K_RO, 0, '1, 0);
-  for (int i = 0; i < MEAS_WORDS; i++)
+  for (int i = 0; i < 16; i++)
     add(REG_MEAS_SNAP0 + 12'(4 * i), $sformatf("MEAS_SNAP%0d", i), K_RO, 0, '1, 0);
+  for (int i = 16; i < MEAS_WORDS; i++)
+    add(REG_MEAS_SNAP16 + 12'(4 * (i - 16)), $sformatf("MEAS_SNAP%0d", i), K_RO, 0, '1, 0);
   add(REG_TX_CTRL, "TX_CTRL", K_RW, REG_TX_CTRL_RST, REG_TX_CTRL_MASK, '1);
   add(REG_TX_STATUS, "TX_STATUS", K_RO, 0, '1, 0);
   add(REG_TX_SF, "TX_SF", K_RW, REG_TX_SF_RST, REG_TX_SF_MASK, '1);
@@ -90,6 +93,11 @@ function automatic void build_map();
   add(REG_TX_CNT_REFUSED, "TX_CNT_REFUSED", K_RO, 0, '1, 0);
   add(REG_TX_CODE_PHASE, "TX_CODE_PHASE", K_RO, 0, '1, 0);
   add(REG_TX_EPOCH, "TX_EPOCH", K_RO, 0, '1, 0);
+  add(REG_TX_COH_CTRL, "TX_COH_CTRL", K_COH, REG_TX_COH_CTRL_RST, REG_TX_COH_CTRL_MASK, '1);
+  add(REG_TX_COH_RATIO, "TX_COH_RATIO", K_COH, REG_TX_COH_RATIO_RST, REG_TX_COH_RATIO_MASK, '1);
+  add(REG_TX_COH_CWORD, "TX_COH_CWORD", K_COH, REG_TX_COH_CWORD_RST, REG_TX_COH_CWORD_MASK, '1);
+  add(REG_TX_COH_CNUM, "TX_COH_CNUM", K_COH, REG_TX_COH_CNUM_RST, REG_TX_COH_CNUM_MASK, '1);
+  add(REG_TX_CARR_PHASE, "TX_CARR_PHASE", K_RO, 0, '1, 0);
   // A trigger or FIFO write reaches another unit, so these words are only decoded here.
   mapped[REG_MEAS_TRIG[11:2]] = 1'b1;
   mapped[REG_TX_FIFO_DATA[11:2]] = 1'b1;
@@ -237,8 +245,11 @@ task automatic check_access();
   logic [31:0] data;
   foreach (regs[i]) begin
     reg_t r = regs[i];
+    // The TX_CTRL writes above commit the carrier too, and its words
+    // refuse writes until that commit is in.
+    if (r.kind == K_COH) wait_coh_idle();
     case (r.kind)
-      K_RW: begin
+      K_RW, K_COH: begin
         wr(r.addr, 32'hFFFF_FFFF);
         expect_reg(r.addr, r.mask, r.known, {r.name, " after all ones"});
         wr(r.addr, 32'h0);
@@ -270,6 +281,120 @@ task automatic check_access();
   end
   wr(REG_IRQ_STATUS, IRQ_MASK);
   check_reset_values("after the access sweep");
+endtask
+
+// carrier commit flag, as TX_STATUS shows it
+localparam int COH_COMMIT_CYCLES = 108;
+
+task automatic wait_coh_idle();
+  logic [31:0] status;
+  longint unsigned start = cycle;
+  do rd(REG_TX_STATUS, status); while (status[TX_STATUS_COH_PENDING] && cycle - start < 1000);
+  if (status[TX_STATUS_COH_PENDING]) fail("COH_PENDING still set 1,000 cycles on");
+endtask
+
+// A COMMIT write, then TX_STATUS read back to back until COH_PENDING
+// clears. The flag must be up at the first read and down at every read
+// 108 cycles or more after the write.
+task automatic coh_commit(string what);
+  logic [31:0] status;
+  longint unsigned written;
+  longint unsigned since;
+  wr(REG_TX_CTRL, 32'h1 << TX_CTRL_COMMIT);
+  written = cycle;
+  rd(REG_TX_STATUS, status);
+  if (!status[TX_STATUS_COH_PENDING] || !status[TX_STATUS_COMMIT_PENDING])
+    fail($sformatf("%s: TX_STATUS 0x%08h right after COMMIT, COH_PENDING and COMMIT_PENDING expected", what,
+                   status));
+  do begin
+    rd(REG_TX_STATUS, status);
+    since = cycle - written;
+    if (status[TX_STATUS_COH_PENDING] && since >= COH_COMMIT_CYCLES)
+      fail($sformatf("%s: COH_PENDING still set %0d cycles after COMMIT", what, since));
+  end while (status[TX_STATUS_COH_PENDING] && since < 1000);
+  $display("%s: COH_PENDING clear %0d cycles after COMMIT", what, since);
+endtask
+
+// Two reads of TX_CARR_PHASE and the cycles between their access cycles.
+task automatic carrier_step(output logic [31:0] step, output longint unsigned cycles, input int gap = 0);
+  logic [31:0] first;
+  logic [31:0] second;
+  longint unsigned start;
+  rd(REG_TX_CARR_PHASE, first);
+  start = cycle;
+  repeat (gap) @(posedge clk);
+  rd(REG_TX_CARR_PHASE, second);
+  cycles = cycle - start;
+  step = second - first;
+endtask
+
+task automatic check_carrier();
+  localparam logic [31:0] COH_EN = 32'h1 << TX_COH_CTRL_EN;
+  localparam logic [31:0] COH_BITS = 32'hF << TX_STATUS_COH_FOLLOW;
+  logic [31:0] step;
+  logic [31:0] data;
+  logic [31:0] held[4];
+  longint unsigned cycles;
+  bit slverr;
+  int waits;
+  logic [11:0] words[4] = '{REG_TX_COH_CTRL, REG_TX_COH_RATIO, REG_TX_COH_CWORD, REG_TX_COH_CNUM};
+
+  // reset words: no coherent term, no constant, the phase stands at 0
+  expect_reg(REG_TX_STATUS, 0, COH_BITS, "TX_STATUS carrier bits after reset");
+  carrier_step(step, cycles, 50);
+  expect_reg(REG_TX_CARR_PHASE, 0, '1, "TX_CARR_PHASE with the reset words");
+  if (step != 0) fail($sformatf("TX_CARR_PHASE moved by 0x%08h with the reset words", step));
+
+  // N = 0: the phase steps by C alone, and the channel is not followed
+  held = '{COH_EN, 32'h0000_0123, 32'h0123_4567, 32'h0000_0005};
+  foreach (words[i]) wr(words[i], held[i]);
+  wr(REG_TX_CTRL, 32'h1 << TX_CTRL_COMMIT);
+
+  // every carrier word refuses a write while the commit is pending
+  foreach (words[i]) begin
+    bus(1'b1, words[i], ~held[i], 4'hF, data, slverr, waits);
+    if (!slverr) fail($sformatf("write of 0x%03h with COH_PENDING set completed without PSLVERR", words[i]));
+  end
+  rd(REG_TX_STATUS, data);
+  if (!data[TX_STATUS_COH_PENDING]) fail("COH_PENDING already clear after the refused writes");
+  foreach (words[i]) expect_reg(words[i], held[i], '1, "carrier word after a refused write");
+  wait_coh_idle();
+  foreach (words[i]) expect_reg(words[i], held[i], '1, "carrier word after its commit");
+  expect_reg(REG_TX_STATUS, (32'h1 << TX_STATUS_COH_HOLD) | (32'h1 << TX_STATUS_COH_N_ZERO), COH_BITS,
+             "TX_STATUS carrier bits with EN and N = 0, no channel locked");
+  carrier_step(step, cycles);
+  if (step != held[2] * 32'(cycles))
+    fail($sformatf("TX_CARR_PHASE step 0x%08h over %0d cycles with N = 0, C = 0x%08h", step, cycles, held[2]));
+
+  // N = 221, K = 158: the phase gains C plus K/N per cycle, the fraction
+  // carried in the residue
+  held = '{COH_EN, REG_TX_COH_RATIO_RST, 32'h1BB7_05CA, 32'd158};
+  foreach (words[i]) wr(words[i], held[i]);
+  coh_commit("commit of the S-band words");
+  expect_reg(REG_TX_STATUS, 32'h1 << TX_STATUS_COH_HOLD, COH_BITS, "TX_STATUS carrier bits with EN, no channel locked");
+  for (int gap = 0; gap < 3000; gap += 997) begin
+    longint unsigned carries;
+    carrier_step(step, cycles, gap);
+    carries = 158 * cycles / 221;
+    if (step - held[2] * 32'(cycles) != 32'(carries) && step - held[2] * 32'(cycles) != 32'(carries + 1))
+      fail($sformatf("TX_CARR_PHASE step 0x%08h over %0d cycles, C = 0x%08h and %0d or %0d carries expected", step,
+                     cycles, held[2], carries, carries + 1));
+  end
+
+  // the record's carrier words: coherence on, holding the word 0 it never followed
+  wr(REG_MEAS_TRIG, 32'h1);
+  repeat (4) @(posedge clk);
+  expect_reg(REG_MEAS_SNAP16 + 12'd4, 32'h0, '1, "record word 17 while holding");
+  rd(REG_MEAS_SNAP16 + 12'd8, data);
+  if (data[31:28] != 4'b1000 || data[27:12] != 0 || data[11:0] >= 221)
+    fail($sformatf("record word 18 0x%08h while holding with N = 221", data));
+
+  // back to the reset words; a commit moves the frequency, never the phase
+  foreach (words[i]) wr(words[i], regs[find_reg(words[i])].reset);
+  coh_commit("commit of the reset words");
+  expect_reg(REG_TX_STATUS, 0, COH_BITS, "TX_STATUS carrier bits with the reset words");
+  carrier_step(step, cycles, 100);
+  if (step != 0) fail($sformatf("TX_CARR_PHASE moved by 0x%08h with the reset words", step));
 endtask
 
 // byte lanes on a plain register, a masked one, a shadowed one and CH_CTRL
@@ -811,6 +936,7 @@ task automatic run_register_test();
   check_interrupts();
   check_w1c_collision();
   check_commit_idle();
+  check_carrier();
   check_reset_values("after the idle checks");
   check_channel_enable();
 

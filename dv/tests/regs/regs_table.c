@@ -28,7 +28,8 @@ enum {
   KIND_FIFO = 19,
   KIND_TX_CNT = 20,
   KIND_TX_STATUS = 21,
-  KIND_CH_ENABLE = 22
+  KIND_CH_ENABLE = 22,
+  KIND_COH = 23
 };
 
 /* sources of the words read from hardware inputs (KIND_HW) */
@@ -38,7 +39,9 @@ enum {
   HW_MEAS_SNAP = 2,
   HW_TX_CODE_PHASE = 18,
   HW_TX_EPOCH = 19,
-  HW_WEAK_STAT = 20
+  HW_WEAK_STAT = 20,
+  HW_MEAS_SNAP16 = 28,
+  HW_TX_CARR_PHASE = 31
 };
 
 /* indices of the plain read-write registers, as the testbench names outputs */
@@ -141,6 +144,17 @@ int regs_table_build(int nch, int weak_en) {
     GB_TTC_CH_WEAK0_MASK, GB_TTC_CH_WEAK1_MASK, GB_TTC_CH_WEAK2_MASK};
   static const unsigned stat_ofs[4] = {
     GB_TTC_CH_WEAK_RESULT, GB_TTC_CH_WEAK_PEAK, GB_TTC_CH_WEAK_MEAN, GB_TTC_CH_WEAK_SPREAD};
+  static const unsigned coh_ofs[4] = {
+    GB_TTC_TX_COH_CTRL, GB_TTC_TX_COH_RATIO, GB_TTC_TX_COH_CWORD, GB_TTC_TX_COH_CNUM};
+  static const unsigned coh_rst[4] = {
+    GB_TTC_TX_COH_CTRL_RST, GB_TTC_TX_COH_RATIO_RST, GB_TTC_TX_COH_CWORD_RST, GB_TTC_TX_COH_CNUM_RST};
+  static const unsigned coh_mask[4] = {
+    GB_TTC_TX_COH_CTRL_MASK, GB_TTC_TX_COH_RATIO_MASK, GB_TTC_TX_COH_CWORD_MASK, GB_TTC_TX_COH_CNUM_MASK};
+  static const int coh_par[4] = {
+    GB_TTC_PAR_TX_COH_CTRL, GB_TTC_PAR_TX_COH_RATIO, GB_TTC_PAR_TX_COH_CWORD, GB_TTC_PAR_TX_COH_CNUM};
+  static const int coh_par_active[4] = {
+    GB_TTC_PAR_TX_COH_CTRL_ACTIVE, GB_TTC_PAR_TX_COH_RATIO_ACTIVE, GB_TTC_PAR_TX_COH_CWORD_ACTIVE,
+    GB_TTC_PAR_TX_COH_CNUM_ACTIVE};
   unsigned build = (nch == 2 && weak_en) ? GB_TTC_BUILD_LARGE : GB_TTC_BUILD_SMALL;
   int ring, ch, k;
 
@@ -167,8 +181,10 @@ int regs_table_build(int nch, int weak_en) {
   add(GB_TTC_MEAS_TRIG, KIND_W1P, 0, 0, -1, 0);
   add(GB_TTC_MEAS_DROP_CNT, KIND_HW, 0, 0, -1, HW_MEAS_DROP_CNT);
   add(GB_TTC_MEAS_SEQ, KIND_HW, 0, 0, -1, HW_MEAS_SEQ);
-  for (k = 0; k < GB_TTC_MEAS_WORDS; k++)
+  for (k = 0; k < 16; k++)
     add(GB_TTC_MEAS_SNAP0 + 4u * (unsigned)k, KIND_HW, 0, 0, -1, HW_MEAS_SNAP + k);
+  for (k = 16; k < GB_TTC_MEAS_WORDS; k++)
+    add(GB_TTC_MEAS_SNAP16 + 4u * (unsigned)(k - 16), KIND_HW, 0, 0, -1, HW_MEAS_SNAP16 + k - 16);
 
   /* return link */
   add(GB_TTC_TX_CTRL, KIND_TX_CTRL, GB_TTC_TX_CTRL_RST, GB_TTC_TX_CTRL_MASK, -1, 0);
@@ -186,6 +202,9 @@ int regs_table_build(int nch, int weak_en) {
   add(GB_TTC_TX_CNT_REFUSED, KIND_TX_CNT, 0, 0, -1, 2);
   add(GB_TTC_TX_CODE_PHASE, KIND_HW, 0, 0, -1, HW_TX_CODE_PHASE);
   add(GB_TTC_TX_EPOCH, KIND_HW, 0, 0, -1, HW_TX_EPOCH);
+  for (k = 0; k < 4; k++)
+    add(coh_ofs[k], KIND_COH, coh_rst[k], coh_mask[k], -1, k);
+  add(GB_TTC_TX_CARR_PHASE, KIND_HW, 0, 0, -1, HW_TX_CARR_PHASE);
 
   /* rings */
   for (ring = 0; ring < (int)GB_TTC_RING_COUNT; ring++) {
@@ -254,6 +273,11 @@ int regs_table_build(int nch, int weak_en) {
   par_add(GB_TTC_TX_FRAME, 1, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_FRAME_ACTIVE);
   par_add(GB_TTC_TX_CODE_TAPS, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_CODE_TAPS);
   par_add(GB_TTC_TX_CODE_INIT, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_CODE_INIT);
+  for (k = 0; k < 4; k++)
+    par_add(coh_ofs[k], 0, GB_TTC_PAR_GROUP_TX, coh_par[k]);
+  for (k = 0; k < 4; k++)
+    par_add(coh_ofs[k], 1, GB_TTC_PAR_GROUP_TX, coh_par_active[k]);
+  /* the register test upsets the last word as a plain one */
   par_add(GB_TTC_TX_AMP, 0, GB_TTC_PAR_GROUP_TX, GB_TTC_PAR_TX_AMP);
   return table_size;
 }
@@ -279,6 +303,13 @@ void regs_par_entry(int i, int *addr, int *active, int *group, int *word) {
 int regs_tx_commit_bit(void) { return (int)(1u << GB_TTC_TX_CTRL_COMMIT); }
 int regs_tx_enable_bit(void) { return (int)(1u << GB_TTC_TX_CTRL_ENABLE); }
 int regs_tx_pending_bit(void) { return (int)(1u << GB_TTC_TX_STATUS_COMMIT_PENDING); }
+int regs_tx_status(void) { return (int)GB_TTC_TX_STATUS; }
+int regs_coh_pending_bit(void) { return (int)(1u << GB_TTC_TX_STATUS_COH_PENDING); }
+int regs_coh_follow_lsb(void) { return GB_TTC_TX_STATUS_COH_FOLLOW; }
+int regs_coh_ctrl(void) { return (int)GB_TTC_TX_COH_CTRL; }
+int regs_tx_carr_phase(void) { return (int)GB_TTC_TX_CARR_PHASE; }
+int regs_meas_snap16(void) { return (int)GB_TTC_MEAS_SNAP16; }
+int regs_unit_carrier(void) { return GB_TTC_SEU_UNIT_CARRIER; }
 int regs_tx_ctrl(void) { return (int)GB_TTC_TX_CTRL; }
 int regs_tx_fifo(void) { return (int)GB_TTC_TX_FIFO_DATA; }
 int regs_tx_cnt_refused(void) { return (int)GB_TTC_TX_CNT_REFUSED; }

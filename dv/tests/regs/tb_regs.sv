@@ -27,6 +27,13 @@ module tb_regs;
   import "DPI-C" function int regs_tx_commit_bit();
   import "DPI-C" function int regs_tx_enable_bit();
   import "DPI-C" function int regs_tx_pending_bit();
+  import "DPI-C" function int regs_tx_status();
+  import "DPI-C" function int regs_coh_pending_bit();
+  import "DPI-C" function int regs_coh_follow_lsb();
+  import "DPI-C" function int regs_coh_ctrl();
+  import "DPI-C" function int regs_tx_carr_phase();
+  import "DPI-C" function int regs_meas_snap16();
+  import "DPI-C" function int regs_unit_carrier();
   import "DPI-C" function int regs_tx_ctrl();
   import "DPI-C" function int regs_tx_fifo();
   import "DPI-C" function int regs_tx_cnt_refused();
@@ -96,10 +103,14 @@ module tb_regs;
   localparam int KIND_TX_CNT = 20;
   localparam int KIND_TX_STATUS = 21;
   localparam int KIND_CH_ENABLE = 22;
+  localparam int KIND_COH = 23;
   // channel words are checked by the scrub, one word number a cycle
   localparam int SCRUB_WORDS = 34;
   localparam int SHADOWS = 14;
   localparam int PARS = 128;
+  localparam int ILLEGAL_W = 14;
+  // cycles from a carrier commit to the load pulse of the carrier's stand-in
+  localparam int COH_APPLY_DELAY = 60;
 
   // clock and reset
   logic clk = 1'b0;
@@ -129,7 +140,7 @@ module tb_regs;
   logic [            2:0] dma_evt_drop    [DUTS];
   logic [           23:0] core_irq_evt    [DUTS];
   logic [    MAXCH*128-1:0] weak_stat     [DUTS];
-  logic [          511:0] meas_snapshot   [DUTS];
+  logic [          607:0] meas_snapshot   [DUTS];
   logic [           15:0] meas_seq        [DUTS];
   logic [           31:0] meas_drop_count [DUTS];
   logic                   tx_wr_ready     [DUTS];
@@ -141,7 +152,12 @@ module tb_regs;
   logic [           31:0] tx_code_frac    [DUTS];
   logic [           31:0] tx_code_epoch   [DUTS];
   logic                   tx_slaved       [DUTS];
-  logic [           12:0] core_illegal    [DUTS];
+  logic [ILLEGAL_W-1:0] core_illegal    [DUTS];
+  logic                   car_apply       [DUTS];
+  logic [           31:0] car_phase       [DUTS];
+  logic                   car_follow      [DUTS];
+  logic                   car_hold        [DUTS];
+  logic                   car_n_zero      [DUTS];
   logic                   dma_evt_buf_err [DUTS];
   logic [            2:0] dma_ring_range_halt[DUTS];
   logic [            2:0] dma_ring_par_halt[DUTS];
@@ -178,6 +194,20 @@ module tb_regs;
   wire                    reg_tx_wr_valid [DUTS];
   wire  [           31:0] reg_tx_wr_data  [DUTS];
   wire                    reg_evt_parity  [DUTS];
+  wire                    reg_coh_en      [DUTS];
+  wire                    reg_coh_sign    [DUTS];
+  wire                    reg_coh_ch      [DUTS];
+  wire  [           11:0] reg_coh_m       [DUTS];
+  wire  [           11:0] reg_coh_n       [DUTS];
+  wire  [           11:0] reg_coh_cnum    [DUTS];
+  wire  [           31:0] reg_coh_cword   [DUTS];
+  wire                    reg_coh_en_shadow[DUTS];
+  wire                    reg_coh_sign_shadow[DUTS];
+  wire                    reg_coh_ch_shadow[DUTS];
+  wire  [           11:0] reg_coh_m_shadow[DUTS];
+  wire  [           11:0] reg_coh_n_shadow[DUTS];
+  wire  [           11:0] reg_coh_cnum_shadow[DUTS];
+  wire                    reg_coh_pending [DUTS];
 
   // large build
   wire [2*32-1:0] l_sf, l_srch, l_theta, l_srch_code, l_fll, l_loop0, l_loop1, l_loop2;
@@ -262,6 +292,25 @@ module tb_regs;
       .tx_code_frac(tx_code_frac[0]),
       .tx_code_epoch(tx_code_epoch[0]),
       .tx_slaved(tx_slaved[0]),
+      .car_apply(car_apply[0]),
+      .car_phase(car_phase[0]),
+      .car_follow(car_follow[0]),
+      .car_hold(car_hold[0]),
+      .car_n_zero(car_n_zero[0]),
+      .reg_coh_en(reg_coh_en[0]),
+      .reg_coh_sign(reg_coh_sign[0]),
+      .reg_coh_ch(reg_coh_ch[0]),
+      .reg_coh_m(reg_coh_m[0]),
+      .reg_coh_n(reg_coh_n[0]),
+      .reg_coh_cnum(reg_coh_cnum[0]),
+      .reg_coh_cword(reg_coh_cword[0]),
+      .reg_coh_en_shadow(reg_coh_en_shadow[0]),
+      .reg_coh_sign_shadow(reg_coh_sign_shadow[0]),
+      .reg_coh_ch_shadow(reg_coh_ch_shadow[0]),
+      .reg_coh_m_shadow(reg_coh_m_shadow[0]),
+      .reg_coh_n_shadow(reg_coh_n_shadow[0]),
+      .reg_coh_cnum_shadow(reg_coh_cnum_shadow[0]),
+      .reg_coh_pending(reg_coh_pending[0]),
       .core_illegal(core_illegal[0]),
       .reg_evt_parity(reg_evt_parity[0]),
       .reg_irq_enable(reg_irq_enable[0]),
@@ -365,6 +414,25 @@ module tb_regs;
       .tx_code_frac(tx_code_frac[1]),
       .tx_code_epoch(tx_code_epoch[1]),
       .tx_slaved(tx_slaved[1]),
+      .car_apply(car_apply[1]),
+      .car_phase(car_phase[1]),
+      .car_follow(car_follow[1]),
+      .car_hold(car_hold[1]),
+      .car_n_zero(car_n_zero[1]),
+      .reg_coh_en(reg_coh_en[1]),
+      .reg_coh_sign(reg_coh_sign[1]),
+      .reg_coh_ch(reg_coh_ch[1]),
+      .reg_coh_m(reg_coh_m[1]),
+      .reg_coh_n(reg_coh_n[1]),
+      .reg_coh_cnum(reg_coh_cnum[1]),
+      .reg_coh_cword(reg_coh_cword[1]),
+      .reg_coh_en_shadow(reg_coh_en_shadow[1]),
+      .reg_coh_sign_shadow(reg_coh_sign_shadow[1]),
+      .reg_coh_ch_shadow(reg_coh_ch_shadow[1]),
+      .reg_coh_m_shadow(reg_coh_m_shadow[1]),
+      .reg_coh_n_shadow(reg_coh_n_shadow[1]),
+      .reg_coh_cnum_shadow(reg_coh_cnum_shadow[1]),
+      .reg_coh_pending(reg_coh_pending[1]),
       .core_illegal(core_illegal[1]),
       .reg_evt_parity(reg_evt_parity[1]),
       .reg_irq_enable(reg_irq_enable[1]),
@@ -456,7 +524,10 @@ module tb_regs;
   bit [31:0] exp_tx_active[DUTS] [2];
   bit [31:0] exp_tx_count[DUTS] [3];
   bit        exp_tx_pending[DUTS];
-  bit [12:0] exp_illegal[DUTS];
+  bit [31:0] exp_coh_active[DUTS] [4];
+  bit        exp_coh_pending[DUTS];
+  int        coh_applies[DUTS];
+  bit [ILLEGAL_W-1:0] exp_illegal[DUTS];
   bit [31:0] exp_illegal_count[DUTS];
   bit [31:0] exp_buf_count[DUTS];
   bit        exp_par_err[DUTS] [PARS];
@@ -518,6 +589,8 @@ module tb_regs;
       exp_tx_active[d][1] = exp_val[d][regs_tx_ctrl()/4+3];
       for (int n = 0; n < 3; n++) exp_tx_count[d][n] = 0;
       exp_tx_pending[d] = 0;
+      for (int k = 0; k < 4; k++) exp_coh_active[d][k] = exp_val[d][regs_coh_ctrl()/4+k];
+      exp_coh_pending[d] = 0;
       exp_illegal[d] = 0;
       exp_illegal_count[d] = 0;
       exp_buf_count[d] = 0;
@@ -564,6 +637,8 @@ module tb_regs;
     if (index < 18) return meas_snapshot[d][(index-2)*32+:32];
     if (index == 18) return {tx_slaved[d], 7'd0, tx_code_frac[d][31:24], 6'd0, tx_code_chip[d]};
     if (index == 19) return tx_code_epoch[d];
+    if (index >= 28 && index <= 30) return meas_snapshot[d][(index-12)*32+:32];
+    if (index == 31) return car_phase[d];
     return weak_stat[d][(index-20)*32+:32];
   endfunction
 
@@ -585,13 +660,19 @@ module tb_regs;
         return value;
       end
       KIND_SEU_PARITY: return expect_parity(d);
-      KIND_ILLEGAL: return {19'd0, exp_illegal[d]};
+      KIND_ILLEGAL: return 32'(exp_illegal[d]);
       KIND_ILLEGAL_CNT: return exp_illegal_count[d];
       KIND_BUF_CNT: return exp_buf_count[d];
       KIND_HW: return expect_hw(d, index);
-      KIND_TX_CTRL, KIND_TX_SHADOW: return exp_val[d][w];
+      KIND_TX_CTRL, KIND_TX_SHADOW, KIND_COH: return exp_val[d][w];
       KIND_TX_CNT: return exp_tx_count[d][index];
-      KIND_TX_STATUS: return tx_status[d] | (exp_tx_pending[d] ? 32'(regs_tx_pending_bit()) : 32'h0);
+      KIND_TX_STATUS: begin
+        bit [31:0] value = tx_status[d];
+        value |= {car_n_zero[d], car_hold[d], car_follow[d]} << regs_coh_follow_lsb();
+        if (exp_coh_pending[d]) value |= regs_coh_pending_bit() | regs_tx_pending_bit();
+        if (exp_tx_pending[d]) value |= regs_tx_pending_bit();
+        return value;
+      end
       KIND_CH_ENABLE: begin
         bit [31:0] value = 0;
         for (int c = 0; c < nch_of[d]; c++)
@@ -607,10 +688,12 @@ module tb_regs;
                                       input bit [3:0] strb);
     int unit = tab_unit[d][w];
     bit [31:0] merged = merge(exp_val[d][w], data, strb) & tab_mask[d][w];
+    bit refused = tab_kind[d][w] == KIND_COH && exp_coh_pending[d];
     case (tab_kind[d][w])
       KIND_RW, KIND_SHADOW, KIND_CTRL, KIND_TX_CTRL, KIND_TX_SHADOW: exp_val[d][w] = merged;
       KIND_W1C: exp_irq[d] = exp_irq[d] & ~merge(32'h0, data, strb);
-      KIND_ILLEGAL: exp_illegal[d] = exp_illegal[d] & ~13'(merge(32'h0, data, strb));
+      KIND_COH: if (!exp_coh_pending[d]) exp_val[d][w] = merged;
+      KIND_ILLEGAL: exp_illegal[d] = exp_illegal[d] & ~ILLEGAL_W'(merge(32'h0, data, strb));
       KIND_FIFO: if (!tx_wr_ready[d]) exp_tx_count[d][2]++;
       KIND_CH_ENABLE: begin
         for (int c = 0; c < nch_of[d]; c++) begin
@@ -629,18 +712,20 @@ module tb_regs;
     if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0) begin
       if (tx_frame_boundary[d]) copy_tx_active(d);
       else exp_tx_pending[d] = 1;
+      exp_coh_pending[d] = 1;
     end
     // a rewrite clears a parity error, and a commit rewrites the active copy
     for (int i = 0; i < par_n[d]; i++) begin
       if (par_addr[d][i] / 4 != w) continue;
-      if (par_active[d][i] == 0 && tab_kind[d][w] != KIND_FIFO) exp_par_err[d][i] = 0;
+      if (par_active[d][i] == 0 && tab_kind[d][w] != KIND_FIFO && !(tab_kind[d][w] == KIND_COH && refused))
+        exp_par_err[d][i] = 0;
     end
     if (tab_kind[d][w] == KIND_CTRL && strb[0] && data[$clog2(regs_commit_bit())] &&
         seq_state[d][unit*3+:3] != regs_seq_track())
       clear_active_errors(d, regs_ch_addr(unit, 0), regs_ch_addr(unit, 'hFC));
     if (tab_kind[d][w] == KIND_TX_CTRL && strb[0] && (data & regs_tx_commit_bit()) != 0 &&
         tx_frame_boundary[d])
-      clear_active_errors(d, regs_tx_ctrl(), regs_tx_ctrl() + 'hFC);
+      clear_active_errors(d, regs_tx_ctrl(), regs_tx_ctrl() + 'h0C);
     if (!has_errors(d)) exp_first[d] = -1;
   endfunction
 
@@ -704,6 +789,14 @@ module tb_regs;
       'h310: u_regs_large.u_tx.code_taps_q[b] = ~u_regs_large.u_tx.code_taps_q[b];
       'h314: u_regs_large.u_tx.code_init_q[b] = ~u_regs_large.u_tx.code_init_q[b];
       'h318: u_regs_large.u_tx.amp_q[b] = ~u_regs_large.u_tx.amp_q[b];
+      'h334: if (active) u_regs_large.u_tx.coh_ctrl_active_q[b] = ~u_regs_large.u_tx.coh_ctrl_active_q[b];
+        else u_regs_large.u_tx.coh_ctrl_q[b] = ~u_regs_large.u_tx.coh_ctrl_q[b];
+      'h338: if (active) u_regs_large.u_tx.coh_ratio_active_q[b] = ~u_regs_large.u_tx.coh_ratio_active_q[b];
+        else u_regs_large.u_tx.coh_ratio_q[b] = ~u_regs_large.u_tx.coh_ratio_q[b];
+      'h33C: if (active) u_regs_large.u_tx.coh_cword_active_q[b] = ~u_regs_large.u_tx.coh_cword_active_q[b];
+        else u_regs_large.u_tx.coh_cword_q[b] = ~u_regs_large.u_tx.coh_cword_q[b];
+      'h340: if (active) u_regs_large.u_tx.coh_cnum_active_q[b] = ~u_regs_large.u_tx.coh_cnum_active_q[b];
+        else u_regs_large.u_tx.coh_cnum_q[b] = ~u_regs_large.u_tx.coh_cnum_q[b];
       default: begin
         if (addr >> 8 == 1) begin
           if (ofs == 0) u_regs_large.g_ch[0].u_ch.ctrl_q[b] = ~u_regs_large.g_ch[0].u_ch.ctrl_q[b];
@@ -763,6 +856,14 @@ module tb_regs;
       'h310: u_regs_small.u_tx.code_taps_q[b] = ~u_regs_small.u_tx.code_taps_q[b];
       'h314: u_regs_small.u_tx.code_init_q[b] = ~u_regs_small.u_tx.code_init_q[b];
       'h318: u_regs_small.u_tx.amp_q[b] = ~u_regs_small.u_tx.amp_q[b];
+      'h334: if (active) u_regs_small.u_tx.coh_ctrl_active_q[b] = ~u_regs_small.u_tx.coh_ctrl_active_q[b];
+        else u_regs_small.u_tx.coh_ctrl_q[b] = ~u_regs_small.u_tx.coh_ctrl_q[b];
+      'h338: if (active) u_regs_small.u_tx.coh_ratio_active_q[b] = ~u_regs_small.u_tx.coh_ratio_active_q[b];
+        else u_regs_small.u_tx.coh_ratio_q[b] = ~u_regs_small.u_tx.coh_ratio_q[b];
+      'h33C: if (active) u_regs_small.u_tx.coh_cword_active_q[b] = ~u_regs_small.u_tx.coh_cword_active_q[b];
+        else u_regs_small.u_tx.coh_cword_q[b] = ~u_regs_small.u_tx.coh_cword_q[b];
+      'h340: if (active) u_regs_small.u_tx.coh_cnum_active_q[b] = ~u_regs_small.u_tx.coh_cnum_active_q[b];
+        else u_regs_small.u_tx.coh_cnum_q[b] = ~u_regs_small.u_tx.coh_cnum_q[b];
       default: begin
         if (addr >> 8 == 1) begin
           if (ofs == 0) u_regs_small.g_ch[0].u_ch.ctrl_q[b] = ~u_regs_small.g_ch[0].u_ch.ctrl_q[b];
@@ -909,7 +1010,8 @@ module tb_regs;
     if (aborted) return;
     checks++;
     if (err !== (tab_kind[d][addr/4] == KIND_NONE ||
-                 (tab_kind[d][addr/4] == KIND_FIFO && !tx_wr_ready[d])))
+                 (tab_kind[d][addr/4] == KIND_FIFO && !tx_wr_ready[d]) ||
+                 (tab_kind[d][addr/4] == KIND_COH && exp_coh_pending[d])))
       fail($sformatf("build %0d write %03h: PSLVERR %0b", d, addr, err));
     model_write(d, addr / 4, data, strb);
   endtask
@@ -969,6 +1071,67 @@ module tb_regs;
         check32(name, {21'd0, reg_tx_frame_len[d]}, exp_tx_active[d][1]);
       end
     end
+    check_coh_outputs(d);
+  endtask
+
+  // carrier words: active and shadow copies on their ports, and the pending flag
+  task automatic check_coh_outputs(input int d);
+    int base = regs_coh_ctrl() / 4;
+    string name = $sformatf("build %0d carrier", d);
+    check32({name, " active TX_COH_CTRL"}, {29'd0, reg_coh_ch[d], reg_coh_sign[d], reg_coh_en[d]},
+            exp_coh_active[d][0]);
+    check32({name, " active TX_COH_RATIO"}, {4'd0, reg_coh_n[d], 4'd0, reg_coh_m[d]}, exp_coh_active[d][1]);
+    check32({name, " active TX_COH_CWORD"}, reg_coh_cword[d], exp_coh_active[d][2]);
+    check32({name, " active TX_COH_CNUM"}, {20'd0, reg_coh_cnum[d]}, exp_coh_active[d][3]);
+    check32({name, " shadow TX_COH_CTRL"},
+            {29'd0, reg_coh_ch_shadow[d], reg_coh_sign_shadow[d], reg_coh_en_shadow[d]}, exp_val[d][base]);
+    check32({name, " shadow TX_COH_RATIO"}, {4'd0, reg_coh_n_shadow[d], 4'd0, reg_coh_m_shadow[d]},
+            exp_val[d][base+1]);
+    check32({name, " shadow TX_COH_CNUM"}, {20'd0, reg_coh_cnum_shadow[d]}, exp_val[d][base+3]);
+    check32({name, " COH_PENDING"}, 32'(reg_coh_pending[d]), 32'(exp_coh_pending[d]));
+  endtask
+
+  // The carrier's load pulse, as the carrier gives it in a commit job's
+  // load cycle. It is held off while a transfer is on the bus, so that a
+  // refused write never meets the load in its access cycle.
+  always @(posedge clk) begin
+    for (int d = 0; d < DUTS; d++) begin
+      if (rst_n && car_apply[d] === 1'b1) begin
+        for (int k = 0; k < 4; k++) exp_coh_active[d][k] = exp_val[d][regs_coh_ctrl()/4+k];
+        clear_active_errors(d, regs_coh_ctrl(), regs_coh_ctrl() + 'h0C);
+        if (!has_errors(d)) exp_first[d] = -1;
+        exp_coh_pending[d] = 0;
+        coh_applies[d]++;
+      end
+    end
+  end
+
+  int coh_wait[DUTS];
+  bit coh_apply_on = 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    for (int d = 0; d < DUTS; d++) begin
+      if (!rst_n) begin
+        coh_wait[d] = 0;
+        car_apply[d] <= 1'b0;
+      end else if (car_apply[d] === 1'b1) begin
+        car_apply[d] <= 1'b0;
+        coh_wait[d] = 0;
+      end else if (reg_coh_pending[d] === 1'b1 && coh_apply_on) begin
+        coh_wait[d]++;
+        if (coh_wait[d] >= COH_APPLY_DELAY && !psel[d]) car_apply[d] <= 1'b1;
+      end
+    end
+  end
+
+  // wait for the stand-in to apply a pending carrier commit
+  task automatic coh_settle(input int d);
+    int limit = 4 * COH_APPLY_DELAY;
+    while (exp_coh_pending[d] && limit > 0) begin
+      @(posedge clk);
+      limit--;
+    end
+    #1;
+    if (exp_coh_pending[d]) fail($sformatf("build %0d: carrier commit never applied", d));
   endtask
 
   // reset values on the outputs while the reset is still asserted
@@ -1038,10 +1201,12 @@ module tb_regs;
   // read-only hardware inputs, with TX_STATUS bit 3 kept clear as in the core
   task automatic randomize_hw(input int d);
     for (int k = 0; k < MAXCH * 4; k++) weak_stat[d][k*32+:32] = $urandom;
-    for (int k = 0; k < 16; k++) meas_snapshot[d][k*32+:32] = $urandom;
+    for (int k = 0; k < 19; k++) meas_snapshot[d][k*32+:32] = $urandom;
     meas_seq[d] = 16'($urandom);
     meas_drop_count[d] = $urandom;
-    tx_status[d] = $urandom & ~32'(regs_tx_pending_bit());
+    tx_status[d] = $urandom & ~32'(regs_tx_pending_bit()) & ~(32'hF << regs_coh_follow_lsb());
+    car_phase[d] = $urandom;
+    {car_n_zero[d], car_hold[d], car_follow[d]} = 3'($urandom);
     tx_code_chip[d] = 10'($urandom);
     tx_code_frac[d] = $urandom;
     tx_code_epoch[d] = $urandom;
@@ -1090,6 +1255,7 @@ module tb_regs;
       tx_evt_frame[d] = 0;
       tx_evt_idle[d] = 0;
       core_illegal[d] = 0;
+      coh_applies[d] = 0;
       dma_evt_buf_err[d] = 0;
       dma_ring_range_halt[d] = 0;
       dma_ring_par_halt[d] = 0;
@@ -1440,7 +1606,7 @@ module tb_regs;
       for (int i = 0; i < 30; i++) begin
         @(posedge clk);
         #1;
-        core_illegal[d] = ($urandom_range(0, 3) == 0) ? 13'($urandom) : 13'h0;
+        core_illegal[d] = ($urandom_range(0, 3) == 0) ? ILLEGAL_W'($urandom) : '0;
         dma_evt_buf_err[d] = 1'($urandom);
         exp_illegal[d] |= core_illegal[d];
         exp_illegal_count[d] += $countones(core_illegal[d]);
@@ -1448,7 +1614,7 @@ module tb_regs;
       end
       @(posedge clk);
       #1;
-      core_illegal[d] = 13'h0;
+      core_illegal[d] = '0;
       dma_evt_buf_err[d] = 1'b0;
       for (w = regs_seu_illegal() / 4; w < regs_seu_illegal() / 4 + 3; w++) apb_read_check(d, w * 4);
       apb_write(d, regs_seu_illegal(), 32'h0000_0F0F);
@@ -1458,15 +1624,73 @@ module tb_regs;
         apb_write(d, regs_seu_illegal(), 32'h0000_1FFF);
         begin
           @(posedge penable[d]);
-          core_illegal[d] = 13'h0200;
+          core_illegal[d] = ILLEGAL_W'(13'h0200);
           @(posedge clk);
-          #1 core_illegal[d] = 13'h0;
+          #1 core_illegal[d] = '0;
         end
       join
-      exp_illegal[d] |= 13'h0200;
+      exp_illegal[d] |= ILLEGAL_W'(13'h0200);
       exp_illegal_count[d] += 1;
       apb_read_check(d, regs_seu_illegal());
       apb_read_check(d, regs_seu_illegal() + 4);
+
+      // the carrier's bit alone, counted and cleared by its own W1C
+      @(posedge clk);
+      #1 core_illegal[d] = ILLEGAL_W'(1) << regs_unit_carrier();
+      @(posedge clk);
+      #1 core_illegal[d] = '0;
+      exp_illegal[d][regs_unit_carrier()] = 1'b1;
+      exp_illegal_count[d] += 1;
+      apb_read_check(d, regs_seu_illegal());
+      apb_read_check(d, regs_seu_illegal() + 4);
+      apb_write(d, regs_seu_illegal(), 32'h1 << regs_unit_carrier());
+      apb_read_check(d, regs_seu_illegal());
+    end
+
+    // A COMMIT sets COH_PENDING, and until the carrier's load pulse every
+    // TX_COH_* write ends in PSLVERR and leaves its word alone. The load
+    // copies all four words together.
+    $display("carrier commit");
+    for (int d = 0; d < DUTS; d++) begin
+      automatic int base = regs_coh_ctrl();
+      automatic int applies = coh_applies[d];
+      coh_apply_on = 1'b0;
+      for (int k = 0; k < 4; k++) apb_write(d, 12'(base + 4 * k), $urandom);
+      check_outputs(d);
+      apb_write(d, regs_tx_ctrl(), exp_val[d][regs_tx_ctrl()/4] | regs_tx_commit_bit());
+      apb_read_check(d, regs_tx_status());
+      for (int k = 0; k < 4; k++) begin
+        apb_write(d, 12'(base + 4 * k), ~exp_val[d][base/4+k]);
+        apb_read_check(d, 12'(base + 4 * k));
+      end
+      apb_write(d, regs_tx_ctrl(), exp_val[d][regs_tx_ctrl()/4] | regs_tx_commit_bit());
+      repeat (200) @(posedge clk);
+      #1;
+      check_outputs(d);
+      apb_read_check(d, regs_tx_status());
+      coh_apply_on = 1'b1;
+      coh_settle(d);
+      @(posedge clk);
+      #1;
+      check_outputs(d);
+      checks++;
+      if (coh_applies[d] != applies + 1) fail($sformatf("build %0d: %0d carrier loads for one pending commit", d,
+                                                        coh_applies[d] - applies));
+      apb_read_check(d, regs_tx_status());
+      for (int k = 0; k < 4; k++) apb_write(d, 12'(base + 4 * k), tab_reset[d][base/4+k]);
+      apb_write(d, regs_tx_ctrl(), exp_val[d][regs_tx_ctrl()/4] | regs_tx_commit_bit());
+      coh_settle(d);
+
+      // carrier status bits, carrier phase and the last snapshot words
+      for (int k = 0; k < 8; k++) begin
+        @(negedge clk);
+        {car_n_zero[d], car_hold[d], car_follow[d]} = 3'(k);
+        car_phase[d] = $urandom;
+        apb_read_check(d, regs_tx_status());
+        apb_read_check(d, regs_tx_carr_phase());
+      end
+      for (int k = 0; k < 3; k++) apb_read_check(d, 12'(regs_meas_snap16() + 4 * k));
+      check_outputs(d);
     end
 
     // CH_ENABLE: both channels change in one cycle, the parity follows
@@ -1588,8 +1812,10 @@ module tb_regs;
           #1;
         end
         // The checker's rule that active values move only on a commit is
-        // broken on purpose here, for the edge that follows the upset.
-        if (active) $assertoff;
+        // broken on purpose here, for the edge that follows the upset. The
+        // attempts already running are killed as well, since the carrier
+        // rule starts its attempt one edge before the upset.
+        if (active) $assertkill;
         flip(d, addr, active, b);
         @(posedge clk);
         #1 $asserton;
@@ -1602,6 +1828,8 @@ module tb_regs;
         if (active) begin
           if (tab_kind[d][word] == KIND_TX_SHADOW)
             exp_tx_active[d][tab_index[d][word]][b] ^= 1'b1;
+          else if (tab_kind[d][word] == KIND_COH)
+            exp_coh_active[d][tab_index[d][word]][b] ^= 1'b1;
           else exp_active[d][tab_unit[d][word]][tab_index[d][word]][b] ^= 1'b1;
         end else begin
           exp_val[d][word][b] ^= 1'b1;
@@ -1637,8 +1865,9 @@ module tb_regs;
         // rewrite the word, or commit for an active copy
         if (!active) begin
           apb_write(d, addr, original);
-        end else if (tab_kind[d][word] == KIND_TX_SHADOW) begin
+        end else if (tab_kind[d][word] inside {KIND_TX_SHADOW, KIND_COH}) begin
           apb_write(d, regs_tx_ctrl(), exp_val[d][regs_tx_ctrl()/4] | regs_tx_commit_bit());
+          coh_settle(d);
         end else begin
           automatic int ctrl = regs_ch_addr(tab_unit[d][word], regs_ofs_ctrl());
           apb_write(d, ctrl, exp_val[d][ctrl/4] | 32'(regs_commit_bit()));
