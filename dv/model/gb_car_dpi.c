@@ -17,6 +17,7 @@ void gb_car_ref_step(int model);
 int gb_car_ref_out(int model, int what);
 int gb_car_ref_count(int model, int what);
 int gb_car_ref_sine(int k);
+void gb_car_ref_upset(int model, int kind);
 #ifdef __cplusplus
 }
 #endif
@@ -135,7 +136,7 @@ int gb_car_ref_out(int model, int what)
     case 10: return m->sum != 0;
     case 11: return m->n_zero;
     case 12: return m->apply;
-    case 13: return 0;
+    case 13: return m->illegal;
     case 14: return m->dac_i;
     case 15: return m->dac_q;
     case 16: return m->job.kind;
@@ -170,6 +171,7 @@ int gb_car_ref_count(int model, int what)
     case 12: value = m->commits_n_down; break;
     case 13: value = m->residue_above_n; break;
     case 14: value = (uint64_t)(m->sum_peak >> 8); break;
+    case 15: value = m->refresh_collisions; break;
     default: value = 0; break;
     }
     return value > 0x7FFFFFFFu ? 0x7FFFFFFF : (int)value;
@@ -178,4 +180,11 @@ int gb_car_ref_count(int model, int what)
 int gb_car_ref_sine(int k)
 {
     return gb_car_ref_sine_entry(k);
+}
+
+/* job kind register of the current cycle, as an upset left it */
+void gb_car_ref_upset(int model, int kind)
+{
+    if (valid(model))
+        gb_car_ref_upset_kind(models[model], kind);
 }

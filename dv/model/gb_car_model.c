@@ -116,7 +116,7 @@ void gb_car_ref_reset(gb_car_ref_t *m, int nch)
     uint64_t jobs[4];
     uint64_t holding = m->commits_holding, following = m->commits_following;
     uint64_t sum_pending = m->commits_sum_pending, n_down = m->commits_n_down;
-    uint64_t above = m->residue_above_n;
+    uint64_t above = m->residue_above_n, collisions = m->refresh_collisions;
     int64_t peak = m->sum_peak;
 
     memcpy(jobs, m->jobs, sizeof(jobs));
@@ -136,6 +136,7 @@ void gb_car_ref_reset(gb_car_ref_t *m, int nch)
     m->commits_sum_pending = sum_pending;
     m->commits_n_down = n_down;
     m->residue_above_n = above;
+    m->refresh_collisions = collisions;
     m->sum_peak = peak;
 }
 
@@ -158,7 +159,8 @@ void gb_car_ref_eval(gb_car_ref_t *m, const gb_car_ref_in_t *in)
     m->follow = !m->in_reset && in->en && in->track[ch] && in->carr_lock[ch];
     m->hold = !m->in_reset && in->en && !m->follow;
     m->n_zero = n == 0;
-    m->loads = !m->in_reset && m->job.kind != 0 && m->job.count == GB_CAR_REF_LOAD_COUNT;
+    m->illegal = !m->in_reset && (m->job.kind & (m->job.kind - 1)) != 0;
+    m->loads = !m->in_reset && !m->illegal && m->job.kind != 0 && m->job.count == GB_CAR_REF_LOAD_COUNT;
     m->apply = m->loads && m->job.kind == GB_CAR_REF_JOB_COMMIT;
 
     m->start_kind = 0;
@@ -270,8 +272,10 @@ void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in)
         m->after_reset = 0;
     }
 
-    /* engine */
-    if (m->job.kind != 0) {
+    /* engine; an illegal kind frees it without a load */
+    if (m->illegal) {
+        memset(&m->job, 0, sizeof(m->job));
+    } else if (m->job.kind != 0) {
         if (m->job.count == GB_CAR_REF_LOAD_COUNT)
             memset(&m->job, 0, sizeof(m->job));
         else
@@ -282,6 +286,8 @@ void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in)
 
     /* refresh flag: a start in the wrap cycle clears it */
     wrap = m->refresh_count == GB_CAR_REF_REFRESH_CYCLES - 1;
+    if (m->start_kind && wrap)
+        m->refresh_collisions++;
     if (m->start_kind)
         m->refresh_flag = 0;
     else if (wrap)
@@ -298,6 +304,12 @@ void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in)
         m->residue_above_n++;
     if ((m->sum < 0 ? -m->sum : m->sum) > m->sum_peak)
         m->sum_peak = m->sum < 0 ? -m->sum : m->sum;
+}
+
+/* an upset of the job kind register, seen in the current cycle */
+void gb_car_ref_upset_kind(gb_car_ref_t *m, int kind)
+{
+    m->job.kind = kind & 0xF;
 }
 
 /* exact value of the relation's left side less its growth, for one observer */

@@ -98,7 +98,7 @@ typedef struct {
 
     /* outputs of the current cycle, from gb_car_ref_eval */
     int in_reset;
-    int follow, hold, apply, n_zero;
+    int follow, hold, apply, n_zero, illegal;
     int start_kind;
 
     /* how the current cycle steps, for the relation */
@@ -110,6 +110,7 @@ typedef struct {
     uint64_t jobs[4];
     uint64_t commits_holding, commits_following, commits_sum_pending, commits_n_down;
     uint64_t residue_above_n;
+    uint64_t refresh_collisions;
     int64_t sum_peak;
 } gb_car_ref_t;
 
@@ -118,6 +119,7 @@ void gb_car_ref_eval(gb_car_ref_t *m, const gb_car_ref_in_t *in);
 void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in);
 int gb_car_ref_relation(gb_car_ref_t *m, const gb_car_ref_in_t *in, uint32_t phase, uint32_t residue, int64_t sum,
                         uint32_t src);
+void gb_car_ref_upset_kind(gb_car_ref_t *m, int kind);
 int gb_car_ref_sine_entry(int k);
 void gb_car_ref_dac_pair(uint32_t phase, uint32_t amp, int chip_on, int chip_neg, int *dac_i, int *dac_q);
 void gb_car_ref_divide(int sigma, uint32_t m, int64_t x, uint32_t k, uint32_t n, uint32_t *quot, uint32_t *rem,

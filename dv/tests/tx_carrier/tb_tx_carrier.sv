@@ -53,6 +53,7 @@ module tb_tx_carrier;
   import "DPI-C" function void gb_car_ref_step(int model);
   import "DPI-C" function int gb_car_ref_out(int model, int what);
   import "DPI-C" function int gb_car_ref_count(int model, int what);
+  import "DPI-C" function void gb_car_ref_upset(int model, int kind);
 
   localparam int OUT_PHASE = 0;
   localparam int OUT_RESIDUE = 1;
@@ -84,6 +85,7 @@ module tb_tx_carrier;
   localparam int CNT_N_DOWN = 12;
   localparam int CNT_ABOVE_N = 13;
   localparam int CNT_SUM_PEAK = 14;
+  localparam int CNT_COLLISIONS = 15;
 
   localparam int WORD_CTRL = 0;
   localparam int WORD_RATIO = 1;
@@ -265,6 +267,7 @@ module tb_tx_carrier;
   int model[UNITS];
   longint unsigned cycle = 0;
   longint unsigned compared = 0;
+  longint unsigned out_of_reset = 0;
   int unsigned test_errors = 0;
   int unsigned mismatches[UNITS][SIGNALS];
   int unsigned reported = 0;
@@ -308,7 +311,8 @@ module tb_tx_carrier;
     mismatches[u][index]++;
     if (reported < 30) begin
       reported++;
-      $error("cycle %0d unit %0d: %s is 0x%0h, model 0x%0h", cycle, u, SIGNAL_NAMES[index], seen, expected);
+      $error("cycle %0d unit %0d: %s is 0x%0h, model 0x%0h (SRST %b, cycles out of reset %0d)", cycle, u,
+             SIGNAL_NAMES[index], seen, expected, reg_tx_srst, out_of_reset);
     end
   endfunction
 
@@ -335,6 +339,10 @@ module tb_tx_carrier;
   logic release_chip_neg = 1'b0;
   int release_age = 99;
   int unsigned pending_age[UNITS];
+  int upset_kind[UNITS] = '{0, 0};
+  bit latency_void[UNITS] = '{1'b0, 1'b0};
+  int upset_copy[UNITS] = '{-1, -1};
+  int unsigned illegal_pulses[UNITS] = '{0, 0};
 
   always @(negedge clk) begin
     for (int u = 0; u < UNITS; u++) begin
@@ -351,7 +359,12 @@ module tb_tx_carrier;
                         u == 0 ? ch_track : {1'b0, ch_track[0]}, u == 0 ? ch_carr_lock : {1'b0, ch_carr_lock[0]});
       gb_car_ref_doppler(model[u], 0, doppler[0]);
       gb_car_ref_doppler(model[u], 1, doppler[1]);
+      if (upset_kind[u] != 0) begin
+        gb_car_ref_upset(model[u], upset_kind[u]);
+        upset_kind[u] = 0;
+      end
       gb_car_ref_eval_cycle(model[u]);
+      if (rst_n === 1'b1 && word(u, OUT_ILLEGAL) != 0) illegal_pulses[u]++;
 
       // the cycle in which rst_n falls is left out, as an asynchronous
       // reset clears the registers within it
@@ -371,7 +384,8 @@ module tb_tx_carrier;
         compare(u, 12, rem_q[u], word(u, OUT_REM));
         compare(u, 13, div_q[u], word(u, OUT_DIV));
         compare(u, 14, sum_q[u], (word(u, OUT_SUM_HI) << 32) | word(u, OUT_SUM_LO));
-        for (int c = 0; c < 3; c++) compare(u, 15, src_copy[u][c], word(u, OUT_SRC));
+        for (int c = 0; c < 3; c++) if (c != upset_copy[u]) compare(u, 15, src_copy[u][c], word(u, OUT_SRC));
+        upset_copy[u] = -1;
         compare(u, 16, kind_q[u], word(u, OUT_KIND));
       end
       rel = gb_car_ref_check(model[u], car_phase[u], car_residue[u], 32'(sum_q[u][39:32]), sum_q[u][31:0],
@@ -387,17 +401,21 @@ module tb_tx_carrier;
         if (car_residue[u] > 12'd4094) residue_errors++;
         if (magnitude(sum_q[u]) >= SUM_BOUND) sum_bound_errors++;
         if (car_residue[u] >= active[u][WORD_RATIO][27:16] && active[u][WORD_RATIO][27:16] != 0) above_n_cycles++;
+        // an illegal job kind may abort the commit job, which then runs again
+        if (word(u, OUT_ILLEGAL) != 0) latency_void[u] = 1'b1;
         if (pending[u] === 1'b1 && !reg_tx_srst) begin
           pending_age[u]++;
-          if (car_apply[u] === 1'b1) begin
+          if (car_apply[u] === 1'b1 && !latency_void[u]) begin
             if (pending_age[u] > commit_latency_max[u]) commit_latency_max[u] = pending_age[u];
             if (pending_age[u] > 107) commit_late[u]++;
           end
         end else begin
           pending_age[u] = 0;
+          latency_void[u] = 1'b0;
         end
       end else begin
         pending_age[u] = 0;
+        latency_void[u] = 1'b0;
       end
     end
     if (rst_n === 1'b1) begin
@@ -445,6 +463,7 @@ module tb_tx_carrier;
     end
     prev_rst_n = rst_n;
     prev_srst = reg_tx_srst;
+    out_of_reset = (rst_n !== 1'b1 || reg_tx_srst) ? 0 : out_of_reset + 1;
     cycle++;
   end
 
@@ -861,6 +880,43 @@ module tb_tx_carrier;
     end
   endtask
 
+  // Upsets: an illegal job kind, which must pulse car_illegal and free the
+  // engine without a load, and one copy of the followed word, which the
+  // vote hides at once.
+  localparam int ILLEGAL_KINDS[11] = '{3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
+
+  task automatic upset_section(int rounds);
+    set_lock(0, 1'b1);
+    set_lock(1, 1'b1);
+    for (int i = 0; i < rounds; i++) begin
+      int u;
+      u = pick(UNITS);
+      set_doppler(0, DOP_LOOP, 4, 50000);
+      if (pick(3) == 0) configure(random_setting(), 2);
+      idle(pick(2000));
+      if (pick(4) != 0) for (int wait_cycles = 0; wait_cycles < 200 && kind_q[u] == 0; wait_cycles++) @(posedge clk);
+      idle(pick(50));
+      @(posedge clk);
+      #1;
+      if (pick(3) != 0) begin
+        upset_kind[u] = ILLEGAL_KINDS[pick(11)];
+        if (u == 0) dut.car_kind_q = 4'(upset_kind[u]);
+        else dut_one.car_kind_q = 4'(upset_kind[u]);
+      end else begin
+        upset_copy[u] = pick(3);
+        case ({u[0], 2'(upset_copy[u])})
+          3'b000: dut.u_car_src.copy0 = ~dut.u_car_src.copy0;
+          3'b001: dut.u_car_src.copy1 = ~dut.u_car_src.copy1;
+          3'b010: dut.u_car_src.copy2 = ~dut.u_car_src.copy2;
+          3'b100: dut_one.u_car_src.copy0 = ~dut_one.u_car_src.copy0;
+          3'b101: dut_one.u_car_src.copy1 = ~dut_one.u_car_src.copy1;
+          default: dut_one.u_car_src.copy2 = ~dut_one.u_car_src.copy2;
+        endcase
+      end
+      idle(200);
+    end
+  endtask
+
   // everything at random
   task automatic soak_section(longint unsigned cycles);
     longint unsigned stop;
@@ -928,6 +984,7 @@ module tb_tx_carrier;
     lower_n_section(20);
     switch_section(40);
     reset_section(200);
+    upset_section(100);
     soak_section(soak);
     idle(200);
 
@@ -946,6 +1003,8 @@ module tb_tx_carrier;
       $display("unit %0d: %0d cycles with r >= N, peak |S| %0d * 256, longest commit wait %0d, refused writes %0d",
                u, gb_car_ref_count(model[u], CNT_ABOVE_N), gb_car_ref_count(model[u], CNT_SUM_PEAK),
                commit_latency_max[u], refused[u]);
+      $display("unit %0d: %0d job starts in the cycle of the refresh counter's wrap", u,
+               gb_car_ref_count(model[u], CNT_COLLISIONS));
       for (int i = 0; i < SIGNALS; i++)
         if (mismatches[u][i] != 0) fail($sformatf("unit %0d: %0d cycles with %s off the model", u, mismatches[u][i],
                                                   SIGNAL_NAMES[i]));
@@ -974,6 +1033,8 @@ module tb_tx_carrier;
       fail("no commit lowered N below the residue");
     if (gb_car_ref_count(model[0], CNT_MODEL_ERRORS) + gb_car_ref_count(model[1], CNT_MODEL_ERRORS) != 0)
       fail("model broke its own relation");
+    $display("illegal job kinds %0d and %0d", illegal_pulses[0], illegal_pulses[1]);
+    if (illegal_pulses[0] == 0 || illegal_pulses[1] == 0) fail("no illegal job kind in one of the units");
     if (reset_pairs < 100) fail($sformatf("only %0d first samples after a reset checked", reset_pairs));
     if (reset_pair_errors != 0) fail("first sample after a reset off (+-A, 0)");
     if (residue_errors != 0) fail($sformatf("%0d cycles with r above 4,094", residue_errors));
