@@ -1018,8 +1018,9 @@ rate instead. At 0x5C0 the FLL left a steady error of 10 to 30 Hz at -35 dB,
 where the PLL slips instead of pulling in, and the run from -700 Hz reached
 TRACK only after 59.2 million cycles.
 
-The values below are the ones of the test ``trk_weak_lock``. They are not yet
-a working set for this level.
+The values below are the ones of the test ``trk_weak_lock``. They reach
+TRACK in the test's own case, but not yet from every handoff that the weak
+search can make at this level.
 
 .. list-table::
    :header-rows: 1
@@ -1057,6 +1058,10 @@ The pull-ins run so far at -40 dB, SF 2,046 and 300 Hz/s on the bench of
      - +300 Hz and +0.25 chip, +700 Hz and +0.4 chip, -700 Hz and -0.4 chip
      - no TRACK within 80 million cycles, code lock only, the Doppler word
        within 20 Hz at times
+   * - as in the table
+     - +300 Hz and +0.25 chip (seed 7, the case of ``trk_weak_lock``)
+     - TRACK after 36.0 million cycles (440 ms), held for the 8.7 million
+       cycles (40 intervals) that the test runs
    * - as in the table
      - -700 Hz and -0.4 chip
      - pulled towards the false lock 1.5 kHz off
