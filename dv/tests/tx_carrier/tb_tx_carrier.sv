@@ -336,6 +336,7 @@ module tb_tx_carrier;
   logic prev_pending = 1'b0;
   logic [10:0] release_amp = '0;
   logic release_chip_on = 1'b0;
+  logic release_soft = 1'b0;
   logic release_chip_neg = 1'b0;
   int release_age = 99;
   int unsigned pending_age[UNITS];
@@ -439,6 +440,7 @@ module tb_tx_carrier;
     // pair is (+-A, 0) from the amplitude and chip of the first cycle out.
     if (rst_n === 1'b1 && !reg_tx_srst && (!prev_rst_n || prev_srst)) begin
       release_age = 0;
+      release_soft = prev_rst_n;
       release_amp = reg_tx_amp;
       release_chip_on = tx_chip_on;
       release_chip_neg = tx_chip_neg;
@@ -453,8 +455,8 @@ module tb_tx_carrier;
           if (dac_i[u] !== expected_i || dac_q[u] !== 12'd0) begin
             reset_pair_errors++;
             if (reset_pair_errors <= 5)
-              $error("cycle %0d unit %0d: first sample after a reset is (%0d, %0d), (%0d, 0) expected", cycle, u,
-                     $signed(dac_i[u]), $signed(dac_q[u]), expected_i);
+              $error("cycle %0d unit %0d: first sample after a %s reset is (%0d, %0d), (%0d, 0) expected", cycle, u,
+                     release_soft ? "soft" : "hard", $signed(dac_i[u]), $signed(dac_q[u]), expected_i);
           end
         end
       end
@@ -977,14 +979,23 @@ module tb_tx_carrier;
     first_cycle_change();
     idle(1000);
 
+    $display("cycle %0d: frequency plan", cycle);
     plan_section();
+    $display("cycle %0d: CCSDS ratios", cycle);
     ratio_section(8000);
+    $display("cycle %0d: N = 1, N = 0, M = 0, M = N = 4,095", cycle);
     edge_section(20000);
+    $display("cycle %0d: commits", cycle);
     commit_section(200);
+    $display("cycle %0d: N lowered below the residue", cycle);
     lower_n_section(20);
+    $display("cycle %0d: channel switches", cycle);
     switch_section(40);
+    $display("cycle %0d: resets", cycle);
     reset_section(200);
+    $display("cycle %0d: upsets", cycle);
     upset_section(100);
+    $display("cycle %0d: random soak of %0d cycles", cycle, soak);
     soak_section(soak);
     idle(200);
 
