@@ -793,6 +793,66 @@ The word is then exact to ``1/(2N)`` LSB. For example, at S band with
 ``f_LO`` = 8,420 MHz, ``X = 389,021,696,000``, ``C`` = 519,388,112
 (0x1EF53BD0) and ``K`` = 112, for 9.906542 MHz.
 
+Coherence accuracy
+~~~~~~~~~~~~~~~~~~
+
+The carrier unit adds no error of its own. By the relation under "Followed
+word", the phase is ``σ·M/N`` times the followed Doppler phase plus
+``C + K/N`` per sample, up to the pending ``σ·M·S/N`` (below 3·10^-5 cycle in
+tracking) and the 10-bit table. The DAC sample of cycle *s* carries
+``P(s - 2)``, which follows the Doppler phase of ADC sample *s - 3*, so the
+carrier leaves the pins 3 samples after the uplink reaches them, like the
+code. What is left is the phase error of the receive carrier loop, which
+reaches the DAC multiplied by ``M/N``. Its mean is a constant (the Costas
+loop's half cycle and the steady error of a Doppler rate), so we specify the
+wander of the DAC phase around the relation taken when coherence starts.
+
+We derive the loop's phase jitter at SF 12 with the reset loop registers and
+0 dB chip SNR from the tracking specification. There, per interval of
+``T`` = 2,563 cycles, ``K_P ≈ 0.046`` and ``K_I ≈ 0.0014``. As a second-order
+loop that is ``ω_n·T = sqrt(K_I) = 0.037`` and a damping of 0.6, for a noise
+bandwidth ``B_L·T = (ω_n·T/2)(ζ + 1/(4ζ)) = 0.019``. The scaled power can
+raise both gains by a third, so we take ``B_L·T = 0.023``. The Doppler word's
+jitter in TRACK, 3.4 Hz rms at 0 dB, comes from the proportional path, which
+gives the phase noise of one interval's error as
+``σ_m = 2π·T·3.4 Hz / K_P = 0.0145`` rad (the ideal ``1/(2·C/N0·T)`` at
+79.1 dB-Hz gives 0.0140 rad). The loop passes
+``σ_θ² = 2·B_L·T·σ_m²``, so ``σ_θ`` = 0.0031 rad, or 4.95·10^-4 cycle of the
+uplink carrier.
+
+The DAC phase less ``σ·(M/N)`` times the uplink carrier phase and less
+``C + K/N`` per sample is averaged over blocks of 1,024 samples. With the
+followed channel in TRACK at 0 dB chip SNR or more, SF 12 and the reset loop
+registers, every block mean must stay within
+``6·sqrt(2)·(M/N)·σ_θ + 10^-4`` cycle of the mean of the first block after
+coherence starts, and the phase must not slip. The factor ``sqrt(2)`` covers
+the jitter of the first block itself, 6 standard deviations cover runs of
+some thousand blocks, and 10^-4 cycle covers what the table's rounding leaves
+in a block mean. A block (12.5 µs) is short against the loop's correlation
+time of about 1.4 ms, so the mean removes the rounding and keeps the jitter.
+After the followed channel reacquires, or after a commit of another channel
+or ratio, the same bound applies around a new constant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ratio
+     - DAC phase jitter, rms
+     - bound on a block mean
+     - test
+   * - 880/749
+     - 5.8·10^-4 cycle
+     - 0.0050 cycle (1.8°)
+     - ``top_coh_xband_large``
+   * - 240/221
+     - 5.4·10^-4 cycle
+     - 0.0047 cycle (1.7°)
+     - ``top_coh_xband_large``, ``top_coh_small``
+
+A slip of the receive loop by half a cycle moves the DAC phase by
+``M/(2N)`` cycle, which is 0.087 cycle away from any half cycle at 880/749,
+far outside the bound.
+
 Status
 ------
 
