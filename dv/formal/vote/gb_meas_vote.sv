@@ -23,12 +23,25 @@ module gb_meas_vote (
     input logic [31:0] tx_code_frac,
     input logic [31:0] tx_code_epoch,
     input logic tx_slaved,
+    input logic [31:0] car_phase,
+    input logic [31:0] car_src_word,
+    input logic [11:0] car_residue,
+    input logic car_follow,
+    input logic car_pending,
+    input logic reg_coh_en,
+    input logic reg_coh_ch,
     input logic dma_meas_ready
 );
 
+  // record width from the register map
+  // verilator lint_off UNUSEDPARAM
+  `include "gb_params.vh"
+  `include "gb_regmap.vh"
+  // verilator lint_on UNUSEDPARAM
+
   logic meas_rec_valid;
-  logic [511:0] meas_rec_data;
-  logic [511:0] meas_snapshot;
+  logic [MEAS_REC_W-1:0] meas_rec_data;
+  logic [MEAS_REC_W-1:0] meas_snapshot;
   logic [15:0] meas_seq;
   logic [31:0] meas_drop_count;
   logic meas_evt_record;
@@ -58,6 +71,13 @@ module gb_meas_vote (
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(meas_rec_valid),
       .meas_rec_data(meas_rec_data),
       .dma_meas_ready(dma_meas_ready),
