@@ -407,9 +407,11 @@ always @(negedge clk) begin
   if (on && dac_prev_ok && trans_on && s > trans_start) coh_trans_sample(s, step);
   if (trans_on && trans_effect >= 0 && s == trans_effect + 1) begin
     coh_act = trans_new;
+    // A carrier that starts to follow a loop just in TRACK waits for the test
+    // to arm its reference once the loop has settled.
     if (trans_next_mode == COH_FOLLOW) begin
       coh_mode = COH_FOLLOW;
-      coh_follow_restart(s + 256);
+      coh_follow_restart(trans_repay_ok ? s + 250000 : s + 256);
     end
   end
   if (on) begin

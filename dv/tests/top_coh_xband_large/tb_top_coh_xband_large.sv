@@ -96,6 +96,7 @@ module tb_top_coh_xband_large;
     coh_window(window_from, longint'(cycle), xband, "X band, channel 1");
 
     // loss of signal: the carrier holds its last frequency
+    coh_mode = COH_IDLE;
     coh_noise(1, 8802);
     window_from = longint'(cycle);
     do begin
