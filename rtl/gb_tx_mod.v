@@ -36,6 +36,8 @@ module gb_tx_mod (
     output wire tx_evt_slot_free,
     output wire [11:0] dac_i,
     output wire [11:0] dac_q,
+    output wire tx_chip_on,
+    output wire tx_chip_neg,
     output wire [9:0] tx_code_chip,
     output wire [31:0] tx_code_frac,
     output wire [31:0] tx_code_epoch,
@@ -367,15 +369,17 @@ module gb_tx_mod (
       .ram_rdata(tx_ram_rdata)
   );
 
-  // DAC samples
-  reg  [DAC_W-1:0] tx_dac_i;
+  // Chip level and DAC samples
+  reg [DAC_W-1:0] tx_dac_i;
   wire [DAC_W-1:0] tx_amp_pos = {1'b0, reg_tx_amp};
   wire [DAC_W-1:0] tx_amp_neg = -tx_amp_pos;
+  wire tx_chip_live = !tx_clear && tx_sending;
+  wire tx_chip_value = tx_code_bit ^ tx_sym;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tx_dac_i <= {DAC_W{1'b0}};
-    else if (tx_clear || !tx_sending) tx_dac_i <= {DAC_W{1'b0}};
-    else tx_dac_i <= (tx_code_bit ^ tx_sym) ? tx_amp_neg : tx_amp_pos;
+    else if (!tx_chip_live) tx_dac_i <= {DAC_W{1'b0}};
+    else tx_dac_i <= tx_chip_value ? tx_amp_neg : tx_amp_pos;
   end
 
   // Status and outputs
@@ -400,6 +404,8 @@ module gb_tx_mod (
   assign tx_evt_slot_free = tx_evt_frame_q;
   assign dac_i = tx_dac_i;
   assign dac_q = {DAC_W{1'b0}};
+  assign tx_chip_on = tx_chip_live;
+  assign tx_chip_neg = tx_chip_value;
   assign tx_illegal = tx_state_bad && !tx_clear;
 
 endmodule

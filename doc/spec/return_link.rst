@@ -550,8 +550,10 @@ channel's ``ch_track`` and ``ch_carr_lock`` are both 1, and the unit is out
 of reset. The followed word ``D_src`` is held in three copies
 (``u_car_src``, a ``gb_vote_reg``), and its next value is
 
-* 0 in reset and while ``EN`` is 0,
-* the commit job's word ``D_new`` in a commit's load cycle,
+* 0 in reset,
+* the commit job's word ``D_new`` in a commit's load cycle, even while the
+  old ``EN`` is 0,
+* 0 in any other cycle while ``EN`` is 0,
 * ``ch_doppler_fcw`` of channel ``CH`` while following,
 * its own majority otherwise, so the last followed word is held.
 
@@ -562,8 +564,10 @@ TX soft reset until the first lock, and the word is then ``C + K/N`` alone.
 The error sum ``S`` (40 bits, two's complement) collects what the engine has
 not divided yet. In every cycle ``S(t+1) = S(t) + D_src(t) - D_div(t) - S_take``,
 where ``S_take`` is the ``S`` that a job took at its start, in that job's load
-cycle, and 0 otherwise. While ``N = 0``, ``S`` is cleared and ``D_div`` takes
-``D_src`` in every cycle (unless a job loads), because nothing needs dividing.
+cycle, and 0 otherwise. The Doppler words ``D_src``, ``D_div`` and ``D_new``
+are two's complement numbers here and in the divisions below, as in the DDC.
+While ``N = 0``, ``S`` is cleared and ``D_div`` takes ``D_src`` in every
+cycle (unless a job loads), because nothing needs dividing.
 
 With these rules, in every cycle in which the ratio does not change,
 
@@ -579,8 +583,9 @@ Engine
 
 The engine runs one job at a time. A job that starts in cycle *j* takes its
 operands from the values of cycle *j* and loads its results at the end of
-cycle *j + 53*, so the new ``q``, ``s``, ``D_div`` and the repayment are in
-use from cycle *j + 54*, where the engine is free to start the next job. A
+cycle *j + 53*. The repayment is part of the phase step of cycle *j + 53*,
+and the new ``q``, ``s`` and ``D_div`` are in use from cycle *j + 54*, where
+the engine is free to start the next job. A
 job divides two numerators at once, one bit of the operand a cycle:
 
 * ``σ_d·M_d·X_d + K_d`` by ``N_d``, giving ``q_new`` (modulo 2^32) and
@@ -592,7 +597,7 @@ signs. A divisor of 0 gives 0 and 0. At the load the unit writes
 ``q ← q_new``, ``s ← s_new`` and ``D_div ← D_new``, adds ``Q`` and ``R`` in
 that cycle's phase step and takes ``S_take`` off ``S``. For a job other than
 a commit, ``D_new`` is ``D_src(j)``, both divisions use the active ``M``,
-``N``, ``σ`` and the second has ``K_d = K``.
+``N``, ``σ`` and the first has ``K_d = K``.
 
 In a cycle in which the engine is free and the unit is out of reset, it
 starts the first job that is due, in this order:
@@ -605,6 +610,9 @@ starts the first job that is due, in this order:
 Every job divides ``D_new`` and repays ``S``, so the kinds differ only in
 what started them. The refresh flag is set in reset, and then every 2^16
 cycles by a 16-bit cycle counter when it wraps, and any job start clears it.
+The counter is 0 in the first cycle out of reset, and the flag is set at the
+end of every cycle in which the counter holds 2^16 - 1, even if a job starts
+in that cycle.
 So ``q`` and ``s`` are recomputed at least every 2^16 + 54 cycles, and the
 first job after a reset is the refresh (or a pending commit).
 
@@ -700,11 +708,12 @@ ahead, so the chip-to-DAC latency stays one cycle):
   ``tx_chip_neg`` is 0,
 * ``dac_i = -cos``, ``dac_q = -sin`` when ``tx_chip_on`` is 1 and
   ``tx_chip_neg`` is 1,
-* 0 and 0 when ``tx_chip_on`` is 0,
+* 0 and 0 when ``tx_chip_on`` is 0 or ``reg_tx_srst`` is 1,
 
 with ``A`` taken in cycle *s* and ``sin``, ``cos`` from ``P(s - 1)``. The
-registered table entries reset to those of phase 0, so the first sample
-after a reset has the phase-0 values. At phase 0 the pair is (±A, 0), which
+registered table entries take those of phase 0 in a hard reset and in every
+cycle of the TX soft reset, so the first sample after either reset has the
+phase-0 values. At phase 0 the pair is (±A, 0), which
 is what the modulator alone gives, and a positive word turns the pair
 counter-clockwise.
 
@@ -735,10 +744,11 @@ The held word ``D_src`` has three copies with the majority written back in
 every cycle, so one upset is outvoted at once. An upset of ``D_div`` starts
 a compare job, one of ``S`` a repayment, and one of ``q`` or ``s`` lasts
 until the next job, at most 2^16 + 54 cycles. Each costs a carrier error for
-that time and leaves a constant phase offset. The engine's job counter
-(0 .. 53) and job kind (one-hot over the four kinds while a job runs, all
-zero when free) are checked in every cycle. Any other value gives a
-one-cycle ``car_illegal`` (``SEU_ILLEGAL`` bit 13), and the engine is free
+that time and leaves a constant phase offset. The engine's job counter and
+job kind are checked in every cycle outside the soft reset. While the engine
+is free both are 0. While a job runs the kind is one-hot over the four kinds
+and the counter is *k* in cycle *j + k*, from 1 to 53. Any other pair gives
+a one-cycle ``car_illegal`` (``SEU_ILLEGAL`` bit 13), and the engine is free
 from the next cycle without loading anything. A pending commit then runs
 next. The carrier words are register words with parity.
 
