@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
+../../../rtl/gb_vote_reg.v
+../../../rtl/gb_tx_muldiv.v
+../../../rtl/gb_tx_carrier.v
+../../checkers/gb_tx_carrier_chk.sv
+tb_tx_carrier_smoke.sv
