@@ -140,6 +140,16 @@ void gb_car_ref_reset(gb_car_ref_t *m, int nch)
     m->sum_peak = peak;
 }
 
+/* free with both at 0, or a one-hot kind with the counter at 1 .. 53 */
+int gb_car_ref_engine_legal(int kind, int count)
+{
+    if (kind == 0)
+        return count == 0;
+    if ((kind & (kind - 1)) != 0 || kind > GB_CAR_REF_JOB_REFRESH)
+        return 0;
+    return count >= 1 && count <= GB_CAR_REF_LOAD_COUNT;
+}
+
 static int channel_of(const gb_car_ref_t *m, int ch)
 {
     return m->nch == 1 ? 0 : (ch & 1);
@@ -159,7 +169,7 @@ void gb_car_ref_eval(gb_car_ref_t *m, const gb_car_ref_in_t *in)
     m->follow = !m->in_reset && in->en && in->track[ch] && in->carr_lock[ch];
     m->hold = !m->in_reset && in->en && !m->follow;
     m->n_zero = n == 0;
-    m->illegal = !m->in_reset && (m->job.kind & (m->job.kind - 1)) != 0;
+    m->illegal = !m->in_reset && !gb_car_ref_engine_legal(m->job.kind, m->job.count);
     m->loads = !m->in_reset && !m->illegal && m->job.kind != 0 && m->job.count == GB_CAR_REF_LOAD_COUNT;
     m->apply = m->loads && m->job.kind == GB_CAR_REF_JOB_COMMIT;
 
@@ -284,14 +294,14 @@ void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in)
         start_job(m, in, m->start_kind);
     }
 
-    /* refresh flag: a start in the wrap cycle clears it */
+    /* refresh flag: the wrap sets it even in the cycle of a job start */
     wrap = m->refresh_count == GB_CAR_REF_REFRESH_CYCLES - 1;
     if (m->start_kind && wrap)
         m->refresh_collisions++;
-    if (m->start_kind)
-        m->refresh_flag = 0;
-    else if (wrap)
+    if (wrap)
         m->refresh_flag = 1;
+    else if (m->start_kind)
+        m->refresh_flag = 0;
     m->refresh_count = (m->refresh_count + 1) & (GB_CAR_REF_REFRESH_CYCLES - 1);
 
     m->phase = phase_next;

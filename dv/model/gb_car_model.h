@@ -120,6 +120,7 @@ void gb_car_ref_step_cycle(gb_car_ref_t *m, const gb_car_ref_in_t *in);
 int gb_car_ref_relation(gb_car_ref_t *m, const gb_car_ref_in_t *in, uint32_t phase, uint32_t residue, int64_t sum,
                         uint32_t src);
 void gb_car_ref_upset_kind(gb_car_ref_t *m, int kind);
+int gb_car_ref_engine_legal(int kind, int count);
 int gb_car_ref_sine_entry(int k);
 void gb_car_ref_dac_pair(uint32_t phase, uint32_t amp, int chip_on, int chip_neg, int *dac_i, int *dac_q);
 void gb_car_ref_divide(int sigma, uint32_t m, int64_t x, uint32_t k, uint32_t n, uint32_t *quot, uint32_t *rem,
