@@ -102,6 +102,20 @@ module gb_ttc_core #(
   wire [10:0] reg_tx_amp;
   wire reg_tx_wr_valid;
   wire [31:0] reg_tx_wr_data;
+  wire reg_coh_en;
+  wire reg_coh_sign;
+  wire reg_coh_ch;
+  wire [11:0] reg_coh_m;
+  wire [11:0] reg_coh_n;
+  wire [11:0] reg_coh_cnum;
+  wire [31:0] reg_coh_cword;
+  wire reg_coh_en_shadow;
+  wire reg_coh_sign_shadow;
+  wire reg_coh_ch_shadow;
+  wire [11:0] reg_coh_m_shadow;
+  wire [11:0] reg_coh_n_shadow;
+  wire [11:0] reg_coh_cnum_shadow;
+  wire reg_coh_pending;
   wire reg_evt_parity;
   wire reg_dma_enable;
   wire reg_dma_stop;
@@ -307,8 +321,8 @@ module gb_ttc_core #(
 
   // measurement latch outputs
   wire meas_rec_valid;
-  wire [511:0] meas_rec_data;
-  wire [511:0] meas_snapshot;
+  wire [MEAS_REC_W-1:0] meas_rec_data;
+  wire [MEAS_REC_W-1:0] meas_snapshot;
   wire [15:0] meas_seq;
   wire [31:0] meas_drop_count;
   // verilator lint_off UNUSEDSIGNAL
@@ -330,6 +344,25 @@ module gb_ttc_core #(
   wire [31:0] tx_code_epoch;
   wire tx_slaved;
   wire tx_illegal;
+  wire tx_chip_on;
+  wire tx_chip_neg;
+  // The pins take the carrier's samples, and the modulator's own pair is
+  // kept for its unit tests.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [11:0] tx_dac_i;
+  wire [11:0] tx_dac_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // return-link carrier outputs
+  wire car_apply;
+  wire [31:0] car_phase;
+  wire [11:0] car_residue;
+  wire [31:0] car_src_word;
+  wire car_follow;
+  wire car_hold;
+  wire car_pending;
+  wire car_n_zero;
+  wire car_illegal;
 
   // upset checks, one bit a unit in SEU_ILLEGAL order
   wire [SEU_UNIT_W-1:0] core_illegal;
@@ -424,6 +457,25 @@ module gb_ttc_core #(
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_apply(car_apply),
+      .car_phase(car_phase),
+      .car_follow(car_follow),
+      .car_hold(car_hold),
+      .car_n_zero(car_n_zero),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_sign(reg_coh_sign),
+      .reg_coh_ch(reg_coh_ch),
+      .reg_coh_m(reg_coh_m),
+      .reg_coh_n(reg_coh_n),
+      .reg_coh_cnum(reg_coh_cnum),
+      .reg_coh_cword(reg_coh_cword),
+      .reg_coh_en_shadow(reg_coh_en_shadow),
+      .reg_coh_sign_shadow(reg_coh_sign_shadow),
+      .reg_coh_ch_shadow(reg_coh_ch_shadow),
+      .reg_coh_m_shadow(reg_coh_m_shadow),
+      .reg_coh_n_shadow(reg_coh_n_shadow),
+      .reg_coh_cnum_shadow(reg_coh_cnum_shadow),
+      .reg_coh_pending(reg_coh_pending),
       .core_illegal(core_illegal),
       .reg_evt_parity(reg_evt_parity),
       .reg_irq_enable(reg_irq_enable),
@@ -475,6 +527,7 @@ module gb_ttc_core #(
   assign core_illegal[SEU_UNIT_MEAS] = meas_illegal;
   assign core_illegal[SEU_UNIT_TX] = tx_illegal;
   assign core_illegal[SEU_UNIT_REGS] = 1'b0;
+  assign core_illegal[SEU_UNIT_CARRIER] = car_illegal;
 
   // receive channels
   genvar ch;
@@ -1068,6 +1121,13 @@ module gb_ttc_core #(
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
+      .car_phase(car_phase),
+      .car_src_word(car_src_word),
+      .car_residue(car_residue),
+      .car_follow(car_follow),
+      .car_pending(car_pending),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_ch(reg_coh_ch),
       .meas_rec_valid(meas_rec_valid),
       .meas_rec_data(meas_rec_data),
       .dma_meas_ready(dma_meas_ready),
@@ -1112,13 +1172,55 @@ module gb_ttc_core #(
       .tx_evt_frame(tx_evt_frame),
       .tx_evt_idle(tx_evt_idle),
       .tx_evt_slot_free(tx_evt_slot_free),
-      .dac_i(dac_i),
-      .dac_q(dac_q),
+      .dac_i(tx_dac_i),
+      .dac_q(tx_dac_q),
+      .tx_chip_on(tx_chip_on),
+      .tx_chip_neg(tx_chip_neg),
       .tx_code_chip(tx_code_chip),
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
       .tx_slaved(tx_slaved),
       .tx_illegal(tx_illegal)
+  );
+
+  // return-link carrier, which drives the DAC pins
+  gb_tx_carrier #(
+      .NCH(NCH)
+  ) u_tx_carrier (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_tx_srst(reg_tx_ctrl[TX_CTRL_SRST]),
+      .reg_tx_amp(reg_tx_amp),
+      .tx_chip_on(tx_chip_on),
+      .tx_chip_neg(tx_chip_neg),
+      .reg_coh_en(reg_coh_en),
+      .reg_coh_sign(reg_coh_sign),
+      .reg_coh_ch(reg_coh_ch),
+      .reg_coh_m(reg_coh_m),
+      .reg_coh_n(reg_coh_n),
+      .reg_coh_cnum(reg_coh_cnum),
+      .reg_coh_cword(reg_coh_cword),
+      .reg_coh_en_shadow(reg_coh_en_shadow),
+      .reg_coh_sign_shadow(reg_coh_sign_shadow),
+      .reg_coh_ch_shadow(reg_coh_ch_shadow),
+      .reg_coh_m_shadow(reg_coh_m_shadow),
+      .reg_coh_n_shadow(reg_coh_n_shadow),
+      .reg_coh_cnum_shadow(reg_coh_cnum_shadow),
+      .reg_coh_pending(reg_coh_pending),
+      .ch_doppler_fcw(ddc_doppler_fcw),
+      .ch_track(seq_track),
+      .ch_carr_lock(loop_carr_lock),
+      .car_apply(car_apply),
+      .dac_i(dac_i),
+      .dac_q(dac_q),
+      .car_phase(car_phase),
+      .car_residue(car_residue),
+      .car_src_word(car_src_word),
+      .car_follow(car_follow),
+      .car_hold(car_hold),
+      .car_pending(car_pending),
+      .car_n_zero(car_n_zero),
+      .car_illegal(car_illegal)
   );
 
 endmodule

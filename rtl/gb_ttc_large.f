@@ -44,6 +44,8 @@ gb_dma_cut.v
 gb_meas.v
 gb_tx_code.v
 gb_tx_mod.v
+gb_tx_muldiv.v
+gb_tx_carrier.v
 gb_rx_chan.v
 gb_ttc_core.v
 gb_ttc_large.v
