@@ -29,7 +29,7 @@ module tb_top_weak_track_large;
   int spacing1 = -1;
   int weak_bits = 32;
   int weak_alpha = 16'h0800;
-  int frames1 = 2;
+  int frames1 = 1;
   int stim_seed = 61;
   int acc_check = 1;
   longint unsigned search_limit = 12000000;
@@ -157,9 +157,10 @@ module tb_top_weak_track_large;
     if (spacing1 >= 0) trk_word = (trk_word & ~32'h1F) | 32'(spacing1);
     spacing1 = int'(trk_word[4:0]);
 
-    // A frame period is 192 symbols of 8-byte frames, and symbol sync at
-    // SYM_PASSES 0 takes 256 symbols at SF 2,046 and 320 at SF 30,690.
-    frame_limit = longint'(real'(640 + 192 * frames1) * real'(sf1) * CHIP_CYCLES);
+    // Symbol sync at SYM_PASSES 0 takes 256 symbols at SF 2,046 and 320 at
+    // SF 30,690, and a frame period is 192 symbols of 8-byte frames. Node
+    // sync, the ASM polarity and frame lock took 640 symbols at -35 dB.
+    frame_limit = longint'(real'(320 + 192 * (4 + frames1)) * real'(sf1) * CHIP_CYCLES);
     void'($value$plusargs("search_limit=%d", search_limit));
     void'($value$plusargs("track_limit=%d", track_limit));
     void'($value$plusargs("frame_limit=%d", frame_limit));

@@ -58,12 +58,18 @@ def pull_in_runs(args):
 
 def run_one(run, args):
     log = os.path.join(args.out, run["name"] + ".log")
-    env = dict(os.environ, list=run["list"], top=run["top"], seed="1")
-    command = args.sim_cmd + " " + " ".join(run["plus"])
+    # the top level starts from a random state, as in make test
+    random = ""
+    if run["kind"] == "top":
+        module = open(os.path.join(ROOT, FOLDER, "random_start")).read().strip()
+        random = args.random_start.format(seed=1, module=module)
+    command = args.sim_cmd.format(list=run["list"], top=run["top"], seed=1, random=random)
+    # exec, so that a time-out stops the simulator and not only its shell
+    command = "exec " + command + " " + " ".join(run["plus"])
     start = time.time()
     with open(log, "w") as handle:
         try:
-            subprocess.run(["bash", "-c", command], cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT,
+            subprocess.run(command, shell=True, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                            timeout=args.timeout)
         except subprocess.TimeoutExpired:
             handle.write("\nwall-clock time-out after %d s\n" % args.timeout)
@@ -150,7 +156,8 @@ def table(runs, args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim-cmd", required=True, help="simulator command with shell variables list, top and seed")
+    parser.add_argument("--sim-cmd", required=True, help="simulator command with {list}, {top}, {seed} and {random}")
+    parser.add_argument("--random-start", default="", help="random start option with {seed} and {module}")
     parser.add_argument("--out", default="build/target/weak_track")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one run in seconds")
@@ -167,11 +174,13 @@ def main():
     parser.add_argument("--hold", type=int, default=10922650, help="cycles of TRACK held after a pull-in")
     parser.add_argument("--settings", nargs="*", default=[], help="register plusargs such as +loop0=306C0140")
     parser.add_argument("--only", choices=["top", "pull"], default=None)
+    parser.add_argument("--keep", action="store_true", help="leave the logs of earlier runs in the folder")
+    parser.add_argument("--no-run", action="store_true", help="judge the logs already in the folder")
     args = parser.parse_args()
     args.out = os.path.join(ROOT, args.out)
     os.makedirs(args.out, exist_ok=True)
     for name in os.listdir(args.out):
-        if name.endswith(".log"):
+        if name.endswith(".log") and not (args.keep or args.no_run):
             os.remove(os.path.join(args.out, name))
 
     runs = []
@@ -181,11 +190,15 @@ def main():
         runs += pull_in_runs(args)
     # the longest runs first, so that they do not end the target alone
     runs.sort(key=lambda run: (run["kind"] != "top", -("sf30690" in run["name"]), -run["frames"]))
-    print("%d runs, %d at a time, logs in %s" % (len(runs), args.jobs, os.path.relpath(args.out, ROOT)))
-    sys.stdout.flush()
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda run: run_one(run, args), runs))
+    if args.no_run:
+        for run in runs:
+            run["seconds"] = 0
+    else:
+        print("%d runs, %d at a time, logs in %s" % (len(runs), args.jobs, os.path.relpath(args.out, ROOT)))
+        sys.stdout.flush()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            list(pool.map(lambda run: run_one(run, args), runs))
 
     broken = []
     for run in runs:
@@ -195,7 +208,9 @@ def main():
     good = [run for run in runs if not run["problem"]]
     table(good, args)
     print()
-    print("%d runs in %d s, the longest %d s" % (len(runs), time.time() - start, max(run["seconds"] for run in runs)))
+    if not args.no_run:
+        print("%d runs in %d s, the longest %d s" % (len(runs), time.time() - start,
+                                                    max(run["seconds"] for run in runs)))
 
     status = 0
     for run in broken:
