@@ -482,6 +482,7 @@ module tb_tx_carrier;
   int unsigned chip_count = 0;
   bit chip_free = 1'b1;
   bit amp_free = 1'b1;
+  int dop_bump = 0;
 
   always @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
@@ -513,12 +514,14 @@ module tb_tx_carrier;
         DOP_RAMP: next = doppler[c] + 32'(dop_rate[c]);
         default: ;
       endcase
+      next = next + 32'(dop_bump);
       doppler[c] <= next;
       if (lock_drop[c] != 0 && pick(lock_drop[c]) == 0) begin
         ch_carr_lock[c] <= ~ch_carr_lock[c];
         if (pick(4) == 0) ch_track[c] <= ~ch_track[c];
       end
     end
+    dop_bump = 0;
     if (chip_free) begin
       if (chip_count == 0) begin
         tx_chip_neg <= rnd() & 1;
@@ -919,6 +922,32 @@ module tb_tx_carrier;
     end
   endtask
 
+  // A job that starts in the cycle in which the refresh counter wraps
+  // (2^16 - 1 cycles after a reset) with the engine quiet otherwise. The
+  // wrap must still set the refresh flag, so a refresh job follows.
+  task automatic refresh_section(int rounds);
+    for (int i = 0; i < rounds; i++) begin
+      set_doppler(0, DOP_HOLD);
+      set_doppler(1, DOP_HOLD);
+      set_lock(0, 1'b1);
+      set_lock(1, 1'b1);
+      if (i % 2 == 0) hard_reset(1 + pick(3));
+      else soft_reset(1 + pick(3));
+      if (i % 4 >= 2) configure(setting(1'b1, 1'(pick(2)), 1'(pick(2)), RATIO_M[pick(RATIOS)], RATIO_N[pick(RATIOS)],
+                                        1, rnd()));
+      while (out_of_reset != 65533) @(posedge clk);
+      if (i % 4 < 2) begin
+        @(posedge clk);
+        commit_wr <= 1'b1;
+        @(posedge clk);
+        commit_wr <= 1'b0;
+      end else begin
+        dop_bump = 1;
+      end
+      idle(400);
+    end
+  endtask
+
   // everything at random
   task automatic soak_section(longint unsigned cycles);
     longint unsigned stop;
@@ -995,6 +1024,8 @@ module tb_tx_carrier;
     reset_section(200);
     $display("cycle %0d: upsets", cycle);
     upset_section(100);
+    $display("cycle %0d: job starts at the refresh counter's wrap", cycle);
+    refresh_section(8);
     $display("cycle %0d: random soak of %0d cycles", cycle, soak);
     soak_section(soak);
     idle(200);
@@ -1019,6 +1050,9 @@ module tb_tx_carrier;
       for (int i = 0; i < SIGNALS; i++)
         if (mismatches[u][i] != 0) fail($sformatf("unit %0d: %0d cycles with %s off the model", u, mismatches[u][i],
                                                   SIGNAL_NAMES[i]));
+      if (gb_car_ref_count(model[u], CNT_COLLISIONS) < 4)
+        fail($sformatf("unit %0d: only %0d job starts at the refresh counter's wrap", u,
+                       gb_car_ref_count(model[u], CNT_COLLISIONS)));
       if (gb_car_ref_count(model[u], CNT_RATIO_JUMPS) != 0)
         fail($sformatf("unit %0d: active ratio changed outside a commit", u));
       if (commit_late[u] != 0) fail($sformatf("unit %0d: %0d commits applied more than 108 cycles after COMMIT", u,
