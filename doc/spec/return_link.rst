@@ -817,6 +817,15 @@ reaches the DAC multiplied by ``M/N``. Its mean is a constant (the Costas
 loop's half cycle and the steady error of a Doppler rate), so we specify the
 wander of the DAC phase around the relation taken when coherence starts.
 
+The pending error is repaid in one step, which matters when ``D_src`` jumps.
+At a follow start, and at any other change of ``D_src``, ``S`` grows by the
+change in every cycle until the next job starts, and that job repays
+``σ·M·S/N`` in the phase step of its load cycle. This step is up to
+``(M/N)·108·|ΔD|`` phase LSB, for example 2.2 cycles for a reacquisition
+that moves the word from +790 kHz to -640 kHz at 880/749. The DAC phase
+therefore catches up with the relation in one step, 54 to 108 cycles after
+the change, and only then does the accuracy below apply.
+
 We derive the loop's phase jitter at SF 12 with the reset loop registers and
 0 dB chip SNR from the tracking specification. There, per interval of
 ``T`` = 2,563 cycles, ``K_P ≈ 0.046`` and ``K_I ≈ 0.0014``. As a second-order
@@ -830,18 +839,38 @@ gives the phase noise of one interval's error as
 ``σ_θ² = 2·B_L·T·σ_m²``, so ``σ_θ`` = 0.0031 rad, or 4.95·10^-4 cycle of the
 uplink carrier.
 
+The loop has not settled when it enters TRACK. The tracking specification
+gives a frequency error of up to 54 Hz at the entry to TRACK at 0 dB, and the
+carrier lock test leaves a phase error of up to about 23 degrees. The loop
+works off both in a damped swing. Where the scaled power sits at the low end
+of its range, both gains are two thirds of the figures above, the poles have
+a magnitude of 0.985 and the time constant is 66 intervals (170,000 cycles).
+From the worst corner of that start, the linear loop's swing stays below
+10^-4 cycle of the uplink carrier from 455 intervals (1.17 million cycles)
+after TRACK on. Coherence is therefore specified from 1,250,000 cycles after
+the followed channel entered TRACK, and the bound below carries 10^-4 cycle
+of swing left in the first block and 10^-4 in a later one. For example, in
+``top_coh_small`` (seed 1) the receive phase error is about -0.02 cycle
+43,000 cycles after TRACK, overshoots to +0.005 cycle some 200,000 cycles
+later and is back within the jitter about 550,000 cycles after TRACK. That
+path matches the linear loop with the run's scaled power (0.76 of the middle
+of the range) to within the jitter.
+
 The DAC phase less ``σ·(M/N)`` times the uplink carrier phase and less
 ``C + K/N`` per sample is averaged over blocks of 1,024 samples. With the
 followed channel in TRACK at 0 dB chip SNR or more, SF 12 and the reset loop
-registers, every block mean must stay within
-``6·sqrt(2)·(M/N)·σ_θ + 10^-4`` cycle of the mean of the first block after
-coherence starts, and the phase must not slip. The factor ``sqrt(2)`` covers
-the jitter of the first block itself, 6 standard deviations cover runs of
-some thousand blocks, and 10^-4 cycle covers what the table's rounding leaves
-in a block mean. A block (12.5 µs) is short against the loop's correlation
-time of about 1.4 ms, so the mean removes the rounding and keeps the jitter.
+registers, from 1,250,000 cycles after the channel entered TRACK, every
+block mean must stay within
+``(M/N)·(6·sqrt(2)·σ_θ + 2·10^-4) + 10^-4`` cycle of the mean of the first
+block after coherence starts, and the phase must not slip. The factor
+``sqrt(2)`` covers the jitter of the first block itself, 6 standard
+deviations cover runs of some thousand blocks, ``2·10^-4`` cycle covers the
+settling swing, and 10^-4 cycle covers what the table's rounding leaves in a
+block mean. A block (12.5 µs) is short against the loop's correlation time
+of about 1.4 ms, so the mean removes the rounding and keeps the jitter.
 After the followed channel reacquires, or after a commit of another channel
-or ratio, the same bound applies around a new constant.
+or ratio, the same bound applies around a new constant, again from
+1,250,000 cycles after that channel's entry to TRACK.
 
 .. list-table::
    :header-rows: 1
@@ -852,16 +881,16 @@ or ratio, the same bound applies around a new constant.
      - test
    * - 880/749
      - 5.8·10^-4 cycle
-     - 0.0050 cycle (1.8°)
+     - 0.0053 cycle (1.9°)
      - ``top_coh_xband_large``
    * - 240/221
      - 5.4·10^-4 cycle
-     - 0.0047 cycle (1.7°)
+     - 0.0049 cycle (1.8°)
      - ``top_coh_xband_large``, ``top_coh_small``
 
 A slip of the receive loop by half a cycle moves the DAC phase by
-``M/(2N)`` cycle, which is 0.087 cycle away from any half cycle at 880/749,
-far outside the bound.
+``M/(2N)`` cycle, which is 0.087 cycle away from any half cycle at 880/749
+and 0.043 cycle at 240/221, far outside the bound.
 
 Status
 ------
