@@ -7,5 +7,6 @@ gb_meas_cov.sv
 gb_frame_sync_cov.sv
 gb_vit_input_cov.sv
 gb_tx_cov.sv
+gb_car_cov.sv
 gb_weak_search_cov.sv
 gb_upset_cov.sv

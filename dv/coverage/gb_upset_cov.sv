@@ -61,6 +61,7 @@ module gb_illegal_cov #(
       bins dma = {4'd9};
       bins meas = {4'd10};
       bins tx = {4'd11};
+      bins carrier = {4'd13};
     }
   endgroup
 
@@ -222,4 +223,12 @@ bind gb_tx_mod gb_illegal_cov #(
     .clk(clk),
     .rst_n(rst_n),
     .illegal(tx_illegal)
+);
+
+bind gb_tx_carrier gb_illegal_cov #(
+    .UNIT(13)
+) u_illegal_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .illegal(car_illegal)
 );
