@@ -86,7 +86,7 @@ module tb_top_coh_small;
     else $display("cycle %0d: %s: the carrier follows channel 0", trans_effect, what);
     coh_status(1'b1, 1'b0, {what, ", following"});
     coh_phase_name = {what, ", following"};
-    coh_follow_restart(longint'(cycle) + 250000);
+    coh_follow_restart(coh_settled(0, longint'(cycle)));
   endtask
 
   initial begin
@@ -115,7 +115,7 @@ module tb_top_coh_small;
     coh_source(0, 2411, SNR_DB, DOPPLER_HZ, RATE_HZ_S, 0.66, 811.5);
 
     bring_up("first pass");
-    coh_run(1500000);
+    coh_run(2600000);
     coh_follow_report("first pass, following", 1200);
 
     // TX soft reset with frames on air: pins at 0, P held at 0
@@ -161,7 +161,7 @@ module tb_top_coh_small;
     if (dac_on_samples != bad) fail("DAC output after the hard reset before the transmitter was enabled");
 
     bring_up("after the hard reset");
-    coh_run(1000000);
+    coh_run(2100000);
     coh_follow_report("after the hard reset, following", 700);
 
     coh_summary();

@@ -7,10 +7,14 @@ localparam real COH_TWO32 = 4294967296.0;
 localparam int ST_TRACK = 5;
 
 // Receive carrier phase jitter at 0 dB chip SNR with the reset loop gains,
-// and the table and amplitude rounding left in a block mean, in cycles
-// (return-link specification, "Coherence accuracy").
+// the settling swing left after the loop's start, and the table and
+// amplitude rounding left in a block mean, in cycles (return-link
+// specification, "Coherence accuracy"). The check starts once the followed
+// channel has been in TRACK for COH_SETTLE cycles.
 localparam real COH_JITTER_CYC = 0.000495;
+localparam real COH_SWING_CYC = 0.0001;
 localparam real COH_TABLE_CYC = 0.0001;
+localparam longint COH_SETTLE = 1250000;
 localparam int COH_BLOCK = 1024;
 
 // one DAC step may be off by a table step and the amplitude rounding
@@ -56,7 +60,7 @@ function automatic real coh_sigma(coh_words_t w);
 endfunction
 
 function automatic real coh_bound(coh_words_t w);
-  return 6.0 * $sqrt(2.0) * COH_JITTER_CYC * coh_ratio(w) + COH_TABLE_CYC;
+  return coh_ratio(w) * (6.0 * $sqrt(2.0) * COH_JITTER_CYC + 2.0 * COH_SWING_CYC) + COH_TABLE_CYC;
 endfunction
 
 function automatic real fold_half(real x);
@@ -65,6 +69,15 @@ endfunction
 
 function automatic real fold_one(real x);
   return x - $floor(x + 0.5);
+endfunction
+
+// cycle in which each channel was last seen to enter TRACK with carrier lock
+longint coh_track_at[2] = '{0, 0};
+
+// first cycle of the check for a carrier that follows channel ch
+function automatic longint coh_settled(int ch, longint from_cycle);
+  longint settled = coh_track_at[ch] + COH_SETTLE;
+  return settled > from_cycle ? settled : from_cycle;
 endfunction
 
 // uplink sources with the carrier Doppler phase they were built with
@@ -407,11 +420,12 @@ always @(negedge clk) begin
   if (on && dac_prev_ok && trans_on && s > trans_start) coh_trans_sample(s, step);
   if (trans_on && trans_effect >= 0 && s == trans_effect + 1) begin
     coh_act = trans_new;
-    // A carrier that starts to follow a loop just in TRACK waits for the test
-    // to arm its reference once the loop has settled.
+    // A follow start is the channel's entry to TRACK with lock, and the
+    // reference waits until the receive loop's swing from there has died down.
     if (trans_next_mode == COH_FOLLOW) begin
       coh_mode = COH_FOLLOW;
-      coh_follow_restart(trans_repay_ok ? s + 250000 : s + 256);
+      if (trans_repay_ok) coh_track_at[trans_new.ch] = s;
+      coh_follow_restart(coh_settled(trans_new.ch, s + 256));
     end
   end
   if (on) begin
@@ -826,6 +840,7 @@ task automatic coh_wait_state(int ch, int wanted, longint unsigned limit_cycles,
     end
     if (int'(status[2:0]) == wanted && (wanted != ST_TRACK || status[CH_STATUS_CARR_LOCK])) begin
       reached = 1'b1;
+      if (wanted == ST_TRACK) coh_track_at[ch] = longint'(cycle);
       return;
     end
     last_other = longint'(cycle) - 3;

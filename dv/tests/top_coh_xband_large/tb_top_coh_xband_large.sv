@@ -84,13 +84,13 @@ module tb_top_coh_xband_large;
     coh_wait_state(0, ST_TRACK, 4000000, reached, last_other);
     if (!reached) fail("channel 0 did not reach TRACK with carrier lock");
 
-    // coherence entered in TRACK after the loop has settled
+    // coherence entered a while into TRACK, checked once the loop has settled
     repeat (250000) @(posedge clk);
     coh_switch(xband, TX_RUN | SLAVE_CH1, COH_FOLLOW, "X band, channel 1");
     coh_exact_report(100000);
     coh_status(1'b1, 1'b0, "X band following");
     window_from = longint'(cycle) + 1000;
-    coh_run(3000000);
+    coh_run(4000000);
     coh_snap_check();
     coh_follow_report("X band, channel 1", 2500);
     coh_window(window_from, longint'(cycle), xband, "X band, channel 1");
@@ -156,9 +156,9 @@ module tb_top_coh_xband_large;
     else $display("cycle %0d: the carrier follows again", trans_effect);
     coh_phase_name = "X band after reacquisition";
     coh_status(1'b1, 1'b0, "after reacquisition");
-    coh_follow_restart(longint'(cycle) + 250000);
+    coh_follow_restart(coh_settled(1, longint'(cycle)));
     window_from = longint'(cycle) + 1000;
-    coh_run(1500000);
+    coh_run(2500000);
     coh_follow_report("X band after reacquisition", 1000);
     coh_window(window_from, longint'(cycle), xband, "X band after reacquisition");
 
