@@ -185,6 +185,7 @@ module gb_loop #(
   wire [BOOST_W-1:0] fll_boost;
   wire code_good;
   wire carr_good;
+  wire [NCH-1:0] carr_hold;
 
   // channel status
   wire [NCH-1:0] track_state;
@@ -504,10 +505,12 @@ module gb_loop #(
           5'd16: g_dll_q <= gain_out;
           5'd17: g_pp_q <= gain_out;
           5'd18: g_pi_q <= gain_out;
-          // An interval that passes the carrier test takes no FLL term.
-          // Once the phase holds, the FLL only adds its noise, which at
-          // weak signals keeps the PLL from settling.
-          5'd19: g_fll_q <= carr_good ? {FLL_TERM_W{1'b0}} : fll_out;
+          // No FLL term in an interval that passes the carrier test, nor
+          // while the carrier detector is locked or has more passing than
+          // failing intervals behind it. Once the phase holds, the FLL only
+          // adds its noise, and at weak signals the term of a single failing
+          // interval is enough to throw the PLL out of lock.
+          5'd19: g_fll_q <= (carr_good | carr_hold[ch_entry(job_ch_q)]) ? {FLL_TERM_W{1'b0}} : fll_out;
           STEP_FREQ: word_q <= word_new;
           STEP_AID_HI_P: aid_hi_q <= prod_q;
           default: ;
@@ -696,7 +699,8 @@ module gb_loop #(
       .lock_in(lock_in),
       .lock_out(lock_out),
       .code_lock_q(loop_code_lock),
-      .carr_lock_q(loop_carr_lock)
+      .carr_lock_q(loop_carr_lock),
+      .carr_hold(carr_hold)
   );
 
   assign loop_dop_wr_valid = dop_valid_q;

@@ -2,7 +2,8 @@
 // a detector's counter up when the test disagrees with the lock bit and down
 // when it agrees, and the bit flips once the count reaches four times the
 // LOCK_IN or LOCK_OUT field plus one. A channel that is not active holds both
-// detectors cleared.
+// detectors cleared. The carrier hold flag tells the engine that the carrier
+// detector is locked or leans towards lock, so the FLL term is dropped.
 module gb_loop_lock #(
     parameter NCH = 2
 ) (
@@ -15,7 +16,8 @@ module gb_loop_lock #(
     input wire [3:0] lock_in,
     input wire [3:0] lock_out,
     output reg [NCH-1:0] code_lock_q,
-    output reg [NCH-1:0] carr_lock_q
+    output reg [NCH-1:0] carr_lock_q,
+    output wire [NCH-1:0] carr_hold
 );
 
   localparam LIMIT_W = 4;
@@ -28,6 +30,13 @@ module gb_loop_lock #(
   // a commit can lower a field below a count already reached.
   wire [COUNT_W-1:0] in_last = {lock_in, 2'b11};
   wire [COUNT_W-1:0] out_last = {lock_out, 2'b11};
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < NCH; gh = gh + 1) begin : g_hold
+      assign carr_hold[gh] = carr_lock_q[gh] | (carr_count_q[gh] != {COUNT_W{1'b0}});
+    end
+  endgenerate
 
   integer c;
   always @(posedge clk or negedge rst_n) begin

@@ -71,7 +71,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     long long pi = sat(asr(sums[2], shift), 16), pq = sat(asr(sums[3], shift), 16);
     long long li = sat(asr(sums[4], shift), 16), lq = sat(asr(sums[5], shift), 16);
     long long e_code, e_pll, e_fll, fll_term, w, aid;
-    int carr_pass, power, carr_shift, code_shift, length_bits, fll_down, fll_up;
+    int carr_pass, fll_hold, power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
 
@@ -118,8 +118,10 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     e_fll = (!tracking || (loop->loop0 >> 31)) ? sat(asr(loop->sx, carr_shift + fll_down), 16) : 0;
     carr_pass = 16 * loop->sn >= carr_th * loop->sp;
 
-    /* no FLL term in an interval that passes the carrier test */
-    fll_term = carr_pass ? 0 : gain(loop->loop0 >> 12, e_fll) * (1ll << fll_up);
+    /* no FLL term in a passing interval, nor while the carrier detector is
+       locked or leans towards lock */
+    fll_hold = carr_pass || loop->carr_lock || loop->carr_count > 0;
+    fll_term = fll_hold ? 0 : gain(loop->loop0 >> 12, e_fll) * (1ll << fll_up);
     loop->freq = sat(loop->freq + gain(loop->loop1 >> 12, e_pll) + fll_term, 48);
     w = sat(asr(loop->freq + gain(loop->loop1, e_pll), 16), 32);
     aid = asr(w * (long long)ratio, 24);
