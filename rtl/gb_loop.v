@@ -438,6 +438,13 @@ module gb_loop #(
   ) >>> CODE_FRAC;
   wire signed [DOP_W-1:0] offset_new = sat32(dll_term - aid_term);
 
+  // No FLL term in an interval that passes the carrier test, nor while the
+  // carrier detector is locked or has more passing than failing intervals
+  // behind it. Once the phase holds, the FLL only adds its noise, and at weak
+  // signals the term of a single failing interval is enough to throw the PLL
+  // out of lock.
+  wire fll_held = carr_good | carr_hold[ch_entry(job_ch_q)];
+
   // engine sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,12 +512,7 @@ module gb_loop #(
           5'd16: g_dll_q <= gain_out;
           5'd17: g_pp_q <= gain_out;
           5'd18: g_pi_q <= gain_out;
-          // No FLL term in an interval that passes the carrier test, nor
-          // while the carrier detector is locked or has more passing than
-          // failing intervals behind it. Once the phase holds, the FLL only
-          // adds its noise, and at weak signals the term of a single failing
-          // interval is enough to throw the PLL out of lock.
-          5'd19: g_fll_q <= (carr_good | carr_hold[ch_entry(job_ch_q)]) ? {FLL_TERM_W{1'b0}} : fll_out;
+          5'd19: g_fll_q <= fll_held ? {FLL_TERM_W{1'b0}} : fll_out;
           STEP_FREQ: word_q <= word_new;
           STEP_AID_HI_P: aid_hi_q <= prod_q;
           default: ;
