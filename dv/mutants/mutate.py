@@ -225,12 +225,16 @@ def run_test(work, row, args):
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return "no-build"
+    # The log goes to a file, because a fault can make a test print without end.
+    log_path = os.path.join(work, "sim.log")
     try:
-        sim = subprocess.run(args.sim_cmd.format(test=row["test"], dir=test_dir).split(),
-                             cwd=work, capture_output=True, text=True, timeout=args.timeout)
+        with open(log_path, "w") as log:
+            sim = subprocess.run(args.sim_cmd.format(test=row["test"], dir=test_dir).split(),
+                                 cwd=work, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return "timeout"
-    passed = sim.returncode == 0 and "TEST PASSED" in sim.stdout
+    with open(log_path, errors="replace") as log:
+        passed = sim.returncode == 0 and any(line.strip() == "TEST PASSED" for line in log)
     return "survived" if passed else "killed"
 
 

@@ -298,9 +298,13 @@ module tb_tx_carrier;
     return range == 0 ? 0 : rnd() % range;
   endfunction
 
+  // Stop after a screenful, since a broken unit differs in every cycle.
+  localparam int unsigned ERROR_LIMIT = 200;
+
   function automatic void fail(string text);
     test_errors++;
     $error("%s", text);
+    if (test_errors >= ERROR_LIMIT) $fatal(1, "test failed with %0d errors, stopped", test_errors);
   endfunction
 
   // ----------------------------------------------------------------------
