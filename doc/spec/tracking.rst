@@ -709,19 +709,32 @@ The carrier filter keeps a frequency integrator ``F`` (48 bits signed, 16
 fraction bits of a Doppler word LSB) and the code filter keeps none:
 
 * ``F <- sat_48(F + g_PLL_I(e_pll) + (g_FLL(e_fll) << v))`` in an interval
-  that fails the carrier lock test, and ``F <- sat_48(F + g_PLL_I(e_pll))``
-  in one that passes it
+  where the FLL runs, and ``F <- sat_48(F + g_PLL_I(e_pll))`` in one where it
+  is held
 * ``W = sat_32((F + g_PLL_P(e_pll)) >>> 16)``, the new Doppler word
 * ``O = sat_32((g_DLL(e_code) >>> 7) - ((W*AID_RATIO) >>> 24))``, the new
   code-rate offset
 
-The carrier test is the one of the lock detectors below, made on the same
-interval's sums, whatever the lock bit holds. Once the PLL holds the phase,
-the FLL term carries nothing but its noise, and at -40 dB chip SNR that noise
-alone moved the Doppler word by up to 110 Hz in PULL_IN and kept the PLL
-from settling. Dropping the term in passing intervals leaves the FLL to pull in
-the frequency while the phase is not yet held, and at the reset
-``FLL_GAIN`` of 0 nothing changes.
+The FLL is held in an interval that passes the carrier test, and in every
+interval while the carrier detector (see "Lock detectors") has its lock bit
+set or its count above 0. The carrier test is the one of the detector, made
+on the same interval's sums whatever the lock bit holds, and the detector's
+bit and count are the ones left by the channel's previous interval. With the
+bit clear, a count above 0 means that more intervals have passed than failed
+since the count last stood at 0, so the FLL runs freely only while the
+intervals mostly fail, which is while the carrier is still far off in
+frequency.
+
+Once the PLL holds the phase, the FLL term carries nothing but its noise. At
+-40 dB chip SNR the interval noise of ``e_fll`` amounts to about 120 Hz rms
+of frequency, and an ``FLL_GAIN`` of 0x6C0 turns a single failing interval
+into a step of the Doppler word of about 20 Hz rms, up to 56 Hz in the runs.
+At this level single intervals still failed the test now and then with the
+Doppler word within 5 Hz of the carrier, and while the lock bit waited for a
+balance of 16 intervals such steps threw the PLL out of lock again and
+again. Holding the
+term on the detector's count as well keeps it off through these single
+failures. At the reset ``FLL_GAIN`` of 0 nothing changes.
 
 The shift ``v`` is applied to the FLL term and not to ``e_fll``, because
 at short dumps the interval noise of ``SX >>> s`` is already several hundred
@@ -791,6 +804,9 @@ example, with ``LOCK_IN`` 0 the bit is set after four passing intervals in a
 row, and also after pass, pass, fail, pass, pass, pass (counts 1, 2, 1, 2, 3,
 4). With the reset values lock takes at least 64 intervals and loss at
 least 16, which is 41,000 cycles at SF 12 once the signal has gone.
+
+The carrier detector's bit and counter also hold the FLL, as given in "Per
+interval".
 
 Settling after lock
 ~~~~~~~~~~~~~~~~~~~
@@ -867,13 +883,13 @@ cycles after PULL_IN on.
      - 294 (754,000 cycles)
      - see below
      - see below
-   * - SF 2,046, settings for weak signals, 0 dB chip SNR
+   * - SF 2,046, earlier set for 156 Hz handoffs, 0 dB chip SNR
      - 16
      - 22
      - 30 (6.5 million cycles, 80 ms)
      - 15
      - 19 (4.1 million cycles, 51 ms)
-   * - SF 2,046, settings for weak signals, -35 dB chip SNR
+   * - SF 2,046, earlier set for 156 Hz handoffs, -35 dB chip SNR
      - 32
      - 28
      - 55 (12.0 million cycles, 146 ms)
@@ -918,35 +934,18 @@ the reset ``PLL_GAIN_P`` then turns about four times the phase error per
 interval, so the carrier loop oscillates and never holds carrier lock. The
 FLL also needs far more gain there, because the weak search hands over up to
 half a bin (750 Hz at P = 128) from the carrier, while the reset
-``FLL_GAIN`` leaves the FLL off. At the weak search's lowest levels (C/N0
-about 44 dB-Hz) a dump's prompt SNR is about 9 dB, so the noise alone takes
-the carrier test's ``cos 2φ`` estimate down to about 0.89, which the reset
-threshold of 11 (0.69) passes with a margin. The reset ``LOCK_IN`` asks for
-a balance of 64 intervals, 171 ms at this length, so a pull-in could outlast
-``LIMIT_PULL_IN``, and ``LOCK_IN`` 0 (4 intervals) is used instead.
+``FLL_GAIN`` leaves the FLL off. The reset ``LOCK_IN`` asks for a balance of
+64 intervals, which at these lengths could outlast ``LIMIT_PULL_IN``.
 
 At -35 dB chip SNR with each interval scaled by its own ``SP``, the code
 loop diverged about 256 intervals into TRACK. ``POWER_AVG`` 3 averages the
-scaling power over about eight intervals (21 ms), which is short against any
-change of the signal level on a pass.
+scaling power over about eight intervals (21 ms at dumps of 1,023 chips),
+which is short against any change of the signal level on a pass.
 
-Software programs these values for a channel at SF 2,046 that is acquired by
-the weak search. With them the carrier loop removes 12 to 24 % of the
-frequency error per interval in PULL_IN (dumps of 1,023 chips take no FLL
-shift, ``u = v = 0``), and a 156 Hz handoff error reaches TRACK after a
-median of 28 intervals (75 ms), inside the reset ``LIMIT_PULL_IN``.
-
-The FLL and DLL gains are limited by the noise at -35 dB. With twice the
-``FLL_GAIN`` (0x7C0) the interval noise of ``e_fll`` kept the Doppler word
-30 to 90 Hz off in PULL_IN. The carrier test then sometimes passed while the
-frequency lay outside the 10 to 15 Hz that the PLL holds, and in TRACK,
-where the FLL is off, the loop slipped instead of pulling in. With the reset
-``DLL_GAIN`` the code moved by more than half a chip in single intervals,
-and the code loop could lose the correlation peak for 30 intervals. With
-both of these higher gains, 4 of 16 pull-ins at -35 dB failed, against none
-of the 32 with the values below. The pull-ins of this section ran on the same
-seeded copies of the test as the SF 2,046 rows of the table, so the repository
-does not reproduce them either.
+Software programs the values below for a channel at SF 2,046 or SF 30,690
+that is acquired by the weak search. One set serves from -35 dB down to
+-40 dB chip SNR, and only ``SPACING`` and ``DLL_GAIN`` differ between the
+correlator spacings of 13 and 26.
 
 .. list-table::
    :header-rows: 1
@@ -955,127 +954,158 @@ does not reproduce them either.
      - value
      - fields
    * - ``CH_TRK``
-     - 0x03FF_001A
-     - ``DUMP_LEN`` 1,023 (two dumps per symbol), ``SPACING`` 26
+     - 0x02AA_000D (spacing 13), 0x02AA_001A (spacing 26)
+     - ``DUMP_LEN`` 682 (three dumps per symbol at SF 2,046), ``SPACING``
+       13 or 26
    * - ``CH_LOOP0``
-     - 0x306C_0140
-     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x6C0, ``DLL_GAIN`` 0x140
+     - 0x306C_0020 (spacing 13), 0x306C_0040 (spacing 26)
+     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x6C0, ``DLL_GAIN`` 0x020 or 0x040
    * - ``CH_LOOP1``
      - 0x6844_0580
      - ``POWER_AVG`` 3, ``ERR_SHIFT`` 8, ``PLL_GAIN_I`` 0x440, ``PLL_GAIN_P``
        0x580
    * - ``CH_LOOP2``
-     - 0x30B8_5B6C
-     - ``LOCK_IN`` 0, the other fields at reset
-   * - ``CH_LIMITS``
-     - reset
-     - ``LIMIT_PULL_IN`` 16 (205 ms)
-
-At a spacing of 26 the code error ``(SE - SL)/SP`` has about a tenth of the
-slope it has at the reset spacing, so a ``DLL_GAIN`` of 0x140, half the
-reset value, closes 5 to 10 % of the code error per interval at this length.
-
-At ``SPACING`` 13 the early and late taps sit half a chip from prompt, the
-discriminator is about ten times steeper, and ``DLL_GAIN`` 0x140 then moves
-the code by most of its error in one interval. A ``DLL_GAIN`` of 0x020 is
-used there instead. With it and the other values above, but ``LOOP2``
-0x3386_5B6C (``CARR_LOCK_TH`` 8, ``CODE_LOCK_TH`` 6, ``LOCK_IN`` 3), pull-ins
-at -35 dB reached TRACK from -700 Hz and +0.5 chip after 24.5 million cycles
-(seed 5) and from +740 Hz and -0.5 chip after 12.0 million cycles (seed 6),
-and held it for the 20 million cycles run after. At ``SPACING`` 26 with
-``DLL_GAIN`` 0x040 the first case reached TRACK after 13.1 million cycles,
-and the second did not within 80 million cycles.
-
-Half a weak-search bin (750 Hz at P = 128) is the edge of the FLL's range
-with dumps of 1,023 chips. ``SX`` takes the data sign from the dot product
-of two dumps 1,023 chips apart, so the discriminator changes sign where the
-carrier turns a quarter cycle between them, at 750 Hz. The 300 Hz/s Doppler
-rate of the stimulus carries a handoff near that edge across it, and the FLL
-then pulls towards the false lock 1.5 kHz off, as in the failed case above
-and in one of the -40 dB cases below. A handoff error of 700 Hz or less,
-against the rate, was pulled in by every run at -35 dB.
-
-Settings for -40 dB chip SNR
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-At -40 dB a dump of 1,023 chips has a prompt SNR ρ of about 4.5 dB (2.8),
-and before symbol lock a dump that holds a data transition loses more. The
-carrier test's ``SN/SP`` over eight dumps then has a mean of about
-``ρ/(ρ + 1) = 0.74`` for a perfect phase, less with phase jitter and code
-error, and a standard deviation of about ``sqrt(2ρ + 1)/((ρ + 1) sqrt(8))``,
-0.24. Noise alone gives a mean of 0 and a standard deviation of
-``1/sqrt(8)``, 0.35. A ``CARR_LOCK_TH`` of 6 (0.375) or 8 (0.5) with a
-balance of 16 intervals (``LOCK_IN`` 3) tells the two apart, while the reset
-11 (0.69) passes only about half the intervals of a locked carrier.
-
-The FLL limits the loop at this level. By the same reckoning the noise of
-``e_fll`` over one interval amounts to a frequency error of about 120 Hz
-rms, so an
-``FLL_GAIN`` of 0x6C0, which removes 12 to 24 % of the error per interval,
-moved the Doppler word by up to 110 Hz in PULL_IN before the carrier test
-dropped the FLL term in passing intervals. A smaller gain lags the Doppler
-rate instead. At 0x5C0 the FLL left a steady error of 10 to 30 Hz at -35 dB,
-where the PLL slips instead of pulling in, and the run from -700 Hz reached
-TRACK only after 59.2 million cycles.
-
-The values below are the ones of the test ``trk_weak_lock``. They reach
-TRACK in the test's own case, but not yet from every handoff that the weak
-search can make at this level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - register
-     - value
-     - fields
-   * - ``CH_TRK``
-     - 0x03FF_000D
-     - ``DUMP_LEN`` 1,023, ``SPACING`` 13
-   * - ``CH_LOOP0``
-     - 0x306C_0020
-     - ``DUMPS_LOG2`` 3, ``FLL_GAIN`` 0x6C0, ``DLL_GAIN`` 0x020
-   * - ``CH_LOOP1``
-     - 0x6844_0580
-     - as for -35 dB
-   * - ``CH_LOOP2``
      - 0x3366_5B6C
      - ``LOCK_OUT`` 3, ``LOCK_IN`` 3, ``CARR_LOCK_TH`` 6, ``CODE_LOCK_TH``
-       6
+       6, ``AID_RATIO`` at reset
    * - ``CH_LIMITS``
-     - 0x1010_4040
-     - ``LIMIT_PULL_IN`` 64 (0.82 s)
+     - 0x1010_4080
+     - ``LIMIT_PULL_IN`` 128 (1.64 s), the other fields at reset
 
-The pull-ins run so far at -40 dB, SF 2,046 and 300 Hz/s on the bench of
-``trk_weak_lock`` (its plusargs set the other cases) are these:
+The dump length sets the FLL's range. ``SX`` takes the data sign from the
+dot product of two dumps in a row, so the discriminator changes sign where
+the carrier turns a quarter cycle between them, which is at 750 Hz for dumps
+of 1,023 chips, exactly half a bin. At -40 dB the data sign is often wrong,
+and the mean discriminator then falls off towards the edge like ``sin 2x``
+rather than ``sin x`` (with ``x`` the turn between dumps), so it is weak
+well inside 750 Hz. The 300 Hz/s Doppler rate of the stimulus also carries
+a handoff near the edge across it, and the FLL then pulls towards the false
+lock 1.5 kHz off. Dumps of 682 chips move the edge to 1,125 Hz, so half a
+bin is a turn of 60 degrees. 682 divides both SFs (3 and 45 dumps a
+symbol), so no dump is cut short by a symbol boundary. A dump of 682 chips
+has two thirds of the prompt SNR and two thirds of the turn per hertz, so
+the FLL's frequency noise per interval of eight dumps nearly doubles. The
+interval is then 5,456 chips (1.78 ms),
+and the same gains give a carrier loop about 1.5 times as wide in hertz. The
+FLL term takes no shift at this length (``u = v = 0``), and an ``FLL_GAIN``
+of 0x6C0 removes 8 to 16 % of a small frequency error per interval.
+
+At a spacing of 26 the code error ``(SE - SL)/SP`` has about a tenth of the
+slope it has at the reset spacing. At ``SPACING`` 13 the early and late
+taps sit half a chip from prompt, the discriminator is steeper, and a
+``DLL_GAIN`` of 0x140 moves the code by most of its error in one interval,
+so 0x020 is used there and 0x040 at spacing 26.
+
+The carrier test is set for -40 dB. There a dump of 1,023 chips has a prompt
+SNR ρ of about 4.5 dB (2.8), and before symbol lock a dump that holds a data
+transition loses more. The test's ``SN/SP`` over eight dumps then has a mean
+of about ``ρ/(ρ + 1) = 0.74`` for a perfect phase, less with phase jitter
+and code error, and a standard deviation of about ``sqrt(2ρ + 1)/((ρ + 1)
+sqrt(8))``, 0.24. Noise alone gives a mean of 0 and a standard deviation of
+``1/sqrt(8)``, 0.35. A ``CARR_LOCK_TH`` of 6 (0.375) with a balance of 16
+intervals (``LOCK_IN`` 3) tells the two apart, while the reset 11 (0.69)
+passes only about half the intervals of a locked carrier. At 682 chips ρ is
+about 1.9 and the mean 0.65, still well clear of 0.375.
+
+The FLL and DLL gains are limited by the noise. With dumps of 1,023 chips
+and twice the ``FLL_GAIN`` (0x7C0) the interval noise of ``e_fll`` kept the
+Doppler word 30 to 90 Hz off in PULL_IN at -35 dB, and with the reset ``DLL_GAIN`` at spacing 26 the
+code moved by more than half a chip in single intervals. A smaller FLL gain
+lags the Doppler rate instead. At 0x5C0 the FLL left a steady error of 10 to
+30 Hz at -35 dB, where the PLL slips instead of pulling in.
+
+The tests ``trk_pull_in_sf2046`` and ``trk_pull_in_sf2046_weak`` and the
+SF 2,046 rows of the table in "Settling after lock" use an earlier set for
+handoffs within 156 Hz: ``CH_TRK`` 0x03FF_001A, ``CH_LOOP0`` 0x306C_0140,
+``CH_LOOP1`` 0x6844_0580 and ``CH_LOOP2`` 0x30B8_5B6C (``LOCK_IN`` 0, the
+other fields at reset). Those rows were measured before the FLL was held on
+the carrier detector's count. The set was not run from half a bin.
+
+Pull-in from the weak search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below took the settings above on the bench of ``trk_weak_lock``,
+one channel and the loop processor with a stimulus at a Doppler of 900 Hz
+and 300 Hz/s. The bench hands over with the given carrier and code errors,
+then asks for TRACK within ``LIMIT_PULL_IN`` and for TRACK to be held for
+the hold time given. ``make test`` runs only the bench's own case (seed 7,
+-40 dB, SF 2,046, spacing 13, -750 Hz and -0.5 chip, held for 8.7 million
+cycles), and every other run is one simulation of that bench with plusargs,
+for example
+``+snr=-40 +sf=2046 +seed=17 +residual=750 +code_offset=-0.5 +trk=02AA000D
++loop0=306C0020 +loop1=68440580 +loop2=33665B6C +limits=10104080
++hold=20000000``. A handoff error of +750 Hz puts the frequency of the Doppler
+word 750 Hz above the carrier's Doppler at the handoff, and the Doppler rate
+then closes the error, while at -750 Hz the rate widens it.
 
 .. list-table::
    :header-rows: 1
 
-   * - settings
-     - handoff error
-     - result
-   * - as in the table, ``CARR_LOCK_TH`` 8
-     - +300 Hz and +0.25 chip, +700 Hz and +0.4 chip, -700 Hz and -0.4 chip
-     - no TRACK within 80 million cycles, code lock only, the Doppler word
-       within 20 Hz at times
-   * - as in the table
-     - +300 Hz and +0.25 chip (seed 7, the case of ``trk_weak_lock``)
-     - TRACK after 36.0 million cycles (440 ms), held for the 8.7 million
-       cycles (40 intervals) that the test runs
-   * - as in the table
-     - -700 Hz and -0.4 chip
-     - pulled towards the false lock 1.5 kHz off
-   * - without the FLL gate, ``SPACING`` 26, ``FLL_GAIN`` 0x4C0,
-       ``DLL_GAIN`` 0x040, ``CARR_LOCK_TH`` 8, ``CODE_LOCK_TH`` 8
-     - +156 Hz and +0.25 chip
-     - TRACK after 16.6 million cycles (203 ms), held for 40 million
-   * - the same
-     - +700 Hz and +0.4 chip
-     - TRACK after 54.0 million cycles (0.66 s)
+   * - chip SNR, SF, spacing
+     - seeds
+     - runs
+     - TRACK reached
+     - time to TRACK, fastest, median, slowest
+     - TRACK held for
+   * - -35 dB, 2,046, 13
+     - 7, 11, 13, 17
+     - 16
+     - 16
+     - 133, 208, 329 ms
+     - 49 ms
+   * - -35 dB, 2,046, 26
+     - 7, 11, 13, 17
+     - 16
+     - 16
+     - 132, 206, 356 ms
+     - 49 ms
+   * - -40 dB, 2,046, 13
+     - 7, 11, 13, 17, 19, 23
+     - 18
+     - 18
+     - 158, 420, 1,040 ms
+     - 49 ms (seeds 7 to 13), 244 ms (seeds 17 to 23), 1.22 s (seed 7,
+       -750 Hz and -0.5 chip)
+   * - -40 dB, 2,046, 26
+     - 7, 11, 13, 17, 19, 23
+     - 18
+     - 18
+     - 267, 564, 1,454 ms
+     - 49 ms (seeds 7 to 13), 244 ms (seeds 17 to 23)
+   * - -40 dB, 30,690, 13
+     - 7, 17, 19, 23
+     - 8
+     - 8
+     - 146, 324, 555 ms
+     - 49 ms (seed 7), 244 ms (seeds 17 to 23)
+   * - -40 dB, 30,690, 26
+     - 17, 19, 23
+     - 6
+     - 6
+     - 156, 308, 702 ms
+     - 244 ms, and 1.22 s for seed 17 at +750 Hz and +0.5 chip
 
-So at -40 dB the loop still needs a longer coherent integration than
-half a symbol, which would halve the FLL noise and the lock test's spread,
-and an FLL with a range beyond half a bin. Neither is built.
+At -35 dB every seed ran the four handoffs of ±750 Hz with ±0.5 chip. At
+-40 dB and SF 2,046 the seeds 7, 11 and 13 ran all four, and the seeds 17,
+19 and 23 ran two each: +750 Hz with -0.5 chip and -750 Hz with +0.5 chip
+at spacing 13, and the two handoffs of equal signs at spacing 26. At SF
+30,690 seed 7 ran the two of equal signs at spacing 13, and the other seeds
+ran the same pairs as at SF 2,046. Every run reached TRACK and held it for
+the whole hold time. The slowest, seed 11 at spacing 26 from -750 Hz and
++0.5 chip, took 119.1 million cycles, within the ``LIMIT_PULL_IN`` of 1.64 s
+(134.2 million cycles) but beyond 64 (0.82 s). At -35 dB a ``CARR_LOCK_TH``
+of 8 (``CH_LOOP2`` 0x3386_5B6C) gave the same result in 24 runs (seeds 7, 11
+and 13).
+
+At spacing 26 a ``DLL_GAIN`` of 0x140, twice 0x040, also reached TRACK in
+the 14 runs tried, the eight of seeds 7 and 11 at -35 dB and the six of equal
+signs of seeds 7, 11 and 13 at -40 dB. At -40 dB it took 13.8 to 91.5
+million cycles where 0x040 took 32.3 to 56.7 million, so 0x040 is kept.
+
+With dumps of 1,023 chips and otherwise the same settings (spacing 13),
+-40 dB handoffs of ±750 Hz and ±0.5 chip at SF 2,046 reached TRACK in 4 of 6
+runs (seeds 7, 11 and 13) and at SF 30,690 in 1 of 2 (seed 7). Every
+failure stayed in PULL_IN for the whole 1.64 s.
 
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
