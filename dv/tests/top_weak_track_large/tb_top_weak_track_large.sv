@@ -15,12 +15,13 @@ module tb_top_weak_track_large;
   // the window of pair 0 begins about 14.3 chips after the visit start
   localparam real PAIR0_CHIPS = 14.3;
 
-  // settings for weak signals from the tracking specification
-  logic [31:0] trk_word = 32'h03FF_001A;
-  logic [31:0] loop0_word = 32'h306C_0140;
+  // Settings for weak signals from the tracking specification. Only SPACING
+  // and DLL_GAIN differ between the spacings of 13 and 26.
+  logic [31:0] trk_word = 32'h02AA_000D;
+  logic [31:0] loop0_word = 32'h306C_0020;
   logic [31:0] loop1_word = 32'h6844_0580;
-  logic [31:0] loop2_word = 32'h30B8_5B6C;
-  logic [31:0] limits_word = REG_CH_LIMITS_RST;
+  logic [31:0] loop2_word = 32'h3366_5B6C;
+  logic [31:0] limits_word = 32'h1010_4080;
 
   int sf1 = 2046;
   real snr1 = -40.0;
@@ -33,7 +34,7 @@ module tb_top_weak_track_large;
   int stim_seed = 61;
   int acc_check = 1;
   longint unsigned search_limit = 12000000;
-  longint unsigned track_limit = 20000000;
+  longint unsigned track_limit = 0;
   longint unsigned frame_limit = 0;
   longint unsigned watchdog = 0;
   int link1;
@@ -156,6 +157,7 @@ module tb_top_weak_track_large;
     void'($value$plusargs("limits=%h", limits_word));
     if (spacing1 >= 0) trk_word = (trk_word & ~32'h1F) | 32'(spacing1);
     spacing1 = int'(trk_word[4:0]);
+    if (!$test$plusargs("loop0=")) loop0_word = spacing1 == 26 ? 32'h306C_0040 : 32'h306C_0020;
 
     // Symbol sync at SYM_PASSES 0 takes 256 symbols at SF 2,046 and 320 at
     // SF 30,690, and a frame period is 192 symbols of 8-byte frames. Node
@@ -163,6 +165,9 @@ module tb_top_weak_track_large;
     frame_limit = longint'(real'(320 + 192 * (4 + frames1)) * real'(sf1) * CHIP_CYCLES);
     void'($value$plusargs("search_limit=%d", search_limit));
     void'($value$plusargs("track_limit=%d", track_limit));
+    // TRACK must come before LIMIT_PULL_IN sends the channel back to the search
+    if (track_limit == 0)
+      track_limit = (limits_word[7:0] == 8'd0 ? 256 : longint'(limits_word[7:0])) * 1048576 + 2000000;
     void'($value$plusargs("frame_limit=%d", frame_limit));
     watchdog = search_limit + track_limit + frame_limit + 4000000;
 

@@ -21,12 +21,13 @@ module tb_weak_pull_in;
   // whole chips moved by the handoff slew
   localparam int SLEW_CHIPS = 137;
 
-  // settings for weak signals from the tracking specification
-  logic [31:0] trk_word = 32'h03FF_001A;
-  logic [31:0] loop0_word = 32'h306C_0140;
+  // Settings for weak signals from the tracking specification. Only SPACING
+  // and DLL_GAIN differ between the spacings of 13 and 26.
+  logic [31:0] trk_word = 32'h02AA_000D;
+  logic [31:0] loop0_word = 32'h306C_0020;
   logic [31:0] loop1_word = 32'h6844_0580;
-  logic [31:0] loop2_word = 32'h30B8_5B6C;
-  logic [31:0] limits_word = REG_CH_LIMITS_RST;
+  logic [31:0] loop2_word = 32'h3366_5B6C;
+  logic [31:0] limits_word = 32'h1010_4080;
 
   int sf = 2046;
   real snr = -35.0;
@@ -35,7 +36,7 @@ module tb_weak_pull_in;
   int stim_seed = 61;
   real code_set = 0.5;
   real bins_set = 0.5;
-  longint track_limit = 20000000;
+  longint track_limit = 0;
   longint hold = 10922650;
   // Doppler word against the carrier at the end of the hold, as trk_pull_in_sf2046_weak checks it
   real doppler_bound = 20.0;
@@ -285,7 +286,6 @@ module tb_weak_pull_in;
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("code=%f", code_set));
     void'($value$plusargs("bins=%f", bins_set));
-    void'($value$plusargs("track_limit=%d", track_limit));
     void'($value$plusargs("hold=%d", hold));
     void'($value$plusargs("doppler_bound=%f", doppler_bound));
     void'($value$plusargs("trk=%h", trk_word));
@@ -293,8 +293,12 @@ module tb_weak_pull_in;
     void'($value$plusargs("loop1=%h", loop1_word));
     void'($value$plusargs("loop2=%h", loop2_word));
     void'($value$plusargs("limits=%h", limits_word));
+    // TRACK must come before LIMIT_PULL_IN sends the channel back to the search
+    track_limit = (limits_word[7:0] == 8'd0 ? 256 : longint'(limits_word[7:0])) * 1048576 + 2000000;
+    void'($value$plusargs("track_limit=%d", track_limit));
     if (spacing >= 0) trk_word = (trk_word & ~32'h1F) | 32'(spacing);
     spacing = int'(trk_word[4:0]);
+    if (!$test$plusargs("loop0=")) loop0_word = spacing == 26 ? 32'h306C_0040 : 32'h306C_0020;
     step = int'($floor(128.0 * real'(REG_CODE_FCW_RST) / real'(sf) + 0.5));
     bin_hz = real'(step) / 128.0 * HZ_PER_LSB;
     $display("SF %0d, %0.1f dB chip SNR, Doppler %0.1f Hz, spacing %0d, stimulus seed %0d, handoff %0.3f chips and %0.3f bins off",
@@ -390,7 +394,8 @@ module tb_weak_pull_in;
   end
 
   initial begin
-    longint limit = 200000000;
+    longint limit;
+    limit = 400000000;
     void'($value$plusargs("watchdog=%d", limit));
     repeat (limit) @(posedge clk);
     $fatal(1, "watchdog: test still running after %0d cycles", limit);

@@ -19,6 +19,18 @@ BITS = {(2046, -40): 32, (2046, -35): 16, (30690, -40): 4, (30690, -35): 4}
 NUMBER = re.compile(r"^-?\d+(\.\d+)?$")
 
 
+def settings(args, spacing):
+    # a setting given as SPACING:+name=value applies at that spacing only
+    chosen = []
+    for item in args.settings:
+        if ":" in item:
+            wanted, item = item.split(":", 1)
+            if int(wanted) != spacing:
+                continue
+        chosen.append(item)
+    return chosen
+
+
 def top_runs(args):
     runs = []
     for sf in args.sf:
@@ -36,7 +48,7 @@ def top_runs(args):
                         plus += ["+frames=%d" % frames]
                     name = "top_sf%d_%ddB_sp%d_s%d" % (sf, -snr, spacing, seed)
                     runs.append(dict(kind="top", name=name, list=FOLDER + "/test.f", top="tb_top_weak_track_large",
-                                     plus=plus + args.settings, frames=frames))
+                                     plus=plus + settings(args, spacing), frames=frames))
     return runs
 
 
@@ -52,7 +64,7 @@ def pull_in_runs(args):
                                 "+hold=%d" % args.hold]
                         name = "pull_sf%d_sp%d_c%+g_b%+g_s%d" % (sf, spacing, code, bins, seed)
                         runs.append(dict(kind="pull", name=name, list=FOLDER + "/pull_in.f", top="tb_weak_pull_in",
-                                         plus=plus + args.settings, frames=0))
+                                         plus=plus + settings(args, spacing), frames=0))
     return runs
 
 
@@ -172,7 +184,8 @@ def main():
                         help="seeds of each SF 30,690 case that wait for frames; the others hold TRACK only")
     parser.add_argument("--hold-30690", type=int, default=60000000, help="cycles of TRACK held without frames")
     parser.add_argument("--hold", type=int, default=10922650, help="cycles of TRACK held after a pull-in")
-    parser.add_argument("--settings", nargs="*", default=[], help="register plusargs such as +loop0=306C0140")
+    parser.add_argument("--settings", nargs="*", default=[],
+                        help="register plusargs such as +loop0=306C0140, or 13:+loop0=306C0020 for one spacing")
     parser.add_argument("--only", choices=["top", "pull"], default=None)
     parser.add_argument("--keep", action="store_true", help="leave the logs of earlier runs in the folder")
     parser.add_argument("--no-run", action="store_true", help="judge the logs already in the folder")
