@@ -310,14 +310,19 @@ module tb_tx_carrier;
   // ----------------------------------------------------------------------
   // comparison with the model, in the middle of every cycle
 
+  localparam int unsigned MISMATCH_LIMIT = 1000;
+  int unsigned mismatch_total = 0;
+
   function automatic void compare(int u, int index, longint seen, longint expected);
     if (seen == expected) return;
     mismatches[u][index]++;
+    mismatch_total++;
     if (reported < 30) begin
       reported++;
       $error("cycle %0d unit %0d: %s is 0x%0h, model 0x%0h (SRST %b, cycles out of reset %0d)", cycle, u,
              SIGNAL_NAMES[index], seen, expected, reg_tx_srst, out_of_reset);
     end
+    if (mismatch_total >= MISMATCH_LIMIT) $fatal(1, "%0d mismatches with the model, stopped", mismatch_total);
   endfunction
 
   // |S| < 108 (2^32 - 1)
