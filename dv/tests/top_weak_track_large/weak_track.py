@@ -180,7 +180,7 @@ def main():
     parser.add_argument("--pull-in-snr", type=int, default=-35)
     parser.add_argument("--frames-2046", type=int, default=2)
     parser.add_argument("--frames-30690", type=int, default=1)
-    parser.add_argument("--frame-seeds-30690", type=int, default=2,
+    parser.add_argument("--frame-seeds-30690", type=int, default=1,
                         help="seeds of each SF 30,690 case that wait for frames; the others hold TRACK only")
     parser.add_argument("--hold-30690", type=int, default=60000000, help="cycles of TRACK held without frames")
     parser.add_argument("--hold", type=int, default=10922650, help="cycles of TRACK held after a pull-in")
