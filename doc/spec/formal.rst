@@ -16,7 +16,10 @@ with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
 ``weak_arb``, ``meas_latch`` and ``srch``. The search has a second checker,
 ``gb_srch_chain_chk``, which compares R_N with the chain recursion in the
 ``srch`` test. The chain's properties of single memory words are stated in
-its proof only. The DMA checker holds the drain bound at the
+its proof only. The carrier's checker ``gb_tx_carrier_chk`` states the
+relation, the residue and error sum bounds and the two latency bounds of the
+``tx_carrier`` proofs at full size, while the invariants of the divide
+engine are stated in the proof only. The DMA checker holds the drain bound at the
 longest stall that the slave of the test actually makes, while its proof
 fixes that stall at two cycles.
 
@@ -134,6 +137,29 @@ Proofs
        slots, every \|T\|²/4 equals (Re T/2)² + (Im T/2)² exactly and leaves
        one cycle after the sums with their segment number and count
      - bounded, depth 2
+   * - ``tx_carrier`` task ``engine``
+     - ``gb_tx_carrier``, ``gb_tx_muldiv``
+     - The job counter and kind are legal, a commit job runs only while a
+       commit is pending and ``car_apply`` comes only in its load cycle.
+       After the first load, N·q + s = σ·M·D_div + K exactly with s < N. At
+       every count of a job the divide engine holds the right partial split
+       of M and K and the right partial quotient and remainder of both
+       numerators, so a job loads the floored quotients of σ·M·D_new + K and
+       σ·M·S_take. The residue is below N outside a drain, falls in every
+       drain cycle and never exceeds 2^RATIO_W - 2, and \|S\| stays below
+       2·(LOAD + 1)·(2^WORD_W - 1)
+     - unbounded, k-induction at depth 1
+   * - ``tx_carrier`` task ``bounds``
+     - ``gb_tx_carrier``
+     - A changed D_src is in D_div within 2·(LOAD + 1) cycles unless it
+       changes again, and a pending commit gives ``car_apply`` within
+       2·LOAD cycles, outside the soft reset
+     - unbounded (PDR)
+   * - ``tx_carrier`` task ``relation``
+     - ``gb_tx_carrier``, ``gb_tx_muldiv``
+     - In every cycle from the first load, N·P + r + σ·M·S grows by exactly
+       N·C + K + σ·M·D_src modulo N·2^PHASE_W, and P steps by C + q + Q + c
+     - undecided, not in ``make formal`` (see below)
    * - ``srch_chain`` tasks ``n1`` to ``n64``
      - ``gb_srch_chain``
      - The update of row r for chip t writes Z_j(t) = Z_(j-1)(t-M) + q_j(t)
@@ -191,6 +217,20 @@ so the wrappers bound the environment instead:
   segment sums in range and has no clear. The correlator has no parameter
   for L, so every task runs the unit at its full 256 chips and fixes
   ``srch_nlog2``, except ``square``, which leaves it free.
+* ``tx_carrier``: a 10-bit phase (the sine table needs ten bits), 4-bit
+  Doppler words, 3-bit M, N and K, a 10-bit error sum and a 4-bit refresh
+  counter, so a job takes 15 cycles (LOAD = 14) and the bounds are 30 and
+  28 cycles, against 108 and 106 at full size. Two channels. The Doppler
+  words, track and lock flags, the soft reset, the chip level and the
+  amplitude are free in every cycle. The wrapper models the register
+  block: the shadow words, C included, take free values in any cycle while
+  no commit is pending, the active words take the shadow words at the end
+  of a ``car_apply`` cycle, and a ``COMMIT`` write can come in any cycle,
+  the load cycle included. N, M, σ, K and C are therefore free among all
+  values, 0 included, and change only at a commit. The hard reset comes
+  once, at the start, and all register words start free. There are no
+  upsets. The ``engine`` and ``relation`` tasks name the registers of the
+  unit and of its engine.
 * ``srch_chain``: one task for each N, with free \|T\|²/4 values. The wrapper
   drives the chain as the correlator does: row reads at least 26 cycles
   apart, as chips are, each followed by the groups of segments 1 to N in the
@@ -289,6 +329,54 @@ update from its row read to the cycle that checks the memory, which is 18
 cycles, or 24 at N = 64. So every check in the induction step sees its row
 update from the row read on, and the only invariants needed are the row
 position and an empty write path between rows.
+
+Carrier proofs
+--------------
+
+The ``engine`` task closes at depth 1 because its invariants describe a
+job at every value of the counter, one group of assertions for each count.
+During the split the restoring division of M and K by the job's N has
+taken i = count - 1 bits, so the low i bits of the quotient register times
+N plus the remainder give the top i bits of the dividend and the other
+bits still hold the rest of it. During the digits the operand has been
+rotated by d bits, so its low d bits are the d bits used so far, and
+quotient·N + remainder is σ·M times their two's complement value. The
+engine keeps its quotients modulo 2^PHASE_W, so the wrapper follows each
+quotient without the wrap, by adding the change that every digit step
+makes to twice the quotient (a few units at most). These exact quotients
+let the invariants be equalities of integers, without a modulus. The
+operands of a job are read from the register model, the shadow words for
+the word division of a commit job and the active words otherwise, which
+holds because the shadow words cannot change while a commit is pending
+and the active words change only in a commit's load cycle.
+
+The error sum is bounded by what it has collected. A free engine holds at
+most one job's worth, (LOAD + 1)·(2^WORD_W - 1), and while a job runs the
+sum differs from the sum it took by at most one word difference per count.
+At the load the taken sum leaves, so one job's worth is left. This also
+shows that the sum never wraps, which the relation needs.
+
+The commit bound is tight at these sizes, and PDR finds a counterexample
+at 2·LOAD - 1 cycles. The word bound also holds at 2·LOAD + 1 cycles (107 at
+full size), one cycle inside the bound of the carrier specification, and
+fails at 2·LOAD.
+
+With the ``engine`` results, the relation follows by hand. In a cycle with
+no load the phase steps by C + q + c and the residue by s - c·N, while S
+grows by D_src - D_div, so N·P + r + σ·M·S grows by N·C + (N·q + s) +
+σ·M·(D_src - D_div) = N·C + K + σ·M·D_src modulo N·2^PHASE_W. In a load
+cycle the repayment adds N·Q + R = σ·M·S_take and S loses S_take, so the
+growth is the same. The ``relation`` task states this growth directly,
+with the phase step taken before its wrap, together with the ``engine``
+invariants. It did not finish within 420 s, in the induction step, at
+4-bit or 6-bit words and with the solvers of the other proofs, and a
+bounded run of the same property at 4-bit words stayed for five minutes in
+cycle 18, a few cycles after the first load. The obstacle is the product of a free ratio word with a sum
+of terms: a solver check that 3-bit N times a sum of four 23-bit words
+equals the sum of the four products was still running after 120 s, while
+with N fixed to a constant it finished at once. So the relation rests on
+the induction of its parts and on the argument above, and on the
+``a_relation`` assertion of ``gb_tx_carrier_chk`` in the tests.
 
 Aggregate of the search
 -----------------------
