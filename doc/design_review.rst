@@ -384,10 +384,12 @@ alone, after they were specified. The cases below came out of that reading.
        dump rate, 750 Hz at 1,023-chip dumps, which equals the weak search's
        largest handoff error.
      - Medium
-     - None in the design. The weak search's handoff error stays below half
-       a bin (750 Hz at P = 128), and the tracking specification gives the
-       settings for weak signals with 1,023-chip dumps.
-     - ``top_weak_large`` (handoffs about 400 Hz off).
+     - The settings for weak signals use 682-chip dumps, which move the edge
+       to 1,125 Hz, above the weak search's largest handoff error of half a
+       bin (750 Hz at P = 128), and the FLL term is held while the carrier
+       detector is locked or has more passing than failing intervals.
+     - ``trk_weak_lock`` (-40 dB from -750 Hz and -0.5 chip),
+       ``make target-weak-track``, ``top_weak_large``.
    * - DR-33
      - The scaling power is seeded at the first interval after the channel
        becomes active, but neither the activation nor the abort list
@@ -616,3 +618,107 @@ the CI run times. The cases below came out of that reading.
        20, each well under half the limit.
      - ``make formal`` (``dma_axi``, ``dma_drain``, ``dma_ring_place``,
        ``dma_ring_order``, ``dma_record``).
+
+Review of the coherent transponder mode
+---------------------------------------
+
+The plan for the coherent transponder mode was read once more, with only the
+requirements and the plan, before the carrier unit was written. DR-53 to
+DR-58 came out of that reading and were fixed in the plan. DR-59 was found
+while the carrier's job sequence was specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-53
+     - Holding at a Doppler word of 41,943,040 (800 kHz), software commits
+       880/221 over 240/221. No job starts, so the quotient keeps the old
+       ratio until the next word change or refresh and the downlink sits
+       2.32 MHz off for up to 800 µs. A commit that lands mid-division gives
+       a quotient of neither ratio.
+     - High
+     - The engine latches its operands at the start of each job. A commit is
+       the first job in the order: it repays the pending error sum under the
+       old ratio, divides under the new one, and the whole committed set
+       takes effect in the cycle after its load.
+     - ``tx_carrier`` (commits of every CCSDS ratio while holding, while
+       following and mid-division, relation checked in every cycle on both
+       sides of each effect cycle), ``top_coh_xband_large`` (coherence
+       entered in TRACK without a phase jump, records that satisfy the ratio
+       exactly), ``make formal`` (``tx_carrier_bounds``, PDR).
+   * - DR-54
+     - The carrier followed the live code-epoch channel selection. A switch
+       from channel 0 to channel 1 at 800 kHz with 240/221 still applied
+       runs the X-band Doppler at the S-band ratio, 71.1 kHz off, until the
+       ratio commit.
+     - Medium
+     - The carrier has its own shadowed channel selection in
+       ``TX_COH_CTRL``, applied by the same commit as the ratio, and the
+       commit job divides the new channel's word.
+     - ``top_coh_xband_large`` (switch to channel 0 at 240/221 by one
+       commit), ``tx_carrier`` (a switch while the other channel loses
+       lock).
+   * - DR-55
+     - After reset with C = 0, coherence off and N = 0, ``r + s >= N`` holds
+       in every cycle, so the phase gains one LSB a sample and the DAC pair
+       rotates. The release 1.0 output is lost.
+     - Medium
+     - A carry only when N is not 0. N = 0 forces the coherent terms to 0,
+       lets the divided word follow the held word and clears the error sum,
+       and sets ``TX_STATUS.COH_N_ZERO``. N resets to 221.
+     - ``tx_carrier`` (N = 0, M = 0, the phase-0 pair after every reset),
+       ``top_coh_small`` (phase-0 pair from reset), the release 1.0
+       return-link tests unchanged (``tx_smoke``, ``tx_frames_sf12``,
+       ``top_tx_turnaround_small``, ``top_tx_loss_small``).
+   * - DR-56
+     - Holding with the engine idle, bit 20 of the divided word flips. No
+       word is written, so no job starts, the error sum gains 2^20 a sample,
+       repayment runs back to back and the phase drifts by 79.6 kHz at
+       880/221.
+     - Medium
+     - A job starts whenever the held word differs from the divided word,
+       and the refresh divides the held word every 2^16 cycles. The divided
+       word, the error sum and the engine state are in the upset table.
+     - ``top_seu_carrier_large``, ``top_seu_carrier_small`` (each copy of
+       the held word, the divided word, the error sum, the quotient and the
+       remainder while holding and while following, and the job counter and
+       kind), ``make formal`` (``tx_carrier_bounds``, PDR).
+   * - DR-57
+     - The constant word had no fraction. At 240/221, M/N times the IF term
+       leaves 200/221 of an LSB, and rounding C leaves 1.8 mHz, 5.7 cycles of
+       two-way phase over a ten-minute pass.
+     - Low
+     - ``TX_COH_CNUM``, a 12-bit numerator over N, which the engine folds
+       into the remainder.
+     - ``tx_carrier`` (C_NUM at 0, 1 and N - 1, relation exact over
+       11.7 million cycles), ``top_regs_small`` (the phase steps by C plus
+       158/221 a sample with the S-band words).
+   * - DR-58
+     - A TX soft reset with the error sum pending repays it after the
+       release, so the phase does not restart at 0 and the DAC shows a
+       rotated constellation with coherence off.
+     - Low
+     - The TX soft reset clears the phase, residue, quotient, remainder,
+       divided and held words, error sum and any job in flight, and holds
+       them clear while it lasts.
+     - ``tx_carrier`` (soft reset mid-job, with the error sum pending and
+       with a commit pending), ``top_coh_small`` (soft reset with frames on
+       air while following).
+   * - DR-59
+     - With separate compare and repayment jobs and compares first, a
+       Doppler word that changes more often than one job lasts (the loop
+       writes it every 80 cycles with 3-chip dumps) starves the repayment,
+       and the error sum grows until it wraps.
+     - High
+     - Every job divides the word and repays the error sum at once, so each
+       job takes everything owed before it starts, and
+       ``|S| < 108·(2^32 - 1)`` whatever the word does.
+     - ``tx_carrier`` (a word that changes every cycle, and every 14 and 80
+       cycles), the carrier checker's bound on S, ``make formal``
+       (``tx_carrier_engine``, the bound on S by k-induction).
