@@ -146,14 +146,14 @@ synth:
 # time, the longest first. Each prints its result, engine, depth or induction
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
 # start fails the target.
-FORMAL_PROOFS := srch/srch_chain.sby:n64 dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
+FORMAL_PROOFS := srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:engine dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
   dma/dma.sby:ring_order tx_fifo/tx_fifo.sby: meas/meas.sby: dma/dma.sby:axi dma/dma.sby:drain \
   dma/dma.sby:drain_cover \
   vote/vote.sby:vote_reg vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby: \
   srch/srch.sby:n1 srch/srch.sby:n2 srch/srch.sby:n4 srch/srch.sby:n8 srch/srch.sby:n16 srch/srch.sby:n32 \
   srch/srch.sby:square srch/srch_chain.sby:n1 srch/srch_chain.sby:n2 srch/srch_chain.sby:n4 \
-  srch/srch_chain.sby:n8 srch/srch_chain.sby:n16 srch/srch_chain.sby:n32
+  srch/srch_chain.sby:n8 srch/srch_chain.sby:n16 srch/srch_chain.sby:n32 tx_carrier/tx_carrier.sby:bounds
 FORMAL_JOBS ?= 2
 FORMAL_OUT := $(abspath build/formal)
 
