@@ -106,7 +106,14 @@ the checkers and sampled on the clock while the unit is out of reset.
      - each unit with a legal-value check
      - an illegal state caught by the sequencer, FFT engine, frequency
        acquisition, search, weak search, loop, decoder, frame sync, DMA,
-       measurement latch and return link
+       measurement latch, return link and return-link carrier
+   * - ``cg_car_job``, ``cg_car_commit``, ``cg_car_follow``, ``cg_car_mode``,
+       ``cg_car_drain``
+     - ``gb_tx_carrier``
+     - each job kind (commit, compare, repayment, refresh), a commit arriving
+       during each other kind, the moves between following and holding,
+       N = 0 in force, and a repayment while the residue drains after a
+       commit that lowered N
 
 Features
 --------
@@ -165,29 +172,51 @@ Features
        ``tx_frames_sf30690``, ``tx_slave``, ``top_tx_turnaround_small``,
        ``top_tx_loss_small``
      - ``cg_tx_state``, ``cg_tx_commit``
-   * - Measurement latch
+   * - Return-link carrier and coherent turnaround
+     - ``tx_carrier`` (against the model in every cycle),
+       ``tx_carrier_smoke``, ``top_coh_xband_large`` (X band at 880/749
+       against the uplink carrier, entry in TRACK, hold, reacquisition,
+       switch to channel 0 at 240/221, ratio of the records),
+       ``top_coh_small`` (S band at 240/221 across both resets),
+       ``top_seu_carrier_small``, ``top_seu_carrier_large``
+     - ``cg_car_job``, ``cg_car_commit``, ``cg_car_follow``, ``cg_car_mode``,
+       ``cg_car_drain``
+   * - Weak-signal pull-in and tracking (large build)
+     - ``trk_weak_lock`` (-40 dB from -750 Hz and -0.5 chip),
+       ``top_weak_track_large`` (-40 dB from weak search to frames in
+       memory), ``make target-weak-track``
+     -
+   * - Measurement latch, with the carrier words 16 to 18 and the 84-byte
+       record
      - ``meas_latch``, ``meas_smoke``, ``top_meas_trig_large``,
-       ``top_meas_rate_small``, ``top_meas_fft_large``
+       ``top_meas_rate_small``, ``top_meas_fft_large``,
+       ``top_meas_wrap_small``, ``top_tx_loss_small``, ``dma``,
+       ``dma_model``
      - ``cg_meas``
    * - Registers, shadowing, commits and interrupts
      - ``regs``, ``top_regs_small``, ``top_regs_large``, ``top_apb_small``,
        ``top_rate_switch_small``, ``top_commit_sf_small``,
-       ``top_commit_track_small``, ``top_scrub_large``
+       ``top_commit_track_small``, ``top_scrub_large``; the carrier words,
+       ``COH_PENDING``, refused writes, status bits, ``TX_CARR_PHASE``,
+       ``MEAS_SNAP16`` to 18 and parity words 8 to 15 of group 4 in ``regs``,
+       ``top_regs_small`` and ``top_regs_large``
      - ``cg_tx_commit``
    * - Resets: each reset alone, in mid-traffic, and an access in the first
        cycle after it ends
      - ``top_apb_small``, ``top_hard_reset_large``, ``top_soft_reset_large``,
        ``top_seq_srst_large``, ``trk_srst``, ``top_meas_trig_large``,
        ``top_srst_first_small``, ``top_tx_loss_small``, ``tx_frames_sf12``,
-       ``top_random_init_small`` (random start state); the Resets section of
-       the interface names the test of each case
+       ``top_random_init_small`` (random start state), ``top_coh_small`` and
+       ``tx_carrier`` (the carrier across ``TX_CTRL.SRST`` and ``rst_n``); the
+       Resets section of the interface names the test of each case
      - ``cg_seq`` (``disable_to_idle``)
    * - Upset protection
      - ``top_seu_parity_small``, ``top_seu_vote_small``,
        ``top_seu_dma_tmr_large``, ``top_seu_dma_drain_small``,
        ``top_seu_buf_err_small``, ``top_seu_seq_large``,
        ``top_seu_units_large``, ``top_seu_sf_small``, ``top_seu_tx_small``,
-       ``top_seu_fft_large``, ``tx_hold_vote``, ``rx_upset``
+       ``top_seu_fft_large``, ``tx_hold_vote``, ``rx_upset``,
+       ``top_seu_carrier_small``, ``top_seu_carrier_large``
      - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
        ``cg_upset_range``, ``cg_upset_vote``
 
@@ -210,6 +239,14 @@ Invariants
        reacquisition
      - ``top_rate_switch_small``, ``top_commit_sf_small``,
        ``top_meas_rate_small``, ``top_los_reacq_small``, ``rx_phase``
+   * - The carrier phase follows the followed Doppler phase by exactly M/N:
+       ``N·P + r + σ·M·S - σ·M·ΣD_src - (N·C + K)·t`` is constant while the
+       ratio holds
+     - ``tx_carrier`` (in every cycle, on the model's unbounded phase and
+       modulo ``N·2^32`` on the design's values), ``top_coh_xband_large``
+       (the ratio between records), the carrier's bound checker,
+       ``make formal`` (``tx_carrier_engine``: the engine's quotient,
+       remainder and error-sum invariants)
    * - Every frame that passes its CRC reaches memory once, in order
      - every top-level chain test through the scoreboard of the
        top-level environment, with each gap explained by a drop counter;
@@ -241,6 +278,12 @@ Corner cases
      - ``top_los_reacq_small``, ``top_los_relock_small``
      - ``cg_seq`` (``track_reacquire``), ``cg_fsy_frame``
        (``cp_drop_lock``)
+   * - Carrier commits while holding, while following and with S pending, a
+       commit that lowers N below r, N = 0, N = 1, M = 0, M = N = 4,095,
+       Doppler steps to ±2^31, and a job started in the cycle of the refresh
+       counter's wrap
+     - ``tx_carrier``
+     - ``cg_car_commit``, ``cg_car_mode``, ``cg_car_drain``
    * - Full queues: the measurement queue and a ring without room
      - ``meas_smoke``, ``top_meas_trig_large``, ``dma``
      - ``cg_meas`` (``cp_queue_full``), ``cg_dma_ring`` (``full``)
@@ -331,6 +374,15 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
      - ``frame_sync``, ``top_soft_reset_large``, ``top_srst_first_small``
    * - A measurement trigger during a channel soft reset
      - ``top_meas_trig_large``
+   * - A write to a ``TX_COH_*`` word while ``COH_PENDING`` is set
+     - ``regs``, ``top_regs_small``, ``top_coh_small``
+   * - A Doppler word change in the start cycle of a carrier commit job, and
+       a TX soft reset in the cycle of a word change or mid-job
+     - ``tx_carrier`` (word changes in every cycle around commits, soft
+       resets mid-job); the start cycle itself is not singled out
+   * - A carrier commit that changes the channel while the selected channel
+       loses lock
+     - ``tx_carrier``, ``top_coh_xband_large`` (switch to channel 0)
 
 Targets
 -------
