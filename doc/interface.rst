@@ -126,9 +126,10 @@ is the first cycle out of reset.
        the second cycle.
      - Alone: ``top_apb_small``. In mid-traffic: ``top_hard_reset_large``
        (AXI burst in flight), ``top_meas_trig_large`` (records queued),
-       ``top_srst_first_small`` (return-link frame on air, channel in TRACK).
+       ``top_srst_first_small`` (return-link frame on air, channel in TRACK),
+       ``top_coh_small`` (carrier following).
        First transfer: the same four tests (``ID``, ``MEAS_SEQ`` and a
-       ``TX_FIFO_DATA`` write). ``top_random_init_small`` starts from a
+       ``TX_FIFO_DATA`` write) and ``top_coh_small`` (``TX_CARR_PHASE``). ``top_random_init_small`` starts from a
        random state.
    * - ``CH_CTRL.SRST``
      - The channel's datapath and sequencer (state IDLE), and its jobs and
@@ -168,8 +169,10 @@ is the first cycle out of reset.
        starts at the next code epoch, 1,023 chips after the release.
      - Alone: ``top_srst_first_small`` (transmitter stopped). In
        mid-traffic: ``top_srst_first_small`` (data frame on air, the next
-       one half written), ``top_tx_loss_small`` (slaved), ``tx_frames_sf12``
-       (unit). First transfer: ``top_srst_first_small``.
+       one half written), ``top_tx_loss_small`` (slaved), ``top_coh_small``
+       (carrier following), ``tx_frames_sf12`` and ``tx_carrier`` (units).
+       First transfer: ``top_srst_first_small``, ``top_coh_small``
+       (``TX_CARR_PHASE``).
 
 The controls below reset nothing. No logic is held, so no transfer is
 refused and the first transfer after them sees nothing special.
@@ -342,7 +345,10 @@ the return-link carrier (return-link specification, "Carrier"). ``EN`` turns
 coherence on, ``SIGN`` makes the sign of the turnaround term negative and
 ``CH`` picks the receive channel whose carrier the return link follows (the
 small build always follows channel 0). ``TX_CARR_PHASE`` reads the carrier
-phase ``P`` of the access cycle.
+phase ``P`` of the access cycle, one step later than the setup-cycle rule of
+"APB transfers", because the phase is read live and not from a register of
+the block. So the read right after the write that releases ``TX_CTRL.SRST``
+returns ``C``.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~

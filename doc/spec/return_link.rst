@@ -725,8 +725,9 @@ A hard reset and the TX soft reset clear ``P``, ``r``, ``q``, ``s``,
 and end any job in flight without a load. They hold so for as long as the
 reset lasts. The soft reset leaves the register words alone, a pending
 commit included, so the first job after it is that commit, or else the
-refresh, which restores ``q`` and ``s`` for the ``K`` in force. From the
-load cycle of that first job the relation holds again. These are the only
+refresh, which restores ``q`` and ``s`` for the ``K`` in force. The load
+cycle itself still steps with the cleared ``q`` and ``s``, so the relation
+holds again from the cycle after it. These are the only
 reloads of ``P`` and ``r``.
 
 Carrier status
