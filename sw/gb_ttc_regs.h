@@ -26,7 +26,7 @@ extern "C" {
 /* VERSION fields, release 1.0 */
 #define GB_TTC_VERSION_MINOR_LSB 0
 #define GB_TTC_VERSION_MAJOR_LSB 8
-#define GB_TTC_VERSION_VALUE     0x00000100u
+#define GB_TTC_VERSION_VALUE     0x00000101u
 
 /* BUILD fields */
 #define GB_TTC_BUILD_NCH_LSB     0
