@@ -1107,6 +1107,57 @@ With dumps of 1,023 chips and otherwise the same settings (spacing 13),
 runs (seeds 7, 11 and 13) and at SF 30,690 in 1 of 2 (seed 7). Every
 failure stayed in PULL_IN for the whole 1.64 s.
 
+Weak-search handoffs at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make target-weak-track`` runs channel 1 of the large build from the weak
+search to TRACK and frames in memory at SF 2,046 and 30,690, -40 and -35 dB
+chip SNR and spacings of 13 and 26, on stimulus seeds 61 to 68, and the
+pull-in bench of its folder from handoffs of ±0.5 chip and ±0.5 bin at
+-35 dB. ``top_weak_track_large`` in ``make test`` is its SF 2,046, -40 dB,
+spacing 13 run on seed 61.
+
+With the settings above, the target's runs gave the figures below. The whole
+target was not run with these settings. Every top-level run also reports the
+symbol sync port failure at the handoff slew that the known issues list, so
+the target fails on this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - seeds
+     - TRACK reached
+     - time to TRACK after PULL_IN
+     - lock losses
+     - frames
+   * - top level, SF 2,046, -40 dB, spacing 13
+     - 61, 62
+     - 2 of 2
+     - 421, 428 ms
+     - 0
+     - 2 each
+   * - top level, SF 2,046, -40 dB, spacing 26
+     - 61, 62
+     - 2 of 2
+     - 181, 290 ms
+     - 0
+     - 2 each
+   * - pull-in, SF 2,046, -35 dB, both spacings, four handoffs each
+     - 61, 62
+     - 16 of 16
+     - 169 to 359 ms, within 6 Hz at the end
+     - 0
+     -
+
+With the earlier set for 156 Hz handoffs (1,023-chip dumps, ``CH_LOOP0``
+0x306C_0140, ``CH_LOOP2`` 0x30B8_5B6C, reset limits) the whole target on
+seeds 61 to 68 reached TRACK at -40 dB in 1 of 16 top-level runs at SF 2,046
+and 1 of 8 at SF 30,690, and at -35 dB in 14 of 16 and 8 of 8. Of the 96
+-35 dB pull-ins from half a chip and half a bin, 68 reached TRACK and 45 held
+it within 20 Hz, and 10 held TRACK 1.5 kHz off the carrier. These runs are
+why the settings above use 682-chip dumps and the FLL hold.
+
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
