@@ -1151,8 +1151,8 @@ the target fails on this release.
      -
 
 With the earlier set for 156 Hz handoffs (1,023-chip dumps, ``CH_LOOP0``
-0x306C_0140, ``CH_LOOP2`` 0x30B8_5B6C, reset limits) the whole target on
-seeds 61 to 68 reached TRACK at -40 dB in 1 of 16 top-level runs at SF 2,046
+0x306C_0140, ``CH_LOOP2`` 0x30B8_5B6C, reset limits) the target on seeds
+61 to 68 (61 to 64 at SF 30,690, without frame runs there) reached TRACK at -40 dB in 1 of 16 top-level runs at SF 2,046
 and 1 of 8 at SF 30,690, and at -35 dB in 14 of 16 and 8 of 8. Of the 96
 -35 dB pull-ins from half a chip and half a bin, 68 reached TRACK and 45 held
 it within 20 Hz, and 10 held TRACK 1.5 kHz off the carrier. These runs are
