@@ -18,6 +18,8 @@ module gb_tx_carrier_chk #(
     input logic [COUNT_W-1:0] count,
     input logic [PHASE_W-1:0] phase,
     input logic [RATIO_W-1:0] residue,
+    input logic [PHASE_W-1:0] quot,
+    input logic [RATIO_W-1:0] rem,
     input logic [SUM_W-1:0] sum,
     input logic [WORD_W-1:0] src,
     input logic [WORD_W-1:0] src_a,
@@ -42,6 +44,7 @@ module gb_tx_carrier_chk #(
   // at most that many cycles of word differences.
   localparam int WORD_LATENCY = 2 * (LOAD_COUNT + 1);
   localparam int COMMIT_LATENCY = 2 * LOAD_COUNT;
+  localparam logic [RATIO_W-1:0] RESIDUE_MAX = {{(RATIO_W - 1) {1'b1}}, 1'b0};
   localparam wide_t SUM_LIMIT = WORD_LATENCY * ((wide_t'(1) <<< WORD_W) - 1);
 
   // N*P + r + sign*M*S grows by N*C + K + sign*M*D_src, modulo N*2^PHASE_W
@@ -65,12 +68,29 @@ module gb_tx_carrier_chk #(
     return (change % modulus) == 0;
   endfunction
 
+  // N*q + s = sign*M*D_div + K, with q kept modulo 2^PHASE_W
+  function automatic bit division_holds(
+      input logic [PHASE_W-1:0] quotient, input logic [RATIO_W-1:0] remainder,
+      input logic signed [WORD_W-1:0] word, input logic [RATIO_W-1:0] ratio_m,
+      input logic [RATIO_W-1:0] ratio_n, input logic [RATIO_W-1:0] ratio_k, input logic ratio_neg);
+    wide_t turn;
+    wide_t change;
+    wide_t modulus;
+    turn = ratio_neg ? -wide_t'(ratio_m) : wide_t'(ratio_m);
+    change = wide_t'(ratio_n) * wide_t'(quotient) + wide_t'(remainder) - turn * wide_t'(word) -
+        wide_t'(ratio_k);
+    modulus = wide_t'(ratio_n) <<< PHASE_W;
+    return (change % modulus) == 0 && remainder < ratio_n;
+  endfunction
+
   // The relation holds from the first load after a reset, and the residue
   // may stand at N or above only while it drains after a commit.
   logic synced;
   logic draining;
   logic relation_armed;
   logic drain_armed;
+  logic zero_armed;
+  logic divided;
   logic pending_last;
   logic [PHASE_W-1:0] phase_last;
   logic [RATIO_W-1:0] residue_last;
@@ -87,6 +107,8 @@ module gb_tx_carrier_chk #(
   wire n_on = n != '0;
   wire copies_differ = (src_a != src_b) || (src_b != src_c);
   wire wide_t sum_wide = wide_t'($signed(sum));
+  wire commit_job = kind == KIND_COMMIT && count != '0;
+  wire division_ok = division_holds(quot, rem, div, m, n, k, neg);
   wire relation_ok = relation_step(
       phase_last,
       phase,
@@ -108,6 +130,8 @@ module gb_tx_carrier_chk #(
       draining <= 1'b0;
       relation_armed <= 1'b0;
       drain_armed <= 1'b0;
+      zero_armed <= 1'b0;
+      divided <= 1'b0;
       pending_last <= 1'b0;
       phase_last <= '0;
       residue_last <= '0;
@@ -122,6 +146,7 @@ module gb_tx_carrier_chk #(
     end else begin
       relation_armed <= synced && run && n_on;
       drain_armed <= run && n_on && residue >= n;
+      zero_armed <= run && !n_on;
       pending_last <= pending;
       phase_last <= phase;
       residue_last <= residue;
@@ -135,6 +160,11 @@ module gb_tx_carrier_chk #(
 
       if (!run) synced <= 1'b0;
       else if (load) synced <= 1'b1;
+
+      // An illegal state may come from an upset, so q and s are trusted
+      // again only after the next load.
+      if (!run || illegal) divided <= 1'b0;
+      else if (load) divided <= 1'b1;
 
       if (!run) draining <= 1'b0;
       else if (apply) draining <= 1'b1;
@@ -158,6 +188,18 @@ module gb_tx_carrier_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) drain_armed |-> residue < residue_last)
   else $error("residue at or above N did not fall");
 
+  a_residue_max :
+  assert property (@(posedge clk) disable iff (!rst_n) residue <= RESIDUE_MAX)
+  else $error("residue %0d above %0d", residue, RESIDUE_MAX);
+
+  a_division :
+  assert property (@(posedge clk) disable iff (!rst_n) divided && run && n_on |-> division_ok)
+  else $error("q = %0d, s = %0d not the division of D_div = %0d", quot, rem, $signed(div));
+
+  a_phase_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_armed |-> phase == phase_last + cword_last)
+  else $error("phase did not step by C with N = 0");
+
   a_sum_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sum_wide < SUM_LIMIT && sum_wide > -SUM_LIMIT)
   else $error("error sum out of its bound");
@@ -170,6 +212,17 @@ module gb_tx_carrier_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || srst || illegal)
       pending && !pending_last |-> ##[1:COMMIT_LATENCY] apply)
   else $error("carrier commit not applied in time");
+
+  // A COMMIT write in the load cycle keeps the flag set, so a second commit
+  // job follows at once.
+  a_commit_rearmed :
+  assert property (@(posedge clk) disable iff (!rst_n || srst || illegal)
+      apply ##1 pending |-> ##[0:WORD_LATENCY-1] apply)
+  else $error("re-armed carrier commit not applied within %0d cycles", WORD_LATENCY);
+
+  a_commit_job_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_job |-> pending)
+  else $error("commit job without a pending commit");
 
   a_apply_at_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,6 +262,8 @@ bind gb_tx_carrier gb_tx_carrier_chk #(
     .count(car_count_q),
     .phase(car_phase_q),
     .residue(car_residue_q),
+    .quot(car_quot_q),
+    .rem(car_rem_q),
     .sum(car_sum_q),
     .src(car_src),
     .src_a(u_car_src.copy0),
