@@ -5,7 +5,12 @@ module gb_tx_carrier_formal #(
     parameter SUM_W = 10,
     parameter RATIO_W = 3,
     parameter REFRESH_W = 4,
-    parameter NCH = 2
+    parameter NCH = 2,
+    parameter bit FIXED = 1'b0,
+    parameter int FIXED_M = 0,
+    parameter int FIXED_N = 0,
+    parameter int FIXED_K = 0,
+    parameter bit FIXED_NEG = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -112,26 +117,50 @@ module gb_tx_carrier_formal #(
   always @(posedge clk) begin
     if (!pending && shadow_write) begin
       sh_en <= write_en;
-      sh_sign <= write_sign;
       sh_ch <= write_ch;
-      sh_m <= write_m;
-      sh_n <= write_n;
-      sh_cnum <= write_cnum;
       sh_cword <= write_cword;
     end
 
     if (car_apply) begin
       act_en <= sh_en;
-      act_sign <= sh_sign;
       act_ch <= sh_ch;
-      act_m <= sh_m;
-      act_n <= sh_n;
-      act_cnum <= sh_cnum;
       act_cword <= sh_cword;
     end
 
     pending <= car_apply ? commit_write : pending || commit_write;
   end
+
+  // With FIXED set, M, N, K and the sign are constants in both copies, so a
+  // commit still runs but never changes the ratio and every product by a
+  // ratio word is a constant multiply.
+  generate
+    if (FIXED) begin : g_fixed
+      assign sh_m = RATIO_W'(FIXED_M);
+      assign sh_n = RATIO_W'(FIXED_N);
+      assign sh_cnum = RATIO_W'(FIXED_K);
+      assign sh_sign = FIXED_NEG;
+      assign act_m = RATIO_W'(FIXED_M);
+      assign act_n = RATIO_W'(FIXED_N);
+      assign act_cnum = RATIO_W'(FIXED_K);
+      assign act_sign = FIXED_NEG;
+    end else begin : g_free
+      always @(posedge clk) begin
+        if (!pending && shadow_write) begin
+          sh_sign <= write_sign;
+          sh_m <= write_m;
+          sh_n <= write_n;
+          sh_cnum <= write_cnum;
+        end
+
+        if (car_apply) begin
+          act_sign <= sh_sign;
+          act_m <= sh_m;
+          act_n <= sh_n;
+          act_cnum <= sh_cnum;
+        end
+      end
+    end
+  endgenerate
 
   // unit state
   wire [COUNT_W-1:0] count = u_car.car_count_q;
@@ -294,16 +323,45 @@ module gb_tx_carrier_formal #(
 
 `ifdef RELATION
   // N*P + r + sign*M*S grows by N*C + K + sign*M*D_src in every cycle,
-  // modulo N*2^PHASE_W. The exact form takes the phase step before its wrap.
-  wire wide_t owed = times(n_last, wide_t'(cword_last)) + wide_t'(k_last) +
-      turn(m_last, neg_last, word_value(src_last));
+  // modulo N*2^PHASE_W. The exact form takes the phase step before its wrap,
+  // with the ratio of the cycle before, or the constants when fixed.
+  wire [RATIO_W-1:0] rel_m = FIXED ? RATIO_W'(FIXED_M) : m_last;
+  wire [RATIO_W-1:0] rel_n = FIXED ? RATIO_W'(FIXED_N) : n_last;
+  wire [RATIO_W-1:0] rel_k = FIXED ? RATIO_W'(FIXED_K) : k_last;
+  wire rel_neg = FIXED ? FIXED_NEG : neg_last;
+
+  wire wide_t owed = times(rel_n, wide_t'(cword_last)) + wide_t'(rel_k) +
+      turn(rel_m, rel_neg, word_value(src_last));
   wire wide_t change = wide_t'(car_residue) - wide_t'(residue_last) +
-      turn(m_last, neg_last, sum_value(sum) - sum_value(sum_last));
+      turn(rel_m, rel_neg, sum_value(sum) - sum_value(sum_last));
 
   always @(*) begin
     if (started && run_last) assert (car_phase == phase_last + PHASE_W'(step_last));
-    if (started && armed) begin
-      assert (times(n_last, step_last) + change == owed);
+    if (started && armed) assert (times(rel_n, step_last) + change == owed);
+  end
+`endif
+
+`ifdef PARTS
+  // Steps of the same growth within one cycle, from the next-state values
+  // of the unit. The solvers take each of these at once but not their sum,
+  // so the sum is added up by hand.
+  wire [SUM_W-1:0] sum_next = sum + u_car.car_src_wide - u_car.car_div_wide - u_car.car_take;
+  wire wide_t repay_on = n_on && load ? repay_exact : wide_t'(0);
+  wire wide_t carry_value = wide_t'(u_car.car_carry);
+  wire wide_t rem_on = wide_t'(u_car.car_rem_on);
+  wire wide_t repay_rem_on = wide_t'(u_car.car_repay_rem_on);
+  wire wide_t take_value = sum_value(u_car.car_take);
+  wire wide_t residue_step = wide_t'(u_car.car_res_next) - wide_t'(car_residue);
+  wire wide_t sum_step = sum_value(sum_next) - sum_value(sum);
+
+  always @(*) begin
+    if (started && run_last) assert (car_phase == phase_last + PHASE_W'(step_last));
+    if (started && run && n_on) begin
+      assert (residue_step == rem_on + repay_rem_on - times(act_n, carry_value));
+      assert (sum_step == word_value(src) - word_value(div) - take_value);
+      assert (turn(act_m, act_sign, sum_step) == turn(act_m, act_sign, word_value(src)) -
+              turn(act_m, act_sign, word_value(div)) - turn(act_m, act_sign, take_value));
+      if (load) assert (times(act_n, repay_on) + repay_rem_on == turn(act_m, act_sign, take_value));
     end
   end
 `endif
