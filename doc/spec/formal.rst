@@ -16,12 +16,14 @@ with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
 ``weak_arb``, ``meas_latch`` and ``srch``. The search has a second checker,
 ``gb_srch_chain_chk``, which compares R_N with the chain recursion in the
 ``srch`` test. The chain's properties of single memory words are stated in
-its proof only. The carrier's checker ``gb_tx_carrier_chk`` states the
-relation, the residue and error sum bounds and the two latency bounds of the
-``tx_carrier`` proofs at full size, while the invariants of the divide
-engine are stated in the proof only. The DMA checker holds the drain bound at the
-longest stall that the slave of the test actually makes, while its proof
-fixes that stall at two cycles.
+its proof only. The carrier's checker ``gb_tx_carrier_chk`` states at full
+size the relation, N·q + s = σ·M·D_div + K with s < N, the residue and
+error sum bounds, the phase step while N = 0, that a commit job runs only
+while a commit is pending, and the latency bounds of the ``tx_carrier``
+proofs, the commit bound also for a commit written in its own load cycle.
+The partial results of the divide engine are stated in the proof only. The
+DMA checker holds the drain bound at the longest stall that the slave of
+the test actually makes, while its proof fixes that stall at two cycles.
 
 ``make formal`` runs every proof, two at a time, and prints one line per
 proof with its result, engine, depth or induction result and run time. A
@@ -160,6 +162,18 @@ Proofs
      - In every cycle from the first load, N·P + r + σ·M·S grows by exactly
        N·C + K + σ·M·D_src modulo N·2^PHASE_W, and P steps by C + q + Q + c
      - undecided, not in ``make formal`` (see below)
+   * - ``tx_carrier`` tasks ``parts_m5n7`` to ``parts_m0n3_neg``
+     - ``gb_tx_carrier``, ``gb_tx_muldiv``
+     - At a constant ratio, the ``engine`` invariants, P stepping by
+       C + q + Q + c, and in every cycle with N ≠ 0 the steps of the
+       relation: r steps by s + R - c·N, S by D_src - D_div - S_take, σ·M·S
+       by σ·M·D_src - σ·M·D_div - σ·M·S_take, and at a load
+       N·Q + R = σ·M·S_take
+     - unbounded, k-induction at depth 1
+   * - ``tx_carrier`` tasks ``relation_m5n7`` to ``relation_m0n3_neg``
+     - ``gb_tx_carrier``, ``gb_tx_muldiv``
+     - The ``relation`` task at a constant ratio
+     - bounded, not in ``make formal`` (see below)
    * - ``srch_chain`` tasks ``n1`` to ``n64``
      - ``gb_srch_chain``
      - The update of row r for chip t writes Z_j(t) = Z_(j-1)(t-M) + q_j(t)
@@ -230,7 +244,60 @@ so the wrappers bound the environment instead:
   values, 0 included, and change only at a commit. The hard reset comes
   once, at the start, and all register words start free. There are no
   upsets. The ``engine`` and ``relation`` tasks name the registers of the
-  unit and of its engine.
+  unit and of its engine. The ``parts_*`` and ``relation_*`` tasks tie M,
+  N, K and σ of both the shadow and the active words to constants for the
+  whole run (wrapper parameter ``FIXED``), so a commit still runs and can
+  change C, ``EN`` and the channel but never the ratio. Each constant set
+  has a ``parts`` and a ``relation`` task:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - task suffix
+       - M
+       - N
+       - σ
+       - K
+     * - ``m5n7``
+       - 5
+       - 7
+       - +1
+       - 6
+     * - ``m5n7_neg``
+       - 5
+       - 7
+       - -1
+       - 0
+     * - ``m7n5``
+       - 7
+       - 5
+       - +1
+       - 0
+     * - ``m7n5_neg``
+       - 7
+       - 5
+       - -1
+       - 4
+     * - ``m3n1``
+       - 3
+       - 1
+       - +1
+       - 0
+     * - ``m3n1_neg``
+       - 3
+       - 1
+       - -1
+       - 0
+     * - ``m0n3``
+       - 0
+       - 3
+       - +1
+       - 2
+     * - ``m0n3_neg``
+       - 0
+       - 3
+       - -1
+       - 0
 * ``srch_chain``: one task for each N, with free \|T\|²/4 values. The wrapper
   drives the chain as the correlator does: row reads at least 26 cycles
   apart, as chips are, each followed by the groups of segments 1 to N in the
@@ -368,15 +435,50 @@ grows by D_src - D_div, so N·P + r + σ·M·S grows by N·C + (N·q + s) +
 cycle the repayment adds N·Q + R = σ·M·S_take and S loses S_take, so the
 growth is the same. The ``relation`` task states this growth directly,
 with the phase step taken before its wrap, together with the ``engine``
-invariants. It did not finish within 420 s, in the induction step, at
+invariants. With the
+ratio words free it did not finish within 420 s, in the induction step, at
 4-bit or 6-bit words and with the solvers of the other proofs, and a
 bounded run of the same property at 4-bit words stayed for five minutes in
-cycle 18, a few cycles after the first load. The obstacle is the product of a free ratio word with a sum
-of terms: a solver check that 3-bit N times a sum of four 23-bit words
-equals the sum of the four products was still running after 120 s, while
-with N fixed to a constant it finished at once. So the relation rests on
-the induction of its parts and on the argument above, and on the
-``a_relation`` assertion of ``gb_tx_carrier_chk`` in the tests.
+cycle 18, a few cycles after the first load.
+
+A constant ratio makes every product by a ratio word a constant multiply,
+but the whole relation still does not close by induction. The induction
+step was still running after nine minutes at ``m5n7`` with bitwuzla, and
+after five minutes at ``m3n1_neg`` with yices. The single
+steps of the growth are easy, while their sum is not. With the ``engine``
+invariants and the steps below taken as assumptions, the induction step of
+the sum alone took 434 s at ``m5n7``, and the same sum over free 20-bit
+terms, without the unit, did not finish in four minutes. So the
+``parts_*`` tasks prove the steps, with the ``engine`` invariants asserted
+in the same induction, and we add them up by hand.
+
+Take a cycle in which the unit runs with N ≠ 0, after the first load. Let
+Q and R be the repayment quotient and remainder and S_take the sum the job
+takes, all three 0 outside a load cycle, and c the carry into the phase.
+The ``parts_*`` tasks show that
+
+* P steps by C + q + Q + c, modulo 2^PHASE_W,
+* r steps by s + R - c·N,
+* S steps by D_src - D_div - S_take, without a wrap,
+* σ·M·S steps by σ·M·D_src - σ·M·D_div - σ·M·S_take,
+* N·Q + R = σ·M·S_take in a load cycle,
+* N·q + s = σ·M·D_div + K (the ``engine`` invariant).
+
+Adding up, N·P + r + σ·M·S steps by N·C + (N·q + s) + (N·Q + R) +
+σ·M·D_src - σ·M·D_div - σ·M·S_take = N·C + K + σ·M·D_src modulo
+N·2^PHASE_W. By induction over the cycles the relation then holds from the
+first load for as long as the ratio stays constant, for each of the eight
+constant sets. A commit that changes the ratio, a free ratio and the full
+widths are not covered by these tasks. There the relation rests on the
+argument above, on the ``engine`` task and on the ``a_relation`` assertion
+of ``gb_tx_carrier_chk`` in the tests.
+
+The ``relation_*`` tasks run the whole relation as a bounded proof, with
+the ``engine`` invariants, at depth 20. The first load comes in cycle 15,
+so these tasks check only the first few cycles of the relation, and they
+are kept out of ``make formal``. Each cycle deeper takes minutes. In runs to depth 40
+that we stopped after about ten minutes, ``relation_m5n7`` had passed 22
+cycles and ``relation_m3n1_neg`` 27.
 
 Aggregate of the search
 -----------------------
