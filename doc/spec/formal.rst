@@ -476,9 +476,11 @@ of ``gb_tx_carrier_chk`` in the tests.
 The ``relation_*`` tasks run the whole relation as a bounded proof, with
 the ``engine`` invariants, at depth 20. The first load comes in cycle 15,
 so these tasks check only the first few cycles of the relation, and they
-are kept out of ``make formal``. Each cycle deeper takes minutes. In runs to depth 40
-that we stopped after about ten minutes, ``relation_m5n7`` had passed 22
-cycles and ``relation_m3n1_neg`` 27.
+are kept out of ``make formal``. At depth 20, ``relation_m0n3`` passed in
+117 s, ``relation_m3n1_neg`` in 123 s and ``relation_m5n7`` in 307 s, and
+each cycle deeper takes minutes. The other five tasks have not been run. In runs to depth 40
+that we stopped after eleven minutes, ``relation_m5n7`` had passed 23
+cycles and ``relation_m3n1_neg`` 28.
 
 Aggregate of the search
 -----------------------
