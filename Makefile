@@ -146,7 +146,8 @@ synth:
 # time, the longest first. Each prints its result, engine, depth or induction
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
 # start fails the target.
-FORMAL_PROOFS := srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:engine dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
+FORMAL_PROOFS := srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:engine tx_carrier/tx_carrier.sby:parts_m7n5_neg \
+  tx_carrier/tx_carrier.sby:parts_m5n7 tx_carrier/tx_carrier.sby:parts_m3n1 tx_carrier/tx_carrier.sby:parts_m0n3_neg dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
   dma/dma.sby:ring_order tx_fifo/tx_fifo.sby: meas/meas.sby: dma/dma.sby:axi dma/dma.sby:drain \
   dma/dma.sby:drain_cover \
   vote/vote.sby:vote_reg vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
@@ -171,7 +172,9 @@ formal:
 	exit $$status
 
 # Deeper bounded proofs of the DMA, outside CI, with a longer time limit.
-FORMAL_DEEP_PROOFS := dma/dma.sby:ring_deep dma/dma.sby:record_deep
+FORMAL_DEEP_PROOFS := dma/dma.sby:ring_deep dma/dma.sby:record_deep tx_carrier/tx_carrier.sby:parts_m7n5 \
+  tx_carrier/tx_carrier.sby:parts_m5n7_neg tx_carrier/tx_carrier.sby:parts_m3n1_neg tx_carrier/tx_carrier.sby:parts_m0n3 \
+  tx_carrier/tx_carrier.sby:relation_m5n7 tx_carrier/tx_carrier.sby:relation_m3n1_neg tx_carrier/tx_carrier.sby:relation_m0n3
 FORMAL_DEEP_TIMEOUT ?= 3600
 
 formal-deep:

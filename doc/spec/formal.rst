@@ -468,7 +468,10 @@ Adding up, N·P + r + σ·M·S steps by N·C + (N·q + s) + (N·Q + R) +
 σ·M·D_src - σ·M·D_div - σ·M·S_take = N·C + K + σ·M·D_src modulo
 N·2^PHASE_W. By induction over the cycles the relation then holds from the
 first load for as long as the ratio stays constant, for each of the eight
-constant sets. A commit that changes the ratio, a free ratio and the full
+constant sets. ``make formal`` runs four of the sets (``parts_m7n5_neg``,
+``parts_m5n7``, ``parts_m3n1`` and ``parts_m0n3_neg``, which take both
+signs, N = 1 and M = 0), and ``make formal-deep`` runs the other four with
+the bounded ``relation_*`` tasks, to keep CI near half an hour. A commit that changes the ratio, a free ratio and the full
 widths are not covered by these tasks. There the relation rests on the
 argument above, on the ``engine`` task and on the ``a_relation`` assertion
 of ``gb_tx_carrier_chk`` in the tests.
@@ -476,7 +479,8 @@ of ``gb_tx_carrier_chk`` in the tests.
 The ``relation_*`` tasks run the whole relation as a bounded proof, with
 the ``engine`` invariants, at depth 20. The first load comes in cycle 15,
 so these tasks check only the first few cycles of the relation, and they
-are kept out of ``make formal``. At depth 20, ``relation_m0n3`` passed in
+are kept out of ``make formal``. ``make formal-deep`` runs the three below.
+At depth 20, ``relation_m0n3`` passed in
 117 s, ``relation_m3n1_neg`` in 123 s and ``relation_m5n7`` in 307 s, and
 each cycle deeper takes minutes. The other five tasks have not been run. In runs to depth 40
 that we stopped after eleven minutes, ``relation_m5n7`` had passed 23
