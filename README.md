@@ -5,9 +5,11 @@ Verilog-2005 for IHP SG13G2. It receives BPSK signals spread with 1,023-chip
 Gold codes at 3.069 Mcps from a 140 MHz IF sampled at 81.92 MHz, acquires them
 over ±800 kHz of Doppler, tracks code and carrier, decodes the CCSDS rate-1/2
 K=7 code, checks AOS frames and writes them to memory over AXI4. It transmits a
-spread return link slaved to a receive channel for turnaround ranging, latches
-code and carrier phase measurements, and carries its own protection against
-single-event upsets. The large build adds a weak-signal PMF-FFT search.
+spread return link slaved to a receive channel for turnaround ranging, on a
+carrier that can follow a receive channel's carrier by a programmable
+turnaround ratio for two-way Doppler, latches code and carrier phase
+measurements, and carries its own protection against single-event upsets. The
+large build adds a weak-signal PMF-FFT search.
 
 ```
  adc ─► DDC ─┬─ chip dumps (E, P, L) ─► AGC ─► 4-bit chips ─┬─► correlators ─► symbol sync ─► soft symbols
@@ -18,7 +20,8 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
 
  soft symbols ─► Viterbi (shared) ─► frame sync + AOS check (shared) ─► frame buffer ─► DMA ─► AXI4
  APB4 ─► registers, interrupts            loop processor (shared) ─► Doppler and code-rate words
- APB4 ─► TX frame FIFO ─► ASM, encoder, Gold spreading ─► DAC      (code epoch slaved to a channel)
+ APB4 ─► TX frame FIFO ─► ASM, encoder, Gold spreading ─► carrier ─► DAC
+          (code epoch slaved to a channel, carrier coherent with a channel's Doppler word by M/N)
  code and carrier phases ─► measurement latch ─► DMA
 ```
 
@@ -48,7 +51,11 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
   partial matched filters at half-chip spacing, 32 zero-padded 128-point
   transforms per data bit on the shared FFT engine with a double-buffered
   memory, non-coherent accumulation with a Doppler-dependent address shift,
-  and a threshold from the cells' mean and mean absolute deviation.
+  and a threshold from the cells' mean and mean absolute deviation. With the
+  settings for weak signals of the tracking specification (682-chip dumps,
+  and an FLL term held while the carrier detector is locked) a channel that
+  the search hands over pulls in to TRACK at −40 dB chip SNR from half a
+  chip and half a bin.
 - Symbol sync by transition histogram refined to one chip, with a pass count
   of the one-chip level programmable per channel (64 to 1,024), 3-bit soft symbols,
   a shared 64-state Viterbi decoder with node sync over a programmable window,
@@ -67,15 +74,29 @@ single-event upsets. The large build adds a weak-signal PMF-FFT search.
   BPSK samples on the DAC bus. Its code epoch follows a chosen receive channel
   in TRACK with a fixed turnaround delay, freewheels otherwise and steers back
   with a bounded rate offset.
+- Coherent transponder mode: the return-link carrier runs at
+  C + σ·M·D/N, with D the Doppler word of a chosen receive channel, M/N a
+  turnaround ratio of 12-bit integers (every CCSDS ratio fits) and C a
+  constant word with a fraction over N. A serial engine divides once per
+  change of D, one quotient bit a cycle, and carries the remainder in a
+  residue, so the ratio holds exactly without drift and without a divide in
+  the sample path. The carrier follows its channel while that channel is in
+  TRACK with carrier lock and holds its last frequency otherwise, and a
+  commit applies ratio, constant, channel and coherence together in one
+  cycle without moving the phase. Measurement records carry the carrier
+  phase, residue and followed word, so the ratio can be checked from
+  records alone.
 - Measurement latch: periodic, external and register triggers latch the
   sample count and every channel's code phase to 1/256 chip, Doppler phase,
-  Doppler word and lock state, and the return link's phase, in one cycle,
+  Doppler word and lock state, and the return link's code and carrier phase,
+  in one cycle,
   into a two-deep queue for the DMA and APB snapshot registers.
 - Upset protection: parity on every writable register word (the channel words
   checked by a scrub that shares the register read path), voted copies of the
   DMA pointers and counts, the time and epoch counters, the Doppler cycles and
   the measurement latch's sequence number, drop count and queue pointers, all
-  in one voted-register module whose copies load one next value, legal-value
+  in one voted-register module whose copies load one next value, the voted
+  held word of the return-link carrier, legal-value
   checks on every state machine and FIFO count with recovery
   through the channel's abort path, a draining DMA recovery, and a CRC check
   of each frame slot on the DMA's one read of it.
@@ -115,6 +136,7 @@ make synth          # synthesis of both builds and the area ratio (needs PDK_ROO
 make pnr            # layout, report check, equivalence and gate-level test of both builds (needs PDK_ROOT and FLOW_HOME)
 make mutant-proofs  # equivalence proofs of the faults listed as equivalent
 make target-weak    # weak-search detection and false alarms against alpha, and top-level runs
+make target-weak-track  # weak-search handoffs to TRACK and frames at -40 and -35 dB, and pull-ins from half a chip and half a bin
 make tx-long        # the return link's long steer and a whole frame at SF 30,690
 make seu-seeds      # the upset tests at more injection seeds
 make seu-quiet      # both channels, measurements and the return link without upsets
@@ -122,7 +144,7 @@ make target-chain-low-snr  # reset to frames in memory at SF 12 and -18 dB chip 
 make target-symsync # symbol sync lock time, edge error and recovery time at SF 12, 2,046 and 30,690
 make symsync-passes # wrong locks and lock time of the model's edge search for each CH_SF.SYM_PASSES
 make srch-theta     # the search's noise-alone R^ and threshold at each N, on the model
-make formal-deep    # the DMA's ring and record proofs at depth 25
+make formal-deep    # the DMA's ring and record proofs at depth 25, and the other carrier proofs
 ```
 
 `make test` prints one line per test and a summary. A test listed as
@@ -132,8 +154,11 @@ limits of its tests and figures.
 
 ## Results
 
-This is release 1.0. Every figure below was measured on this version of the
-tree by the make target named beside it, and the targets are the
+This is release 1.1. Every figure below was measured on this version of the
+tree by the make target named beside it, except the detection, false-alarm
+and frequency-lock rows, which were measured on release 1.0: the RTL of every
+unit those targets run (DDC, AGC, tracking channel, code search, frequency
+acquisition and FFT engine) is unchanged since. The targets are the
 requirements' own figures. Run times come from a machine shared with other
 jobs and vary two-fold from run to run.
 
@@ -143,27 +168,33 @@ jobs and vary two-fold from run to run.
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925, false alarm 2.45 × 10⁻⁶ (the noise seeds of the −18 dB run) | `make target-pd` |
 | Frequency lock | inside ±156 Hz within 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | 96 of 96 trials (±800 kHz, half-bin offsets near the extremes and at random, uniform draws) inside ±156 Hz, the latest by update 7 | `make target-fll` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,572,464 µm² / 1,689,639 µm² = 1.522, with the weak-signal search in the large build; the target fails if the ratio reaches 1.6 | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,690,068 µm² / 1,804,223 µm² = 1.491, with the weak-signal search in the large build and the return-link carrier in both; the target fails if the ratio reaches 1.6 | `make synth` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
 | Correlator aggregate | equal to the direct N-segment sum bit for bit | proved at every N at L = 256: segment sums by k-induction at N = 1 to 32 and bounded (one run) at N = 64, quarter squares, and the chain recursion by k-induction at every N; the `srch` test compares R_N with the model at every N | `make formal`, `make test` |
 | FFT accuracy | within a stated bound of double precision | every transform of the NumPy check inside the bound of the FFT specification (97 cases), and the engine bit for bit against the model | `make test` |
-| Phase continuity | code and carrier phase without gaps across rate switches and reacquisition | `top_rate_switch_small`, `top_meas_rate_small`, `top_los_reacq_small` and `top_los_relock_small` pass | `make test` |
+| Phase continuity | code and carrier phase without gaps across rate switches and reacquisition | `top_rate_switch_small`, `top_meas_rate_small`, `top_los_reacq_small` and `top_los_relock_small` pass; the return-link carrier keeps its phase across commits and the move from holding to following (`top_coh_xband_large`) | `make test` |
+| Turnaround ratio | the return-link carrier follows the chosen channel's carrier by M/N (coherent mode) | `N·P + r + σ·M·S − σ·M·ΣD_src − (N·C + K)·t` constant in every one of 11.7 million cycles of `tx_carrier` against the model, over every CCSDS ratio, N = 0 and 1, M = 0, M = N = 4,095, both signs and Doppler steps to ±2^31; 180 pairs of measurement records at 880/749 and 240/221 satisfy the ratio exactly (`top_coh_xband_large`); the engine's quotient, remainder and error-sum invariants and the 108-cycle bounds proved at reduced widths (the relation itself is not proved, see the known issues) | `make test`, `make formal` |
+| Coherence against the uplink | DAC carrier phase minus σ·M/N times the uplink phase within the bound that the return-link specification derives from the receive loop's jitter, no cycle slip | X band at 880/749, +790 kHz with 1 kHz/s: largest 1,024-sample block 0.0026 cycle against 0.0053; after reacquisition at −640 kHz 0.0018 against 0.0053; after a switch to channel 0 at 240/221 0.0023 against 0.0049; S band in the small build 0.0019 against 0.0049; no slip | `make test` (`top_coh_xband_large`, `top_coh_small`) |
+| Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | bench of one channel and the loop: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip reached TRACK and held it (−35 dB at SF 2,046, −40 dB at SF 2,046 and 30,690, both spacings, 4 to 6 seeds each, slowest 1.45 s); top level at SF 2,046 and −40 dB: 4 of 4 runs (seeds 61 and 62, both spacings) reached TRACK 181 to 428 ms after PULL_IN, held it and delivered frames; the whole eight-seed target was not run on this release, and its top-level runs report a symbol sync port assertion at the handoff (known issues) | `make target-weak-track` (partial), `trk_weak_lock` bench |
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
 | Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
-| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.685 ns (large) and 0.448 ns (small), hold slack 0.478 ns and 0.450 ns | `make pnr` |
-| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.806 ns (large) and 1.454 ns (small), hold slack 0.099 ns and 0.103 ns | `make pnr` |
-| Routing | every net routed, no router DRC violation | both builds: every net routed (209,290 and 137,187 nets), 0 router DRC violations, no power rail without vias | `make pnr-check` |
-| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (62 s and 72 s) and synthesized to routed netlist (6 s and 5 s); every voted copy present in the routed netlists (27 of 27 and 25 of 25) | `make pnr-equiv` |
+| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.262 ns (large) and 1.579 ns (small), hold slack 0.501 ns and 0.244 ns | `make pnr` |
+| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.644 ns (large) and 1.984 ns (small), hold slack 0.103 ns and 0.107 ns | `make pnr` |
+| Routing | every net routed, no router DRC violation | both builds: every net routed (219,058 and 147,332 nets), 0 router DRC violations, no power rail without vias | `make pnr-check` |
+| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26) | `make pnr-equiv` |
 | Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
-| Tests | every test passes | 91 test folders, the NumPy check of the model's FFT and the check of the register header against the register map all pass; none is listed as failing | `make test` |
+| Tests | every test passes | 99 test folders: 98 pass, and `top_weak_track_large` fails on the symbol sync port assertion at the weak-search handoff slew and is listed as failing in the known issues; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,201 of 3,254 (98.37 %), branches 1,598 of 1,646 (97.08 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 147 of 147 cover bins in 41 cover points hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 30 proofs and 1 cover run pass, 23 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 81 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 46 drawn faults: 41 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
 | CI | about half an hour | 22 minutes on a clean clone with an empty HOME (lint 5 s, elab 1 s, test 252 s, test-verilator 12 s, mutants 130 s, formal 315 s, coverage 586 s) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
-each with its reason. No test is listed as failing.
+each with its reason. One test is listed as failing, `top_weak_track_large`,
+whose run reaches TRACK and delivers its frame at −40 dB but trips the symbol
+sync checker where the weak-search handoff slew puts two chips within four
+cycles.
 
 ### Layout
 
@@ -180,20 +211,20 @@ cells, and utilization is that area over the core area that the macros leave.
 | Die | 2,800 × 2,800 µm (7.84 mm²) | 2,400 × 2,400 µm (5.76 mm²) | `make pnr-layout` |
 | Core | 7.60 mm² | 5.56 mm² | `make pnr-layout` |
 | SRAM macros | 10, 2.695 mm² | 9, 2.320 mm² | `make pnr-layout` |
-| Cells, without fill | 208,718, 3.094 mm² | 136,623, 2.019 mm² | `make pnr-layout` |
-| Utilization | 63.0 % | 62.4 % | `make pnr-layout` |
-| Setup slack, slow corner | 0.685 ns | 0.448 ns | `make pnr-check` |
-| Setup slack, fast corner | 1.806 ns | 1.454 ns | `make pnr-check` |
-| Hold slack, slow corner | 0.478 ns | 0.450 ns | `make pnr-check` |
-| Hold slack, fast corner | 0.099 ns | 0.103 ns | `make pnr-check` |
+| Cells, without fill | 218,497, 3.226 mm² | 146,772, 2.157 mm² | `make pnr-layout` |
+| Utilization | 65.7 % | 66.6 % | `make pnr-layout` |
+| Setup slack, slow corner | 0.262 ns | 1.579 ns | `make pnr-check` |
+| Setup slack, fast corner | 1.644 ns | 1.984 ns | `make pnr-check` |
+| Hold slack, slow corner | 0.501 ns | 0.244 ns | `make pnr-check` |
+| Hold slack, fast corner | 0.103 ns | 0.107 ns | `make pnr-check` |
 | Router DRC violations | 0 | 0 | `make pnr-check` |
-| Nets without wires | 0 of 209,290 | 0 of 137,187 | `make pnr-check` |
+| Nets without wires | 0 of 219,058 | 0 of 147,332 | `make pnr-check` |
 | Power rails without vias (PDN-0257) | 0 | 0 | `make pnr-check` |
-| Synthesis run time | 277 s | 296 s | `make pnr-synth` |
-| Layout run time, GDS merge included | 331 s | 188 s | `make pnr-layout` |
-| Equivalence, RTL to synthesized netlist | equivalent, 62 s | equivalent, 72 s | `make pnr-equiv` |
-| Equivalence, synthesized to routed netlist | equivalent, 6 s | equivalent, 5 s | `make pnr-equiv` |
-| Voted copies in the routed netlist | 27 of 27 | 25 of 25 | `make pnr-equiv` |
+| Synthesis run time | 409 s | 391 s | `make pnr-synth` |
+| Layout run time, GDS merge included | 541 s | 326 s | `make pnr-layout` |
+| Equivalence, RTL to synthesized netlist | equivalent, 130 s | equivalent, 126 s | `make pnr-equiv` |
+| Equivalence, synthesized to routed netlist | equivalent, 11 s | equivalent, 12 s | `make pnr-equiv` |
+| Voted copies in the routed netlist | 28 of 28 | 26 of 26 | `make pnr-equiv` |
 | Gate-level chain test from unknown values | passed, control outputs known in all 5,204,795 cycles after reset, 963 s | passed, control outputs known in all 3,041,432 cycles after reset, 470 s | `make pnr-gates` |
 
 ### Area by unit
@@ -205,36 +236,36 @@ logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
 the top level. Channel 1's units exist in the large build only. Synthesis
 aims at 80 % of the clock period, so that paths meet the clock before the
 layout sizes their cells. Against the table of the previous version
-(2,706,188 µm² and 1,816,995 µm²) the largest changes are symbol sync, whose
-edge decision now takes 20 cycles and which fell from about 95,000 µm² to
-about 50,000 µm² a channel, frequency acquisition, whose slow-rate products
-now share two multipliers (about 134,000 to 104,000 µm²), and the DMA, whose
-voted copies now load one next value by construction.
+(2,572,464 µm² and 1,689,639 µm²) the growth is the return-link carrier
+(about 82,000 µm² in each build), the registers of its shadowed and active
+words (about 17,000 µm² in both builds), and the measurement latch, whose two
+queue slots and snapshot grew by three words (about 10,000 µm²).
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
-| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 131,228 | 132,941 and 133,040 | | |
-| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,714 | 28,224 and 28,175 | | |
-| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 103,845 | 103,674 and 103,825 | | |
-| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 48,949 | 50,292 and 50,294 | | |
-| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,662 | 15,387 and 15,120 | | |
-| Receive channel glue | `g_ch[c].u_rx` | 2,320 | 1,351 and 1,270 | | |
-| Loop | `u_loop` | 192,048 | 249,598 |  |  |
-| FFT engine | `u_fft` | 174,271 | 174,856 | 1,966,535 | 1,966,535 |
-| Frequency acquisition | `u_freq_acq` | 104,595 | 104,637 |  |  |
-| Code search | `u_code_search` | 307,021 | 306,949 | 100,978 | 100,978 |
-| Weak search | `g_weak.u_weak_search` |  | 229,838 |  | 257,609 |
-| Decoder | `u_viterbi` | 105,493 | 157,868 | 93,181 | 150,102 |
-| Frame sync | `u_frame_sync` | 25,099 | 47,380 | 79,720 | 140,183 |
-| DMA | `u_dma` | 171,988 | 199,855 |  |  |
-| Registers | `u_regs` | 153,427 | 280,657 |  |  |
-| Interrupts | `u_irq` | 1,147 | 1,729 |  |  |
-| Measurement latch | `u_meas` | 63,306 | 83,609 |  |  |
-| Return link | `u_tx_mod` | 48,829 | 50,245 | 79,720 | 79,720 |
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 133,839 | 133,972 and 134,028 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,723 | 27,832 and 28,129 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 103,566 | 105,001 and 104,176 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 50,351 | 48,971 and 49,906 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,688 | 15,098 and 15,200 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,509 | 1,400 and 1,395 | | |
+| Loop | `u_loop` | 192,532 | 250,274 |  |  |
+| FFT engine | `u_fft` | 172,314 | 174,822 | 1,966,534 | 1,966,534 |
+| Frequency acquisition | `u_freq_acq` | 103,455 | 104,662 |  |  |
+| Code search | `u_code_search` | 306,016 | 306,698 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` |  | 231,424 |  | 257,608 |
+| Decoder | `u_viterbi` | 104,662 | 157,693 | 93,180 | 150,102 |
+| Frame sync | `u_frame_sync` | 25,105 | 47,174 | 79,720 | 140,183 |
+| DMA | `u_dma` | 177,947 | 205,254 |  |  |
+| Registers | `u_regs` | 170,075 | 297,156 |  |  |
+| Interrupts | `u_irq` | 1,154 | 1,764 |  |  |
+| Measurement latch | `u_meas` | 73,843 | 94,181 |  |  |
+| Return link | `u_tx_mod` | 47,857 | 49,082 | 79,720 | 79,720 |
+| Return-link carrier | `u_tx_carrier` | 81,450 | 82,024 |  |  |
 | Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
-| Core | `u_core` | 10,248 | 17,902 | | |
-| Other | top level | 3,255 | 3,552 | | |
-| Total | | 1,689,639 | 2,572,464 | 2,320,133 | 2,695,126 |
+| Core | `u_core` | 11,783 | 19,302 | | |
+| Other | top level | 3,157 | 3,255 | | |
+| Total | | 1,804,223 | 2,690,068 | 2,320,133 | 2,695,126 |
 
 ### Formal proofs
 
@@ -281,23 +312,28 @@ accounting at depth 25 with a limit of 3,600 s each.
 
 ### Other figures
 
-The requirements set no target for these.
+The requirements set no target for these. The symbol sync, search threshold,
+pull-in at SF 12, chain and weak-search rows were measured on release 1.0.
+The units they run are unchanged since, apart from the loop processor's FLL
+hold, which is inert with the reset `FLL_GAIN` of 0 that those runs use.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Upset protection area | 89,586 µm² (3.48 % of the standard cells) in the large build and 72,811 µm² (4.31 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
+| Upset protection area | 93,254 µm² (3.47 % of the standard cells) in the large build and 76,605 µm² (4.25 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
 | Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | two runs of 200 restarts on the design: 0 and 1 locked more than one chip off, lock after 128 symbols, and the one wrong lock was dropped 131,584 symbols later and relocked within one chip 128 symbols after the pulse; the model: 10 of 4,000 more than one chip off | `make target-symsync` |
 | Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | the same two runs, 200 restarts each: 14 and 9 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all ended within one chip; the new lock took 64 symbols | `make target-symsync` |
 | Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols; edge exact in 16 of 16 restarts at each of +3, −10, −15 and −18 dB in the first run, and in the second 15 of 16 at −18 dB, the other 14 chips off; in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 4 of 4 restarts in each run, and in the model 0 of 40 | `make target-symsync` |
 | Wrong locks against `SYM_PASSES` at SF 12, −18 dB | 20,000 restarts of the model for each value: 4.3 % more than one chip off at 0, 0.19 % at 1, none at 2 to 4 (table in the tracking specification) | `make symsync-passes` |
 | Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification (a model run) | `make srch-theta` |
 | Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
-| Pull-in at SF 2,046, −35 dB, settings for weak signals | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 32.0 ms and 55.0 ms after PULL_IN, TRACK after 45.3 ms and 61.3 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
+| Pull-in at SF 2,046, −35 dB, the earlier set for 156 Hz handoffs | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 32.0 ms and 55.0 ms after PULL_IN, TRACK after 45.3 ms and 61.3 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
+| Pull-in at SF 2,046, −40 dB, settings for weak signals | from −750 Hz and −0.5 chip at 300 Hz/s, spacing 13: TRACK 620.5 ms after PULL_IN with the Doppler word 3.1 Hz and the code 0.064 chip from the stimulus, held for the 8.7 million cycles run | `make test TESTS_ONLY=trk_weak_lock` |
 | Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.3 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
 | Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak search at the top level | −35 dB chip SNR: at an early-late spacing of 3 samples handed over within ±1/2 chip (the run ends there, because code lock cannot pass at that spacing); at a spacing of 13 samples handed over 0.35 chip off, and no TRACK within 20 million cycles of PULL_IN on stimulus seed 1 (a known issue; seeds 53 to 55 reach TRACK); −40 dB at spacing 26: handed over, but no TRACK within 20 million cycles of PULL_IN | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search area | 229,838 µm² of standard cells and its 257,609 µm² accumulator macro | `make synth` |
+| Weak search at the top level, settings of release 1.0 | measured on release 1.0: −35 dB chip SNR, spacing 3 handed over within ±1/2 chip; spacing 13 handed over 0.35 chip off and no TRACK within 20 million cycles of PULL_IN on stimulus seed 1 (seeds 53 to 55 reach TRACK); −40 dB at spacing 26 handed over without TRACK; the settings for weak signals of this release are measured by `make target-weak-track` (Results) | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
+| Weak-search area | 231,424 µm² of standard cells and its 257,608 µm² accumulator macro | `make synth` |
+| Return-link carrier area and clock | 81,450 µm² (small) and 82,024 µm² (large) of standard cells, no macro; both builds with the carrier meet 81.92 MHz at the slow corner in synthesis, with 1.65 ns (large) and 1.91 ns (small) to spare | `make synth` |
 
 `target_fll` and `target_pd` in `make test` are reduced forms of the target
 runs with three trials each.
