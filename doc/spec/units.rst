@@ -83,7 +83,12 @@ with channel ``c`` in bits ``[c*W +: W]``.
    * - ``gb_tx_mod``
      - shared
      - takes the TX FIFO words and the slave channel's code phase, and gives
-       the DAC samples and the return-link code phase (ports below)
+       the chip level and the return-link code phase (ports below)
+   * - ``gb_tx_carrier``
+     - shared
+     - takes the chip level and every channel's Doppler word and lock
+       state, and gives the DAC samples on a carrier that can follow a
+       channel by M/N (ports in the return-link specification, "Carrier")
    * - ``gb_regs``, ``gb_irq``
      - shared
      - APB4 registers, shadowing and commit, counters, interrupt status

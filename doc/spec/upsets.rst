@@ -144,6 +144,9 @@ flops of every bit must load one net, traced back through buffers.
        ``u_code.u_tx_epoch``
      - rate word, 1 and 32
      - Return link, "Upset protection"
+   * - return-link carrier ``u_tx_carrier.u_car_src``
+     - 32
+     - Return link, "Carrier", "Upset protection"
 
 Legal-value checks
 ------------------
@@ -218,6 +221,10 @@ lock detectors, as for any other stall.
      - register block
      - ``reg``
      - interface document, "Upset status"
+   * - 13
+     - return-link carrier engine
+     - ``car``
+     - Return link, "Carrier", "Upset protection"
 
 The checks of the shared receive units are described below. A channel index
 register is also checked against the channel count, which only matters in the
