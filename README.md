@@ -186,8 +186,8 @@ jobs and vary two-fold from run to run.
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
 | Tests | every test passes | 99 test folders: 98 pass, and `top_weak_track_large` fails on the symbol sync port assertion at the weak-search handoff slew and is listed as failing in the known issues; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,201 of 3,254 (98.37 %), branches 1,598 of 1,646 (97.08 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 147 of 147 cover bins in 41 cover points hit | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 30 proofs and 1 cover run pass, 23 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 81 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
-| Mutants | 30 drawn one-line faults, at most two waived | 46 drawn faults: 41 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 36 proofs and 1 cover run pass, 29 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 117 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
+| Mutants | 30 drawn one-line faults, at most two waived | 52 drawn faults, 6 of them in the return-link carrier: 47 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
 | CI | about half an hour | 22 minutes on a clean clone with an empty HOME (lint 5 s, elab 1 s, test 252 s, test-verilator 12 s, mutants 130 s, formal 315 s, coverage 586 s) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
@@ -225,7 +225,7 @@ cells, and utilization is that area over the core area that the macros leave.
 | Equivalence, RTL to synthesized netlist | equivalent, 130 s | equivalent, 126 s | `make pnr-equiv` |
 | Equivalence, synthesized to routed netlist | equivalent, 11 s | equivalent, 12 s | `make pnr-equiv` |
 | Voted copies in the routed netlist | 28 of 28 | 26 of 26 | `make pnr-equiv` |
-| Gate-level chain test from unknown values | passed, control outputs known in all 5,204,795 cycles after reset, 963 s | passed, control outputs known in all 3,041,432 cycles after reset, 470 s | `make pnr-gates` |
+| Gate-level chain test from unknown values | passed, control outputs known in all 5,204,795 cycles after reset, 1,280 s | passed, control outputs known in all 3,041,432 cycles after reset, 563 s | `make pnr-gates` |
 
 ### Area by unit
 
@@ -270,45 +270,56 @@ queue slots and snapshot grew by three words (about 10,000 µm²).
 ### Formal proofs
 
 One run of `make formal` in the CI run of this version (`FORMAL_JOBS=2`,
-315 s in all). Each proof has a limit of 420 s.
+636 s in all, on a machine running other jobs). Each proof has a limit of
+420 s.
 
 | Proof | Engine | Result | Time |
 |---|---|---|---|
-| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 81 s |
-| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 62 s |
-| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 57 s |
-| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 27 s |
-| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 53 s |
-| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 15 s |
-| `meas` | smtbmc yices | bounded, depth 30 | 17 s |
-| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 8 s |
-| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 10 s |
-| `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 6 s |
+| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 117 s |
+| `tx_carrier_engine` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 111 s |
+| `tx_carrier_parts_m7n5_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 52 s |
+| `tx_carrier_parts_m5n7` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 61 s |
+| `tx_carrier_parts_m3n1` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 42 s |
+| `tx_carrier_parts_m0n3_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 15 s |
+| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 111 s |
+| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 94 s |
+| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 38 s |
+| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 66 s |
+| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 24 s |
+| `meas` | smtbmc yices | bounded, depth 30 | 28 s |
+| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 11 s |
+| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 15 s |
+| `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 10 s |
 | `vote_vote_reg` | abc pdr | unbounded, PDR | 0 s |
 | `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
-| `fft_arb_safety` | abc pdr | unbounded, PDR | 0 s |
-| `fft_arb_bound` | abc pdr | unbounded, PDR | 19 s |
-| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 4 | 0 s |
-| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 34 s |
-| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 30 s |
-| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 22 s |
-| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 16 s |
-| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 10 s |
-| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 17 s |
-| `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 1 s |
-| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 3 s |
-| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 19 s |
-| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 16 s |
-| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 10 s |
-| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 15 s |
-| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 30 s |
+| `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
+| `fft_arb_bound` | abc pdr | unbounded, PDR | 14 s |
+| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 4 | 1 s |
+| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 58 s |
+| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 54 s |
+| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 43 s |
+| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 32 s |
+| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 18 s |
+| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 27 s |
+| `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 2 s |
+| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 5 s |
+| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 29 s |
+| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 28 s |
+| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 19 s |
+| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 27 s |
+| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 43 s |
+| `tx_carrier_bounds` | abc pdr | unbounded, PDR | 15 s |
 
 The DMA's ring and record properties are three bounded proofs at depth 20.
 `make formal-deep`, outside CI, runs ring placement and order and the record
-accounting at depth 25 with a limit of 3,600 s each.
+accounting at depth 25 with a limit of 3,600 s each, and the other four
+constant-ratio carrier proofs with the whole carrier relation bounded at
+depth 20 at three ratios. The carrier proofs run at reduced widths and
+constant ratios, and they prove the steps of the turnaround relation, not
+the relation whole (`doc/spec/formal.rst`, known issues).
 
 ### Other figures
 
