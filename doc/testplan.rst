@@ -34,17 +34,17 @@ leaves out no point. The same file lists each cover bin that cannot be hit,
 with its reason (kind ``cover``). Code that a test could reach is never
 excluded.
 
-The set holds 11 top-level tests (7 of the small build and 4 of the large
-one) and 17 unit tests, chosen so that the top-level runs reach the upset
+The set holds 12 top-level tests (8 of the small build and 4 of the large
+one) and 18 unit tests, chosen so that the top-level runs reach the upset
 classes, the return-link commits and the measurement triggers, and the unit
 tests reach the units that the top-level runs exercise poorly. Every test is
 its own testbench top, so each is built once.
 
-On this version ``make coverage`` measured 3,254 of 3,306 RTL lines
-(98.43 %) and 1,515 of 1,562 branches (96.99 %) over both builds, with four
-lines excluded, and hit all 147 cover bins of its 41 cover points. It took
-702 s with eight jobs on a machine shared with other work (28 builds and 28
-runs, the longest run, ``top_seu_seq_large``, 226 s).
+On this version ``make coverage`` measured 3,647 of 3,701 RTL lines
+(98.54 %) and 1,698 of 1,746 branches (97.25 %) over both builds, with four
+lines excluded, and hit all 160 cover bins of its 46 cover points. It took
+1,779 s with eight jobs on a machine running other jobs (30 builds and 30
+runs).
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.

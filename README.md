@@ -185,10 +185,10 @@ jobs and vary two-fold from run to run.
 | Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
 | Tests | every test passes | 99 test folders: 98 pass, and `top_weak_track_large` fails on the symbol sync port assertion at the weak-search handoff slew and is listed as failing in the known issues; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
-| Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,201 of 3,254 (98.37 %), branches 1,598 of 1,646 (97.08 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 147 of 147 cover bins in 41 cover points hit | `make coverage` |
+| Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,647 of 3,701 (98.54 %), branches 1,698 of 1,746 (97.25 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 160 of 160 cover bins in 46 cover points hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 36 proofs and 1 cover run pass, 29 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 117 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 52 drawn faults, 6 of them in the return-link carrier: 47 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
-| CI | about half an hour | 22 minutes on a clean clone with an empty HOME (lint 5 s, elab 1 s, test 252 s, test-verilator 12 s, mutants 130 s, formal 315 s, coverage 586 s) | `.ci/run` |
+| CI | about half an hour | 59 minutes on a clean clone with an empty HOME, on a machine that ran the layout and other jobs at the same time (lint 8 s, elab 1 s, test 790 s, test-verilator 24 s, mutants 277 s, formal 636 s, coverage 1,779 s); the previous release took 22 minutes on a quiet machine, and this version was not timed on one (known issues) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
 each with its reason. One test is listed as failing, `top_weak_track_large`,
