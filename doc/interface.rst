@@ -366,8 +366,9 @@ Offset Name               Access Reset      Mask       Notes
                                                        [7] DELIVER_FAILED
 0x04   ``CH_STATUS``      RO     --         --         From the channel, with
                                                        COMMIT_PENDING in bit 8
-0x08   ``CH_SF``          RW sh  0x0001000C 0x00077FFF [14:0] spreading factor,
-                                                       [18:16] SYM_PASSES
+0x08   ``CH_SF``          RW sh  0x0001000C 0x0F077FFF [14:0] spreading factor,
+                                                       [18:16] SYM_PASSES,
+                                                       [27:24] link words
 0x0C   ``CH_SRCH``        RW sh  0x00082325 0x00FFFF37 Search settings
 0x10   ``CH_THETA``       RW sh  0x00004CCD 0x0000FFFF Search threshold
 0x14   ``CH_SRCH_CODE``   RW sh  0x00000000 0x000003FF Search start chip
@@ -398,6 +399,15 @@ Offset Name               Access Reset      Mask       Notes
 0x90   ``CNT_RESYNC``     RO     0x00000000 --         Symbol edge searches
                                                        restarted without frame
                                                        lock
+0x94   ``CNT_TC_CLTU``    RO     0x00000000 --         CLTUs started
+0x98   ``CNT_TC_CB_OK``   RO     0x00000000 --         Codeblocks accepted
+0x9C   ``CNT_TC_CB_CORR`` RO     0x00000000 --         Codeblocks corrected
+0xA0   ``CNT_TC_CB_REJ``  RO     0x00000000 --         Codeblocks rejected,
+                                                       other than an exact tail
+0xA4   ``CNT_TC_ABANDON`` RO     0x00000000 --         CLTUs abandoned, no
+                                                       free slot
+0xA8   ``CNT_TC_EMPTY``   RO     0x00000000 --         CLTUs ended without an
+                                                       accepted codeblock
 0x5C   ``CH_WEAK_RESULT`` RO     --         --         Last weak-search result
 0x78   ``CH_WEAK0``       RW sh  0x05002080 0xFFFFFFFF [7:0] PARTS (P),
                                                        [15:8] BITS (Q),
@@ -441,6 +451,23 @@ symbols after the search starts, against 64 with ``SYM_PASSES`` = 0. Both
 fields take effect at a commit, and a commit that changes either one restarts
 symbol sync. The tracking specification gives the search.
 
+``CH_SF`` bits 27:24 are the channel's link words, which the telecommand
+specification defines:
+
+===== ================ ======================================================
+Bit   Name             Meaning when set
+===== ================ ======================================================
+24    ``TC_MODE``      The channel carries telecommand CLTUs, not AOS frames
+25    ``TC_SEC``       Single-error correction (clear: error detection only)
+26    ``TC_DERAND``    The CLTUs are randomized, the decoder derandomizes
+27    ``TC_START_TOL`` The start sequence is accepted with one bit in error
+===== ================ ======================================================
+
+They reset to 0, so a channel carries AOS frames until software commits
+``TC_MODE``. Like the other bits of ``CH_SF`` they apply at a commit, and a
+commit that changes any of them is a rate switch: it restarts symbol sync, node
+sync and frame sync, and it ends a CLTU in progress.
+
 ``CH_FRAME`` bits 29:26 hold ``RESYNC``, the limit of the symbol-sync
 recovery. While the channel is in TRACK with symbol sync locked and frame sync
 not locked, the channel counts frame periods of 2·(8L + 32) coded symbols,
@@ -476,6 +503,10 @@ Register            Bits    Content
 ``CH_STATUS``       11      ``FRAME_LOCK``, frame sync is locked
 ``CH_STATUS``       12      ``POLARITY``, the ASM was found inverted
 ``CH_STATUS``       13      ``NODE_LOCK``, decoder node sync
+``CH_STATUS``       14      ``TC_DECODE``, the telecommand decoder is inside a
+                            CLTU (0 while it searches for a start sequence)
+``CH_STATUS``       15      ``TC_INVERT``, the CLTU being decoded began with the
+                            complemented start sequence
 ``CH_DOPPLER``      31:0    Doppler word, two's complement, in carrier FCW LSBs
                             of the ADC alias
 ``CH_CODE_RATE``    31:0    Code-rate offset from the loop processor, two's
@@ -570,12 +601,14 @@ writing 1 to it. ``irq`` is high while any bit of ``IRQ_STATUS`` AND
 ===== ======================= ================================================
 Bit   Source                  Event
 ===== ======================= ================================================
-n = 0 ``FRAME``               A frame record of the channel has been written
+n = 0 ``FRAME``               A frame or telecommand record of the channel
+                              has been written
 n = 1 ``TRACK``               The channel entered TRACK
 n = 2 ``LOCK_LOSS``           The channel lost lock
 n = 3 ``SEARCH_FAIL``         A search ended without acceptance
 n = 4 ``HOLDOFF``             The channel entered HOLDOFF
-n = 5 ``DROP``                A frame of the channel was dropped
+n = 5 ``DROP``                A frame of the channel was dropped, or a CLTU
+                              was abandoned
 n = 6 ``RING_ERROR``          An AXI error response halted the channel's ring
 n = 7 ``SRST_DONE``           Every abort of a soft reset is acknowledged
 16    ``MEAS``                A measurement record has been written
@@ -672,6 +705,52 @@ in both, ``N·(P2 - P1) + r2 - r1 = σ·M·(Φ2 - Φ1 - D2 + D1) + (N·C + K)·(
 modulo ``N·2^32``, where ``Φ`` is the followed channel's Doppler phase
 (words c+2 and c+3, in 2^-32 cycle) and ``D`` is word 17. So software and the
 tests check the turnaround ratio from records alone.
+
+Telecommand record
+------------------
+
+A channel in telecommand mode delivers each CLTU through its frame ring as one
+or more records, the pieces of the CLTU, of at most 146 codeblocks (1,022
+octets) each. A piece's payload is the derandomized information octets of its
+codeblocks in order, 7 per codeblock, so its length is 7 times its codeblock
+count. The record has the layout of a frame record (back-end specification,
+"Records"), with bit 18 of header word 0 set to mark it as telecommand, and
+header word 1 holds the telecommand status word below. The telecommand
+specification gives when pieces are closed and offered.
+
+====== ====================================================================
+Bits   Content
+====== ====================================================================
+7:0    Codeblocks in the piece, 1 to 146
+8      Channel
+9      Buffer error, set by the DMA when the octets read from the slot no
+       longer give the piece's CRC
+10     The CLTU began with the complemented start sequence, so its bits were
+       inverted
+11     Last piece of the CLTU
+14:12  End cause, 0 in every piece but the last (see below)
+15     1, telecommand status word
+23:16  Codeblocks of the piece that were corrected
+27:24  Piece index within the CLTU, modulo 16
+31:28  CLTU sequence number of the channel, modulo 16
+====== ====================================================================
+
+===== ============== ========================================================
+Cause Name           The CLTU ended because
+===== ============== ========================================================
+1     ``TAIL``       a codeblock was rejected that equals the tail sequence
+2     ``REJECT``     a codeblock was rejected that is not the tail sequence
+3     ``SYM_LOSS``   symbol sync lost its lock
+4     ``TRACK_LOSS`` the channel left TRACK
+5     ``ABORT``      the channel was aborted or soft reset
+6     ``COMMIT``     a commit changed the channel's link words or rate
+7     ``UPSET``      the decoder found an illegal value in its channel context
+===== ============== ========================================================
+
+The CLTU sequence number counts the CLTUs started on the channel since the hard
+reset, so a jump between two records shows CLTUs that wrote no record or were
+abandoned, which ``CNT_TC_EMPTY`` and ``CNT_TC_ABANDON`` count. An abandoned
+CLTU has no last piece.
 
 Upset status
 ------------
@@ -779,8 +858,8 @@ value. An initialization while the word still fails halts the ring again.
 sequencers of channels 0 and 1, 2 the FFT arbiter and engine control, 3
 frequency acquisition, 4 the N-segment search, 5 the weak search, 6 the loop
 processor, 7 the Viterbi decoder, 8 frame sync, 9 the DMA, 10 the
-measurement latch, 11 the return link, 12 the register block and 13 the
-return-link carrier's engine. A bit is
+measurement latch, 11 the return link, 12 the register block, 13 the
+return-link carrier's engine and 14 the telecommand decoder. A bit is
 set by its unit's detection and cleared by writing 1, and a detection in the
 cycle of the clear wins. ``SEU_ILLEGAL_CNT`` counts every detection, so two
 units in one cycle add 2. The register block has no state machine (its only

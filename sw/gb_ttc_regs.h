@@ -116,6 +116,12 @@ extern "C" {
 #define GB_TTC_CH_CNT_DROP_LOCK  0x70u
 #define GB_TTC_CH_CNT_DROP_FAIL  0x74u
 #define GB_TTC_CH_CNT_RESYNC     0x90u
+#define GB_TTC_CH_CNT_TC_CLTU          0x94u
+#define GB_TTC_CH_CNT_TC_CB_OK         0x98u
+#define GB_TTC_CH_CNT_TC_CB_CORR       0x9Cu
+#define GB_TTC_CH_CNT_TC_CB_REJ        0xA0u
+#define GB_TTC_CH_CNT_TC_ABANDON       0xA4u
+#define GB_TTC_CH_CNT_TC_EMPTY         0xA8u
 
 /* CH_CTRL fields */
 #define GB_TTC_CH_CTRL_ENABLE          (1u << 0)
@@ -144,6 +150,8 @@ extern "C" {
 #define GB_TTC_CH_STATUS_FRAME_LOCK     (1u << 11)
 #define GB_TTC_CH_STATUS_POLARITY       (1u << 12)
 #define GB_TTC_CH_STATUS_NODE_LOCK      (1u << 13)
+#define GB_TTC_CH_STATUS_TC_DECODE      (1u << 14)
+#define GB_TTC_CH_STATUS_TC_INVERT      (1u << 15)
 
 /* sequencer states in CH_STATUS.STATE */
 #define GB_TTC_SEQ_IDLE          0u
@@ -155,10 +163,14 @@ extern "C" {
 #define GB_TTC_SEQ_HOLDOFF       6u
 
 /* shadowed channel registers, masks and reset values */
-#define GB_TTC_CH_SF_MASK        0x00077FFFu
+#define GB_TTC_CH_SF_MASK        0x0F077FFFu
 #define GB_TTC_CH_SF_RST         0x0001000Cu
 #define GB_TTC_SF_LSB            0
 #define GB_TTC_SF_SYM_PASSES_LSB 16
+#define GB_TTC_SF_TC_MODE        24
+#define GB_TTC_SF_TC_SEC         25
+#define GB_TTC_SF_TC_DERAND      26
+#define GB_TTC_SF_TC_START_TOL   27
 
 #define GB_TTC_CH_SRCH_MASK      0x00FFFF37u
 #define GB_TTC_CH_SRCH_RST       0x00082325u
@@ -324,6 +336,7 @@ extern "C" {
 #define GB_TTC_SEU_UNIT_TX                11
 #define GB_TTC_SEU_UNIT_REGS              12
 #define GB_TTC_SEU_UNIT_CARRIER           13
+#define GB_TTC_SEU_UNIT_TC                14
 
 /* DMA_STATUS upset fields */
 #define GB_TTC_DMA_STATUS_RANGE_LSB       8
@@ -333,6 +346,35 @@ extern "C" {
 
 /* frame status bit set by the DMA when the slot's CRC no longer matches */
 #define GB_TTC_FRAME_STATUS_BUF_ERROR     9
+
+/* telecommand records: header word 0 mark and status word fields */
+#define GB_TTC_REC_HDR_TC                 18
+#define GB_TTC_TC_STATUS_CB_LSB           0
+#define GB_TTC_TC_STATUS_CB_W             8
+#define GB_TTC_TC_STATUS_CHAN             8
+#define GB_TTC_TC_STATUS_BUF_ERROR        9
+#define GB_TTC_TC_STATUS_INVERT           10
+#define GB_TTC_TC_STATUS_LAST             11
+#define GB_TTC_TC_STATUS_CAUSE_LSB        12
+#define GB_TTC_TC_STATUS_CAUSE_W          3
+#define GB_TTC_TC_STATUS_MARK             15
+#define GB_TTC_TC_STATUS_CORR_LSB         16
+#define GB_TTC_TC_STATUS_CORR_W           8
+#define GB_TTC_TC_STATUS_PIECE_LSB        24
+#define GB_TTC_TC_STATUS_PIECE_W          4
+#define GB_TTC_TC_STATUS_CLTU_LSB         28
+#define GB_TTC_TC_STATUS_CLTU_W           4
+
+/* telecommand end causes */
+#define GB_TTC_TC_END_NONE                0u
+#define GB_TTC_TC_END_TAIL                1u
+#define GB_TTC_TC_END_REJECT              2u
+#define GB_TTC_TC_END_SYM_LOSS            3u
+#define GB_TTC_TC_END_TRACK_LOSS          4u
+#define GB_TTC_TC_END_ABORT               5u
+#define GB_TTC_TC_END_COMMIT              6u
+#define GB_TTC_TC_END_UPSET               7u
+#define GB_TTC_TC_PIECE_CB_MAX     146
 
 /* measurement latch */
 #define GB_TTC_MEAS_CTRL                  0x080u

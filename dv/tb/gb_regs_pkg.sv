@@ -101,6 +101,12 @@ package gb_regs_pkg;
   localparam REG_CH_CNT_DROP_LOCK = 8'h70;
   localparam REG_CH_CNT_DROP_FAIL = 8'h74;
   localparam REG_CH_CNT_RESYNC = 8'h90;
+  localparam REG_CH_CNT_TC_CLTU = 8'h94;
+  localparam REG_CH_CNT_TC_CB_OK = 8'h98;
+  localparam REG_CH_CNT_TC_CB_CORR = 8'h9C;
+  localparam REG_CH_CNT_TC_CB_REJ = 8'hA0;
+  localparam REG_CH_CNT_TC_ABANDON = 8'hA4;
+  localparam REG_CH_CNT_TC_EMPTY = 8'hA8;
 
   // CH_CTRL fields
   localparam CH_CTRL_ENABLE = 0;
@@ -129,13 +135,19 @@ package gb_regs_pkg;
   localparam CH_STATUS_FRAME_LOCK = 11;
   localparam CH_STATUS_POLARITY = 12;
   localparam CH_STATUS_NODE_LOCK = 13;
+  localparam CH_STATUS_TC_DECODE = 14;
+  localparam CH_STATUS_TC_INVERT = 15;
 
   // shadowed per-channel configuration, masks and reset values
-  localparam REG_CH_SF_MASK = 32'h0007_7FFF;
+  localparam REG_CH_SF_MASK = 32'h0F07_7FFF;
   localparam REG_CH_SF_RST = 32'h0001_000C;
   localparam SF_LSB = 0;
   localparam SF_SYM_PASSES_LSB = 16;
   localparam SF_SYM_PASSES_W = 3;
+  localparam SF_TC_MODE = 24;
+  localparam SF_TC_SEC = 25;
+  localparam SF_TC_DERAND = 26;
+  localparam SF_TC_START_TOL = 27;
   localparam REG_CH_SRCH_MASK = 32'h00FF_FF37;
   localparam REG_CH_SRCH_RST = 32'h0008_2325;
   localparam SRCH_NLOG2_LSB = 0;
@@ -271,6 +283,7 @@ package gb_regs_pkg;
   localparam SEU_UNIT_TX = 11;
   localparam SEU_UNIT_REGS = 12;
   localparam SEU_UNIT_CARRIER = 13;
+  localparam SEU_UNIT_TC = 14;
 
   // DMA_STATUS upset fields
   localparam DMA_STATUS_RANGE_LSB = 8;
@@ -309,6 +322,35 @@ package gb_regs_pkg;
 
   // frame status bit set by the DMA when the slot's CRC no longer matches
   localparam FRAME_STATUS_BUF_ERROR = 9;
+
+  // telecommand records: header word 0 mark and status word fields
+  localparam REC_HDR_TC = 18;
+  localparam TC_STATUS_CB_LSB = 0;
+  localparam TC_STATUS_CB_W = 8;
+  localparam TC_STATUS_CHAN = 8;
+  localparam TC_STATUS_BUF_ERROR = 9;
+  localparam TC_STATUS_INVERT = 10;
+  localparam TC_STATUS_LAST = 11;
+  localparam TC_STATUS_CAUSE_LSB = 12;
+  localparam TC_STATUS_CAUSE_W = 3;
+  localparam TC_STATUS_MARK = 15;
+  localparam TC_STATUS_CORR_LSB = 16;
+  localparam TC_STATUS_CORR_W = 8;
+  localparam TC_STATUS_PIECE_LSB = 24;
+  localparam TC_STATUS_PIECE_W = 4;
+  localparam TC_STATUS_CLTU_LSB = 28;
+  localparam TC_STATUS_CLTU_W = 4;
+
+  // telecommand end causes
+  localparam TC_END_NONE = 3'd0;
+  localparam TC_END_TAIL = 3'd1;
+  localparam TC_END_REJECT = 3'd2;
+  localparam TC_END_SYM_LOSS = 3'd3;
+  localparam TC_END_TRACK_LOSS = 3'd4;
+  localparam TC_END_ABORT = 3'd5;
+  localparam TC_END_COMMIT = 3'd6;
+  localparam TC_END_UPSET = 3'd7;
+  localparam TC_PIECE_CB_MAX = 146;
 
   // measurement latch
   localparam REG_MEAS_CTRL = 12'h080;
