@@ -45,7 +45,7 @@ module gb_regs #(
     input  wire [   NCH*3-1:0] seq_state,
     input  wire [     NCH-1:0] sym_boundary,
     input  wire [NCH*6*32-1:0] core_ch_ro,
-    input  wire [   NCH*7-1:0] core_ch_cnt_evt,
+    input  wire [  NCH*13-1:0] core_ch_cnt_evt,
     output wire                reg_dma_enable,
     output wire                reg_dma_stop,
     output wire [    3*32-1:0] reg_ring_base,
@@ -102,7 +102,7 @@ module gb_regs #(
     output wire [        11:0] reg_coh_n_shadow,
     output wire [        11:0] reg_coh_cnum_shadow,
     output wire                reg_coh_pending,
-    input  wire [        13:0] core_illegal,
+    input  wire [        14:0] core_illegal,
     output wire                reg_evt_parity,
     output wire [        23:0] reg_irq_enable,
     output wire [        23:0] reg_irq_clear,
@@ -122,7 +122,7 @@ module gb_regs #(
   localparam BLOCK_LSB = 8;
   localparam RING_N = GB_RING_MAX;
   localparam RO_N = 6;
-  localparam CNT_N = 7;
+  localparam CNT_N = 13;
   localparam SHADOW_N = 11;
   localparam DIRECT_N = 5;
   localparam WEAK_WORDS = 3;

@@ -21,7 +21,7 @@ module gb_regs_ch #(
     input  wire [      2:0] seq_state,
     input  wire             sym_boundary,
     input  wire [ 6*32-1:0] ro_words,
-    input  wire [      6:0] cnt_evt,
+    input  wire [     12:0] cnt_evt,
     input  wire [ 4*32-1:0] weak_stat,
     output wire [      7:0] ctrl,
     output wire             commit_apply,
@@ -43,7 +43,7 @@ module gb_regs_ch #(
 
   localparam DATA_W = GB_APB_DATA_W;
   localparam OFFSET_W = 8;
-  localparam CNT_N = 7;
+  localparam CNT_N = 13;
   localparam SHADOW_N = 11;
   localparam DIRECT_N = 5;
   localparam WEAK_N = 3;
@@ -134,6 +134,12 @@ module gb_regs_ch #(
     REG_CH_CODE_TAPS_RST
   };
   localparam [CNT_N*OFFSET_W-1:0] CNT_OFFSET = {
+    REG_CH_CNT_TC_EMPTY,
+    REG_CH_CNT_TC_ABANDON,
+    REG_CH_CNT_TC_CB_REJ,
+    REG_CH_CNT_TC_CB_CORR,
+    REG_CH_CNT_TC_CB_OK,
+    REG_CH_CNT_TC_CLTU,
     REG_CH_CNT_RESYNC,
     REG_CH_CNT_DROP_FAIL,
     REG_CH_CNT_DROP_LOCK,

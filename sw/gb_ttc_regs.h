@@ -321,7 +321,7 @@ extern "C" {
 #define GB_TTC_PAR_TX_COH_CNUM_ACTIVE     15
 
 /* SEU_ILLEGAL bits, one per checked state machine */
-#define GB_TTC_SEU_UNIT_W                 14
+#define GB_TTC_SEU_UNIT_W                 15
 #define GB_TTC_SEU_UNIT_SEQ0              0
 #define GB_TTC_SEU_UNIT_SEQ1              1
 #define GB_TTC_SEU_UNIT_FFT               2

@@ -268,7 +268,7 @@ package gb_regs_pkg;
   localparam PAR_GROUP_TX = 4;
 
   // SEU_ILLEGAL bits, one per checked state machine
-  localparam SEU_UNIT_W = 14;
+  localparam SEU_UNIT_W = 15;
   localparam SEU_UNIT_SEQ0 = 0;
   localparam SEU_UNIT_SEQ1 = 1;
   localparam SEU_UNIT_FFT = 2;

@@ -133,10 +133,12 @@ int regs_table_build(int nch, int weak_en) {
   static const unsigned ro_ofs[6] = {
     GB_TTC_CH_STATUS, GB_TTC_CH_DOPPLER, GB_TTC_CH_CODE_RATE, GB_TTC_CH_CODE_PHASE,
     GB_TTC_CH_SRCH_RESULT, GB_TTC_CH_AGC_GAIN};
-  static const unsigned count_ofs[7] = {
+  static const unsigned count_ofs[13] = {
     GB_TTC_CH_CNT_FRAMES, GB_TTC_CH_CNT_CRC_FAIL, GB_TTC_CH_CNT_HDR_FAIL,
     GB_TTC_CH_CNT_DROP_SLOT, GB_TTC_CH_CNT_DROP_LOCK, GB_TTC_CH_CNT_DROP_FAIL,
-    GB_TTC_CH_CNT_RESYNC};
+    GB_TTC_CH_CNT_RESYNC, GB_TTC_CH_CNT_TC_CLTU, GB_TTC_CH_CNT_TC_CB_OK,
+    GB_TTC_CH_CNT_TC_CB_CORR, GB_TTC_CH_CNT_TC_CB_REJ, GB_TTC_CH_CNT_TC_ABANDON,
+    GB_TTC_CH_CNT_TC_EMPTY};
   static const unsigned weak_ofs[3] = {GB_TTC_CH_WEAK0, GB_TTC_CH_WEAK1, GB_TTC_CH_WEAK2};
   static const unsigned weak_rst[3] = {
     GB_TTC_CH_WEAK0_RST, GB_TTC_CH_WEAK1_RST, GB_TTC_CH_WEAK2_RST};
@@ -226,7 +228,7 @@ int regs_table_build(int nch, int weak_en) {
           OUT_CODE_TAPS + k);
     for (k = 0; k < 6; k++)
       add(GB_TTC_CH(ch, ro_ofs[k]), KIND_CH_RO, 0, 0, ch, k);
-    for (k = 0; k < 7; k++)
+    for (k = 0; k < 13; k++)
       add(GB_TTC_CH(ch, count_ofs[k]), KIND_COUNTER, 0, 0, ch, k);
     if (weak_en) {
       for (k = 0; k < 3; k++)
@@ -310,6 +312,7 @@ int regs_coh_ctrl(void) { return (int)GB_TTC_TX_COH_CTRL; }
 int regs_tx_carr_phase(void) { return (int)GB_TTC_TX_CARR_PHASE; }
 int regs_meas_snap16(void) { return (int)GB_TTC_MEAS_SNAP16; }
 int regs_unit_carrier(void) { return GB_TTC_SEU_UNIT_CARRIER; }
+int regs_unit_tc(void) { return GB_TTC_SEU_UNIT_TC; }
 int regs_tx_ctrl(void) { return (int)GB_TTC_TX_CTRL; }
 int regs_tx_fifo(void) { return (int)GB_TTC_TX_FIFO_DATA; }
 int regs_tx_cnt_refused(void) { return (int)GB_TTC_TX_CNT_REFUSED; }

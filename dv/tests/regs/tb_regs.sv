@@ -34,6 +34,7 @@ module tb_regs;
   import "DPI-C" function int regs_tx_carr_phase();
   import "DPI-C" function int regs_meas_snap16();
   import "DPI-C" function int regs_unit_carrier();
+  import "DPI-C" function int regs_unit_tc();
   import "DPI-C" function int regs_tx_ctrl();
   import "DPI-C" function int regs_tx_fifo();
   import "DPI-C" function int regs_tx_cnt_refused();
@@ -108,7 +109,7 @@ module tb_regs;
   localparam int SCRUB_WORDS = 34;
   localparam int SHADOWS = 14;
   localparam int PARS = 128;
-  localparam int ILLEGAL_W = 14;
+  localparam int ILLEGAL_W = 15;
   // cycles from a carrier commit to the load pulse of the carrier's stand-in
   localparam int COH_APPLY_DELAY = 60;
 
@@ -133,7 +134,7 @@ module tb_regs;
   logic [    MAXCH*3-1:0] seq_state       [DUTS];
   logic [      MAXCH-1:0] sym_boundary    [DUTS];
   logic [ MAXCH*6*32-1:0] core_ch_ro      [DUTS];
-  logic [    MAXCH*7-1:0] core_ch_cnt_evt [DUTS];
+  logic [   MAXCH*13-1:0] core_ch_cnt_evt [DUTS];
   logic [       3*32-1:0] dma_ring_wptr   [DUTS];
   logic [            2:0] dma_ring_halted [DUTS];
   logic                   dma_idle        [DUTS];
@@ -374,7 +375,7 @@ module tb_regs;
       .seq_state(seq_state[1][2:0]),
       .sym_boundary(sym_boundary[1][0]),
       .core_ch_ro(core_ch_ro[1][6*32-1:0]),
-      .core_ch_cnt_evt(core_ch_cnt_evt[1][6:0]),
+      .core_ch_cnt_evt(core_ch_cnt_evt[1][12:0]),
       .reg_dma_enable(reg_dma_enable[1]),
       .reg_dma_stop(reg_dma_stop[1]),
       .reg_ring_base(reg_ring_base[1]),
@@ -537,7 +538,7 @@ module tb_regs;
   int        par_active [DUTS] [PARS];
   int        par_group  [DUTS] [PARS];
   int        par_word   [DUTS] [PARS];
-  bit [31:0] exp_count  [DUTS] [MAXCH] [ 7];
+  bit [31:0] exp_count  [DUTS] [MAXCH] [13];
   bit [31:0] exp_drop   [DUTS] [    3];
   bit [23:0] exp_irq    [DUTS];
 
@@ -582,7 +583,7 @@ module tb_regs;
         if (tab_kind[d][w] == KIND_SHADOW)
           exp_active[d][tab_unit[d][w]][tab_index[d][w]] = tab_reset[d][w];
       end
-      for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 7; n++) exp_count[d][c][n] = 0;
+      for (int c = 0; c < MAXCH; c++) for (int n = 0; n < 13; n++) exp_count[d][c][n] = 0;
       for (int r = 0; r < 3; r++) exp_drop[d][r] = 0;
       exp_irq[d] = 0;
       exp_tx_active[d][0] = exp_val[d][regs_tx_ctrl()/4+2];
@@ -1140,12 +1141,12 @@ module tb_regs;
   endtask
 
   // one-cycle hardware pulses
-  task automatic pulse_counters(input int d, input bit [13:0] mask);
+  task automatic pulse_counters(input int d, input bit [25:0] mask);
     @(posedge clk);
     #1;
     core_ch_cnt_evt[d] = mask;
     for (int c = 0; c < nch_of[d]; c++)
-      for (int n = 0; n < 7; n++) if (mask[c*7+n]) exp_count[d][c][n]++;
+      for (int n = 0; n < 13; n++) if (mask[c*13+n]) exp_count[d][c][n]++;
     @(posedge clk);
     #1;
     core_ch_cnt_evt[d] = '0;
@@ -1414,7 +1415,7 @@ module tb_regs;
     $display("counters");
     for (int d = 0; d < DUTS; d++) begin
       for (int i = 0; i < 40; i++) begin
-        pulse_counters(d, 14'($urandom));
+        pulse_counters(d, 26'($urandom));
         pulse_drops(d, 3'($urandom));
       end
       for (w = 0; w < WORDS; w++) begin
@@ -1644,6 +1645,18 @@ module tb_regs;
       apb_read_check(d, regs_seu_illegal());
       apb_read_check(d, regs_seu_illegal() + 4);
       apb_write(d, regs_seu_illegal(), 32'h1 << regs_unit_carrier());
+      apb_read_check(d, regs_seu_illegal());
+
+      // the telecommand decoder's bit, the highest of the register
+      @(posedge clk);
+      #1 core_illegal[d] = ILLEGAL_W'(1) << regs_unit_tc();
+      @(posedge clk);
+      #1 core_illegal[d] = '0;
+      exp_illegal[d][regs_unit_tc()] = 1'b1;
+      exp_illegal_count[d] += 1;
+      apb_read_check(d, regs_seu_illegal());
+      apb_read_check(d, regs_seu_illegal() + 4);
+      apb_write(d, regs_seu_illegal(), 32'h1 << regs_unit_tc());
       apb_read_check(d, regs_seu_illegal());
     end
 
@@ -2023,7 +2036,7 @@ module tb_regs;
       begin
         repeat (37) @(posedge clk);
         #3 rst_n = 1'b0;
-        pulse_counters(0, 14'h3FFF);
+        pulse_counters(0, 26'h3FF_FFFF);
         repeat (3) @(posedge clk);
       end
     join
