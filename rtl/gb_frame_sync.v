@@ -2,7 +2,8 @@
 // most one per cycle and update that channel's context in one cycle, which
 // covers the marker search and flywheel, polarity, CRC and header. Frame bytes
 // are packed into words and written to the channel's frame buffer slot, and
-// a frame is offered to the DMA once its checks are done.
+// a frame is offered to the DMA once its checks are done. The telecommand
+// decoder shares the slots, their offers and the frame buffer port.
 module gb_frame_sync #(
     parameter NCH = 2
 ) (
@@ -24,12 +25,27 @@ module gb_frame_sync #(
     input wire [0:0] vit_bit_chan,
     input wire vit_bit,
     output wire fsy_bit_ready,
+    output wire [NCH-1:0] fsy_slot_free,
+    output wire [NCH-1:0] fsy_slot_next,
+    input wire [NCH-1:0] tc_slot_take,
+    input wire tc_fb_req,
+    input wire [9:0] tc_fb_addr,
+    input wire [31:0] tc_fb_wdata,
+    output wire fsy_tc_fb_ack,
+    input wire [NCH-1:0] tc_piece_valid,
+    input wire [NCH-1:0] tc_piece_slot,
+    input wire [NCH*11-1:0] tc_piece_bytes,
+    input wire [NCH*32-1:0] tc_piece_status,
+    input wire [NCH*16-1:0] tc_piece_crc,
     output wire fsy_frame_valid,
     output wire [0:0] fsy_frame_chan,
     output wire fsy_frame_slot,
     output wire [10:0] fsy_frame_bytes,
     output wire [31:0] fsy_frame_status,
+    output wire [15:0] fsy_frame_crc,
+    output wire fsy_frame_tc,
     input wire dma_frame_ready,
+    input wire dma_frame_wait,
     input wire dma_frame_done,
     input wire [0:0] dma_frame_done_chan,
     input wire dma_frame_done_slot,
@@ -70,7 +86,6 @@ module gb_frame_sync #(
   localparam TOL_W = 3;
   localparam FB_DEPTH = NCH * 512;
   localparam FB_ADDR_W = (NCH > 1) ? 10 : 9;
-  localparam SLOT_INDEX_W = (NCH > 1) ? 2 : 1;
 
   localparam CHAN_W = 1;
 
@@ -124,14 +139,6 @@ module gb_frame_sync #(
   reg [15:0] ctx_count[0:NCH-1];
   reg ctx_has_slot[0:NCH-1];
   reg ctx_slot[0:NCH-1];
-
-  // slots
-  reg [1:0] slot_held[0:NCH-1];
-  reg [1:0] slot_ready[0:NCH-1];
-  reg [NCH-1:0] fill_ptr;
-  reg [NCH-1:0] offer_ptr;
-  reg [31:0] slot_status[0:2*NCH-1];
-  reg [LEN_W-1:0] slot_bytes[0:2*NCH-1];
 
   wire [NCH-1:0] fsy_restart;
   wire [NCH-1:0] fsy_ctx_bad;
@@ -239,11 +246,8 @@ module gb_frame_sync #(
   )][13:6] == reg_aos_scid[ch_entry(
       cur
   )*8+:8]));
-  assign cur_fill_slot = fill_ptr[ch_entry(cur)];
-  assign cur_slot_free = !slot_held[ch_entry(
-      cur
-  )][cur_fill_slot] ||
-      (dma_frame_done && dma_frame_done_chan == cur && dma_frame_done_slot == cur_fill_slot);
+  assign cur_fill_slot = fsy_slot_next[ch_entry(cur)];
+  assign cur_slot_free = fsy_slot_free[ch_entry(cur)];
 
   genvar lane_g;
   generate
@@ -414,7 +418,7 @@ module gb_frame_sync #(
     end
   end
 
-  // slot bookkeeping and events
+  // events
   reg [NCH-1:0] evt_frame_ok;
   reg [NCH-1:0] evt_crc_fail;
   reg [NCH-1:0] evt_hdr_fail;
@@ -422,41 +426,6 @@ module gb_frame_sync #(
   reg [NCH-1:0] evt_drop_lock;
   reg [NCH-1:0] evt_drop_fail;
   reg [NCH-1:0] abort_ack;
-  reg offer_valid;
-  reg [0:0] offer_chan;
-  reg offer_slot;
-  reg offer_last;
-  wire offer_accept;
-  reg [0:0] offer_pick;
-  reg offer_pick_valid;
-  reg [NCH-1:0] offer_waiting;
-  // The channel bit of these indices is dropped in the small build.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] keep_index;
-  wire [1:0] offer_index;
-  wire [9:0] wr_addr_full;
-  wire [9:0] dma_addr_used;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign offer_accept = offer_valid && dma_frame_ready;
-  assign keep_index   = {cur, ctx_slot[ch_entry(cur)]};
-
-  always @(*) begin
-    for (chan = 0; chan < NCH; chan = chan + 1) begin
-      offer_waiting[chan] = slot_ready[chan][offer_ptr[chan]];
-    end
-    offer_pick = 1'b0;
-    offer_pick_valid = 1'b0;
-    if (NCH > 1 && offer_waiting[NCH-1] && (offer_last == 1'b0 || !offer_waiting[0])) begin
-      offer_pick = 1'b1;
-      offer_pick_valid = 1'b1;
-    end else if (offer_waiting[0]) begin
-      offer_pick = 1'b0;
-      offer_pick_valid = 1'b1;
-    end
-  end
-
-  assign offer_index = {offer_chan, offer_slot};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,20 +436,6 @@ module gb_frame_sync #(
       evt_drop_lock <= {NCH{1'b0}};
       evt_drop_fail <= {NCH{1'b0}};
       abort_ack <= {NCH{1'b0}};
-      fill_ptr <= {NCH{1'b0}};
-      offer_ptr <= {NCH{1'b0}};
-      offer_valid <= 1'b0;
-      offer_chan <= 1'b0;
-      offer_slot <= 1'b0;
-      offer_last <= 1'b0;
-      for (chan = 0; chan < NCH; chan = chan + 1) begin
-        slot_held[chan]  <= 2'b00;
-        slot_ready[chan] <= 2'b00;
-      end
-      for (chan = 0; chan < 2 * NCH; chan = chan + 1) begin
-        slot_status[chan] <= 32'd0;
-        slot_bytes[chan]  <= {LEN_W{1'b0}};
-      end
     end else begin
       abort_ack <= seq_abort;
       for (chan = 0; chan < NCH; chan = chan + 1) begin
@@ -490,50 +445,80 @@ module gb_frame_sync #(
         evt_drop_slot[chan] <= end_drop_slot && cur == chan[0:0];
         evt_drop_fail[chan] <= end_drop_fail && cur == chan[0:0];
         evt_drop_lock[chan] <= fsy_restart[chan] && ctx_state[chan] != ST_SEARCH && ctx_in_frame[chan];
-
-        // slot release, then claims of this cycle
-        if (dma_frame_done && dma_frame_done_chan == chan[0:0]) begin
-          slot_held[chan][dma_frame_done_slot] <= 1'b0;
-        end
-        if (fsy_restart[chan] && ctx_state[chan] != ST_SEARCH && ctx_in_frame[chan] && ctx_has_slot[chan]) begin
-          slot_held[chan][ctx_slot[chan]] <= 1'b0;
-        end else if (end_drop_fail && cur == chan[0:0]) begin
-          slot_held[chan][ctx_slot[chan]] <= 1'b0;
-        end else if (cur_active && cur == chan[0:0] && dec_start && cur_slot_free) begin
-          slot_held[chan][cur_fill_slot] <= 1'b1;
-        end
-        if (end_keep && cur == chan[0:0]) begin
-          slot_ready[chan][ctx_slot[chan]] <= 1'b1;
-          fill_ptr[chan] <= ~fill_ptr[chan];
-        end
-        if (offer_accept && offer_chan == chan[0:0]) begin
-          slot_ready[chan][offer_slot] <= 1'b0;
-          offer_ptr[chan] <= ~offer_ptr[chan];
-        end
-      end
-      if (end_keep) begin
-        slot_status[keep_index[SLOT_INDEX_W-1:0]] <= end_status;
-        slot_bytes[keep_index[SLOT_INDEX_W-1:0]]  <= ctx_len[ch_entry(cur)];
-      end
-      if (offer_accept) begin
-        offer_valid <= 1'b0;
-      end else if (!offer_valid && offer_pick_valid) begin
-        offer_valid <= 1'b1;
-        offer_chan  <= offer_pick;
-        offer_slot  <= offer_ptr[ch_entry(offer_pick)];
-        offer_last  <= offer_pick;
       end
     end
   end
 
-  // frame buffer port, writes first
+  // slots and offers
+  reg [NCH-1:0] slot_claim;
+  reg [NCH-1:0] slot_release;
+  reg [NCH-1:0] slot_keep;
+  reg [NCH-1:0] slot_of_ctx;
+
+  always @(*) begin
+    for (chan = 0; chan < NCH; chan = chan + 1) begin
+      slot_of_ctx[chan] = ctx_slot[chan];
+      slot_claim[chan] = cur_active && cur == chan[0:0] && dec_start && cur_slot_free;
+      slot_release[chan] = (fsy_restart[chan] && ctx_state[chan] != ST_SEARCH &&
+          ctx_in_frame[chan] && ctx_has_slot[chan]) || (end_drop_fail && cur == chan[0:0]);
+      slot_keep[chan] = end_keep && cur == chan[0:0];
+    end
+  end
+
+  gb_fsy_slots #(
+      .NCH(NCH)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fsy_claim(slot_claim),
+      .fsy_release(slot_release),
+      .fsy_keep(slot_keep),
+      .fsy_slot(slot_of_ctx),
+      .fsy_keep_bytes(ctx_len[ch_entry(cur)]),
+      .fsy_keep_status(end_status),
+      .tc_slot_take(tc_slot_take),
+      .tc_piece_valid(tc_piece_valid),
+      .tc_piece_slot(tc_piece_slot),
+      .tc_piece_bytes(tc_piece_bytes),
+      .tc_piece_status(tc_piece_status),
+      .tc_piece_crc(tc_piece_crc),
+      .dma_frame_ready(dma_frame_ready),
+      .dma_frame_wait(dma_frame_wait),
+      .dma_frame_done(dma_frame_done),
+      .dma_frame_done_chan(dma_frame_done_chan),
+      .dma_frame_done_slot(dma_frame_done_slot),
+      .fsy_slot_free(fsy_slot_free),
+      .fsy_slot_next(fsy_slot_next),
+      .fsy_frame_valid(fsy_frame_valid),
+      .fsy_frame_chan(fsy_frame_chan),
+      .fsy_frame_slot(fsy_frame_slot),
+      .fsy_frame_bytes(fsy_frame_bytes),
+      .fsy_frame_status(fsy_frame_status),
+      .fsy_frame_crc(fsy_frame_crc),
+      .fsy_frame_tc(fsy_frame_tc)
+  );
+
+  // frame buffer port: frame sync writes, then decoder writes, then DMA reads
   reg wr_valid;
   reg [FB_ADDR_W-1:0] wr_addr;
   reg [31:0] wr_data;
   reg read_s1;
+  wire tc_write;
+  wire dma_read;
   wire [FB_ADDR_W-1:0] fb_addr;
+  wire [31:0] fb_wdata;
+  // The channel bit of these addresses is dropped in the small build.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [9:0] wr_addr_full;
+  wire [9:0] tc_addr_used;
+  wire [9:0] dma_addr_used;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign wr_addr_full = {cur, ctx_slot[ch_entry(cur)], ctx_bit[ch_entry(cur)][BIT_W-1:5]};
+  assign tc_addr_used = tc_fb_addr;
+  assign dma_addr_used = dma_fb_addr;
+  assign tc_write = tc_fb_req && !wr_valid;
+  assign dma_read = dma_fb_req && !wr_valid && !tc_fb_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,12 +532,13 @@ module gb_frame_sync #(
         wr_addr <= wr_addr_full[FB_ADDR_W-1:0];
         wr_data <= cur_word_next;
       end
-      read_s1 <= dma_fb_req && !wr_valid;
+      read_s1 <= dma_read;
     end
   end
 
-  assign fb_addr = wr_valid ? wr_addr : dma_addr_used[FB_ADDR_W-1:0];
-  assign dma_addr_used = dma_fb_addr;
+  assign fb_addr = wr_valid ? wr_addr :
+      tc_fb_req ? tc_addr_used[FB_ADDR_W-1:0] : dma_addr_used[FB_ADDR_W-1:0];
+  assign fb_wdata = wr_valid ? wr_data : tc_fb_wdata;
 
   gb_ram_sp #(
       .DEPTH (FB_DEPTH),
@@ -560,22 +546,18 @@ module gb_frame_sync #(
       .ADDR_W(FB_ADDR_W)
   ) u_frame_buffer (
       .clk(clk),
-      .ram_cs(wr_valid || dma_fb_req),
-      .ram_we(wr_valid),
+      .ram_cs(wr_valid || tc_fb_req || dma_fb_req),
+      .ram_we(wr_valid || tc_fb_req),
       .ram_addr(fb_addr),
-      .ram_wdata(wr_data),
+      .ram_wdata(fb_wdata),
       .ram_wmask(32'hFFFF_FFFF),
       .ram_rdata(fsy_fb_rdata)
   );
 
-  assign fsy_fb_ack = dma_fb_req && !wr_valid;
+  assign fsy_fb_ack = dma_read;
+  assign fsy_tc_fb_ack = tc_write;
   assign fsy_fb_rvalid = read_s1;
   assign fsy_bit_ready = 1'b1;
-  assign fsy_frame_valid = offer_valid;
-  assign fsy_frame_chan = offer_chan;
-  assign fsy_frame_slot = offer_slot;
-  assign fsy_frame_bytes = slot_bytes[offer_index[SLOT_INDEX_W-1:0]];
-  assign fsy_frame_status = slot_status[offer_index[SLOT_INDEX_W-1:0]];
 
   genvar chan_g;
   generate

@@ -35,6 +35,7 @@ gb_weak_search.v
 gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
+gb_fsy_slots.v
 gb_dma.v
 gb_vote_reg.v
 gb_dma_ring.v

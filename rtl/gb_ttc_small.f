@@ -29,6 +29,7 @@ gb_code_search.v
 gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
+gb_fsy_slots.v
 gb_dma.v
 gb_vote_reg.v
 gb_dma_ring.v

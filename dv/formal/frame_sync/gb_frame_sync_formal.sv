@@ -66,12 +66,27 @@ module gb_frame_sync_formal (
       .vit_bit_chan(vit_bit_chan),
       .vit_bit(vit_bit),
       .fsy_bit_ready(fsy_bit_ready),
+      .fsy_slot_free(),
+      .fsy_slot_next(),
+      .tc_slot_take(2'b00),
+      .tc_fb_req(1'b0),
+      .tc_fb_addr(10'd0),
+      .tc_fb_wdata(32'd0),
+      .fsy_tc_fb_ack(),
+      .tc_piece_valid(2'b00),
+      .tc_piece_slot(2'b00),
+      .tc_piece_bytes(22'd0),
+      .tc_piece_status(64'd0),
+      .tc_piece_crc(32'd0),
       .fsy_frame_valid(fsy_frame_valid),
       .fsy_frame_chan(fsy_frame_chan),
       .fsy_frame_slot(fsy_frame_slot),
       .fsy_frame_bytes(fsy_frame_bytes),
       .fsy_frame_status(fsy_frame_status),
+      .fsy_frame_crc(),
+      .fsy_frame_tc(),
       .dma_frame_ready(dma_frame_ready),
+      .dma_frame_wait(1'b0),
       .dma_frame_done(dma_frame_done),
       .dma_frame_done_chan(dma_frame_done_chan),
       .dma_frame_done_slot(dma_frame_done_slot),
@@ -171,11 +186,11 @@ module gb_frame_sync_formal (
           // helpers: the slots ready for the DMA are the frames kept and not
           // taken, from the next one to go out, and the next frame kept
           // fills the slot after them
-          assert (u_fsy.offer_ptr[chan] == next_take[chan]);
-          if (kept_now - taken[chan] == 8'd1) assert (u_fsy.slot_ready[chan][next_take[chan]] && u_fsy.fill_ptr[chan] != next_take[chan]);
-          if (kept_now - taken[chan] != 8'd1) assert (u_fsy.fill_ptr[chan] == next_take[chan]);
-          if (u_fsy.ctx_has_slot[chan]) assert (u_fsy.ctx_slot[chan] == u_fsy.fill_ptr[chan]);
-          assert (kept_now - taken[chan] == {7'd0, u_fsy.slot_ready[chan][0]} + {7'd0, u_fsy.slot_ready[chan][1]});
+          assert (u_fsy.u_slots.offer_ptr[chan] == next_take[chan]);
+          if (kept_now - taken[chan] == 8'd1) assert (u_fsy.u_slots.slot_ready[chan][next_take[chan]] && u_fsy.u_slots.fill_ptr[chan] != next_take[chan]);
+          if (kept_now - taken[chan] != 8'd1) assert (u_fsy.u_slots.fill_ptr[chan] == next_take[chan]);
+          if (u_fsy.ctx_has_slot[chan]) assert (u_fsy.ctx_slot[chan] == u_fsy.u_slots.fill_ptr[chan]);
+          assert (kept_now - taken[chan] == {7'd0, u_fsy.u_slots.slot_ready[chan][0]} + {7'd0, u_fsy.u_slots.slot_ready[chan][1]});
         end
       end
     end
@@ -199,10 +214,10 @@ module gb_frame_sync_formal (
       always @(*) begin
         if (rst_n && started) begin
           for (int slot = 0; slot < 2; slot++) begin
-            if (owned[{help_chan[0], slot[0]}]) assert (u_fsy.slot_held[help_chan][slot] && !u_fsy.slot_ready[help_chan][slot]);
-            if (u_fsy.slot_ready[help_chan][slot]) assert (u_fsy.slot_held[help_chan][slot]);
+            if (owned[{help_chan[0], slot[0]}]) assert (u_fsy.u_slots.slot_held[help_chan][slot] && !u_fsy.u_slots.slot_ready[help_chan][slot]);
+            if (u_fsy.u_slots.slot_ready[help_chan][slot]) assert (u_fsy.u_slots.slot_held[help_chan][slot]);
           end
-          if (u_fsy.ctx_has_slot[help_chan]) assert (!owned[{help_chan[0], u_fsy.ctx_slot[help_chan]}] && u_fsy.slot_held[help_chan][u_fsy.ctx_slot[help_chan]] && !u_fsy.slot_ready[help_chan][u_fsy.ctx_slot[help_chan]]);
+          if (u_fsy.ctx_has_slot[help_chan]) assert (!owned[{help_chan[0], u_fsy.ctx_slot[help_chan]}] && u_fsy.u_slots.slot_held[help_chan][u_fsy.ctx_slot[help_chan]] && !u_fsy.u_slots.slot_ready[help_chan][u_fsy.ctx_slot[help_chan]]);
         end
       end
     end
@@ -210,8 +225,8 @@ module gb_frame_sync_formal (
 
   always @(*) begin
     if (rst_n && started) begin
-      if (u_fsy.offer_valid) assert (u_fsy.slot_ready[u_fsy.offer_chan][u_fsy.offer_slot]);
-      if (u_fsy.offer_valid) assert (u_fsy.offer_slot == u_fsy.offer_ptr[u_fsy.offer_chan]);
+      if (u_fsy.u_slots.offer_valid) assert (u_fsy.u_slots.slot_ready[u_fsy.u_slots.offer_chan][u_fsy.u_slots.offer_slot]);
+      if (u_fsy.u_slots.offer_valid) assert (u_fsy.u_slots.offer_slot == u_fsy.u_slots.offer_ptr[u_fsy.u_slots.offer_chan]);
       if (u_fsy.wr_valid) assert (!owned[u_fsy.wr_addr[9:8]]);
       assert (dma_busy == (owned != 4'd0));
       if (dma_busy) assert (owned[dma_slot]);
