@@ -2,6 +2,7 @@
 // A record is checked against its ring, then the burst generator issues
 // addresses cut at 16 beats, 4 KB and the ring end while gb_dma_fetch supplies
 // the words, and the write pointer moves when the record's last B is back.
+// A telecommand piece that does not fit goes back to frame sync to wait.
 // An illegal record state drains every owed beat before the unit goes idle.
 module gb_dma #(
     parameter NCH = 2
@@ -30,7 +31,10 @@ module gb_dma #(
     input wire fsy_frame_slot,
     input wire [10:0] fsy_frame_bytes,
     input wire [31:0] fsy_frame_status,
+    input wire [15:0] fsy_frame_crc,
+    input wire fsy_frame_tc,
     output wire dma_frame_ready,
+    output wire dma_frame_wait,
     output wire dma_frame_done,
     output wire [0:0] dma_frame_done_chan,
     output wire dma_frame_done_slot,
@@ -190,6 +194,8 @@ module gb_dma #(
   reg rec_slot;
   reg [10:0] rec_bytes;
   reg [31:0] rec_status;
+  reg rec_tc;
+  reg [15:0] rec_crc;
   reg [MEAS_REC_W-1:0] rec_meas;
   reg rec_prefer_meas;
   reg [ADDR_W-1:0] rec_record_bytes;
@@ -212,6 +218,7 @@ module gb_dma #(
   wire [ADDR_W:0] chk_room_signed;
   wire chk_fits;
   wire rec_drop;
+  wire rec_wait;
   wire rec_start;
   wire rec_done;
   wire rec_settle;
@@ -247,9 +254,12 @@ module gb_dma #(
   assign chk_fits = (chk_size >= 32'd8) && (rec_record_bytes <= chk_room);
 
   // A drop waits a cycle if the ring's record completes now, to keep both pulses.
+  // A telecommand piece without room is handed back in its first check cycle,
+  // because frame sync holds back its next offer for that cycle only.
   assign chk_hold = bvalid && bq_head_last && bq_head_ring == chk_ring;
-  assign rec_drop = rec_state == ST_CHECK && !chk_hold && (chk_halted || !chk_fits);
-  assign rec_start = rec_state == ST_CHECK && !chk_hold && !rec_drop;
+  assign rec_wait = rec_state == ST_CHECK && rec_tc && !chk_halted && !chk_fits;
+  assign rec_drop = rec_state == ST_CHECK && !chk_hold && (chk_halted || (!chk_fits && !rec_tc));
+  assign rec_start = rec_state == ST_CHECK && !chk_hold && !rec_drop && !rec_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,6 +270,8 @@ module gb_dma #(
       rec_slot <= 1'b0;
       rec_bytes <= 11'd0;
       rec_status <= 32'd0;
+      rec_tc <= 1'b0;
+      rec_crc <= 16'd0;
       rec_meas <= {MEAS_REC_W{1'b0}};
       rec_prefer_meas <= 1'b0;
       rec_record_bytes <= {ADDR_W{1'b0}};
@@ -281,6 +293,8 @@ module gb_dma #(
               rec_slot <= fsy_frame_slot;
               rec_bytes <= fsy_frame_bytes;
               rec_status <= fsy_frame_status;
+              rec_tc <= fsy_frame_tc;
+              rec_crc <= fsy_frame_crc;
               rec_record_bytes <= frame_record_bytes + 32'd8;
               rec_prefer_meas <= 1'b1;
             end else if (take_meas) begin
@@ -289,13 +303,14 @@ module gb_dma #(
               rec_ring <= RING_MEAS;
               rec_bytes <= MEAS_PAYLOAD_BYTES[10:0];
               rec_status <= 32'd0;
+              rec_tc <= 1'b0;
               rec_meas <= meas_rec_data;
               rec_record_bytes <= MEAS_RECORD_BYTES;
               rec_prefer_meas <= 1'b0;
             end
           end
           ST_CHECK: begin
-            if (rec_drop) begin
+            if (rec_drop || rec_wait) begin
               rec_state <= ST_IDLE;
             end else if (rec_start) begin
               rec_state <= ST_RUN;
@@ -317,9 +332,11 @@ module gb_dma #(
   end
 
   // The buffer-error bit follows the check of the payload read, which is
-  // complete before the status word is fetched.
+  // complete before the status word is fetched. A frame is checked only if
+  // frame sync passed its CRC, a telecommand piece always.
   assign rec_status_word = rec_status |
-      ({31'd0, rec_is_frame && rec_status[STATUS_CRC_OK] && crc_bad} << FRAME_STATUS_BUF_ERROR);
+      ({31'd0, rec_is_frame && (rec_tc || rec_status[STATUS_CRC_OK]) && crc_bad} <<
+       FRAME_STATUS_BUF_ERROR);
 
   // burst generator
   wire [PTR_W-1:0] aw_offset_q;
@@ -482,7 +499,7 @@ module gb_dma #(
 
       if (take_frame || take_meas) begin
         rec_open <= 1'b1;
-      end else if (rec_drop || abandon || (aw_issue &&
+      end else if (rec_drop || rec_wait || abandon || (aw_issue &&
                    aw_words_left == {{(WORDS_W - LEN_W) {1'b0}}, aw_pick})) begin
         rec_open <= 1'b0;
       end
@@ -551,7 +568,10 @@ module gb_dma #(
       .rec_abort_q(rec_abort_q),
       .rec_settle(rec_settle),
       .rec_drop(rec_drop),
+      .rec_wait(rec_wait),
       .rec_is_frame(rec_is_frame),
+      .rec_tc(rec_tc),
+      .rec_crc(rec_crc),
       .rec_words(rec_record_bytes[WORDS_W+1:2]),
       .rec_chan(rec_chan),
       .rec_slot(rec_slot),
@@ -651,6 +671,7 @@ module gb_dma #(
   assign dma_evt_buf_err = evt_buf_err;
   assign dma_illegal = illegal_q;
   assign dma_frame_ready = take_frame;
+  assign dma_frame_wait = rec_wait;
   assign dma_meas_ready = take_meas;
 
   assign awid = 4'd0;

@@ -17,7 +17,10 @@ module gb_dma_fetch (
     input  wire         rec_abort_q,
     input  wire         rec_settle,
     input  wire         rec_drop,
+    input  wire         rec_wait,
     input  wire         rec_is_frame,
+    input  wire         rec_tc,
+    input  wire [ 15:0] rec_crc,
     input  wire [  8:0] rec_words,
     input  wire [  0:0] rec_chan,
     input  wire         rec_slot,
@@ -149,7 +152,7 @@ module gb_dma_fetch (
   assign wfifo_claimed = {1'b0, wfifo_count} + {3'd0, fetch_in_flight} + {4'd0, fb_req} +
       {4'd0, src_push};
   assign header_word = (src_index == {WORDS_W{1'b0}}) ?
-      {rec_seq, 6'd0, rec_ring, 5'd0, rec_bytes} : rec_status;
+      {rec_seq, 5'd0, rec_tc, rec_ring, 5'd0, rec_bytes} : rec_status;
   assign payload_read = crc_bytes_left == {FRAME_BYTES_W{1'b0}};
   assign header_push = st_run && !rec_abort_q && src_index < HEADER_WORDS &&
       src_words_left != {WORDS_W{1'b0}} && wfifo_claimed < WFIFO_DEPTH &&
@@ -192,12 +195,14 @@ module gb_dma_fetch (
       frame_done <= 1'b0;
       src_push <= 1'b0;
       evt_buf_err <= header_push && rec_is_frame && src_index == {WORDS_W{1'b0}} &&
-          rec_status[STATUS_CRC_OK] && crc_q != 16'd0;
+          (rec_tc || rec_status[STATUS_CRC_OK]) && crc_bad;
 
       if (take_frame) begin
         slot_held <= 1'b1;
         crc_q <= CRC_INIT;
         crc_bytes_left <= fsy_frame_bytes;
+      end else if (rec_wait) begin
+        slot_held <= 1'b0;
       end else if (slot_release) begin
         slot_held <= 1'b0;
         frame_done <= 1'b1;
@@ -317,7 +322,9 @@ module gb_dma_fetch (
   end
 
 
-  assign crc_bad = crc_q != 16'd0;
+  // A frame's CRC runs over its FECF and ends at zero, a telecommand piece's
+  // must equal the CRC that the decoder computed.
+  assign crc_bad = crc_q != (rec_tc ? rec_crc : 16'd0);
   assign evt_buf_err_q = evt_buf_err;
   assign slot_held_q = slot_held;
   assign fill_mode_q = fill_mode;

@@ -15,7 +15,9 @@ module gb_dma_order_chk (
     input logic [0:0] fsy_frame_chan,
     input logic fsy_frame_slot,
     input logic [10:0] fsy_frame_bytes,
+    input logic fsy_frame_tc,
     input logic dma_frame_ready,
+    input logic dma_frame_wait,
     input logic dma_meas_ready,
     input logic dma_frame_done,
     input logic [0:0] dma_frame_done_chan,
@@ -204,7 +206,8 @@ module gb_dma_order_chk (
       awvalid && aw_ring < RINGS |-> aw_from_wptr + aw_bytes <= aw_free)
   else $error("burst over records that software has not returned");
 
-  // The DMA holds at most one frame slot, from the take to the return.
+  // The DMA holds at most one frame slot, from the take to the return, or to
+  // the cycle after the take when a telecommand piece goes back to wait.
   logic held;
   logic [1:0] held_index;
 
@@ -215,10 +218,25 @@ module gb_dma_order_chk (
     end else if (dma_frame_ready) begin
       held <= 1'b1;
       held_index <= {fsy_frame_chan, fsy_frame_slot};
-    end else if (dma_frame_done) begin
+    end else if (dma_frame_done || dma_frame_wait) begin
       held <= 1'b0;
     end
   end
+
+  logic take_tc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) take_tc_q <= 1'b0;
+    else take_tc_q <= dma_frame_ready && fsy_frame_tc;
+  end
+
+  a_wait_after_tc_take :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_frame_wait |-> take_tc_q)
+  else $error("piece handed back that was not a telecommand piece taken in the cycle before");
+
+  a_wait_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_frame_wait |-> !dma_frame_done)
+  else $error("slot returned in the cycle its piece goes back to wait");
 
   a_take_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) dma_frame_ready |-> fsy_frame_valid && (!held || dma_frame_done))
@@ -308,7 +326,9 @@ bind gb_dma gb_dma_order_chk u_dma_order_chk (
     .fsy_frame_chan(fsy_frame_chan),
     .fsy_frame_slot(fsy_frame_slot),
     .fsy_frame_bytes(fsy_frame_bytes),
+    .fsy_frame_tc(fsy_frame_tc),
     .dma_frame_ready(dma_frame_ready),
+    .dma_frame_wait(dma_frame_wait),
     .dma_meas_ready(dma_meas_ready),
     .dma_frame_done(dma_frame_done),
     .dma_frame_done_chan(dma_frame_done_chan),

@@ -1,4 +1,5 @@
-// DMA test: ring records against a reference of the ring rules, AXI slave with stalls and errors
+// DMA test: ring records against a reference of the ring rules, AXI slave with stalls and
+// errors, and telecommand pieces offered by hand
 module tb_dma;
 
   localparam longint WATCHDOG = 2_000_000;
@@ -27,7 +28,10 @@ module tb_dma;
   logic fsy_frame_slot = 1'b0;
   logic [10:0] fsy_frame_bytes = '0;
   logic [31:0] fsy_frame_status = '0;
+  logic [15:0] fsy_frame_crc = '0;
+  logic fsy_frame_tc = 1'b0;
   logic dma_frame_ready;
+  logic dma_frame_wait;
   logic dma_frame_done;
   logic [0:0] dma_frame_done_chan;
   logic dma_frame_done_slot;
@@ -236,6 +240,7 @@ module tb_dma;
     int bytes;
     int frame_id;
     int seq;
+    bit tc;
     logic [31:0] status;
     logic [31:0] words[$];
   } rec_t;
@@ -257,7 +262,7 @@ module tb_dma;
   endfunction
 
   function automatic void reference_take(int ring, int bytes, int frame_id, logic [31:0] status,
-                                         logic [31:0] words[$]);
+                                         logic [31:0] words[$], bit tc = 1'b0);
     rec_t rec;
     logic [31:0] size;
     logic [31:0] base;
@@ -271,6 +276,7 @@ module tb_dma;
     rec.ring = ring;
     rec.bytes = bytes;
     rec.frame_id = frame_id;
+    rec.tc = tc;
     rec.status = status;
     rec.words = words;
     rec.write = !ref_halted[ring] && size >= 8 && longint'(total) <= free;
@@ -323,13 +329,14 @@ module tb_dma;
     outcome_q[ring].push_back(rec);
   endfunction
 
-  // sources
+  // sources; directed leaves the frame offers to the telecommand part
   bit traffic = 0;
+  bit directed = 0;
   int meas_id = 1000;
   int free_slot[2];
 
   always @(posedge clk) begin
-    if (fsy_frame_valid && dma_frame_ready) begin
+    if (fsy_frame_valid && dma_frame_ready && !directed) begin
       logic [31:0] words[$];
       logic [31:0] status;
       fill_slot(int'(fsy_frame_chan), int'(fsy_frame_slot), frames_sent, int'(fsy_frame_bytes),
@@ -337,7 +344,7 @@ module tb_dma;
       reference_take(int'(fsy_frame_chan), int'(fsy_frame_bytes), frames_sent, status, words);
       frames_sent++;
       fsy_frame_valid <= 1'b0;
-    end else if (!fsy_frame_valid && traffic && rng[4:3] == 2'b11) begin
+    end else if (!fsy_frame_valid && traffic && !directed && rng[4:3] == 2'b11) begin
       fsy_frame_valid  <= 1'b1;
       fsy_frame_chan   <= rng[8];
       fsy_frame_slot   <= rng[9];
@@ -455,7 +462,7 @@ module tb_dma;
       logic [31:0] got;
       logic [31:0] off;
       off = (rec.start + 4 * w) % size;
-      if (w == 0) expected = {8'(rec.seq), 6'd0, 2'(rec.ring), 16'(rec.bytes)};
+      if (w == 0) expected = {8'(rec.seq), 5'd0, rec.tc, 2'(rec.ring), 16'(rec.bytes)};
       else if (w == 1) expected = rec.status;
       else expected = rec.words[w-2];
       for (int b = 0; b < 4; b++)
@@ -624,6 +631,99 @@ module tb_dma;
         endcase
       default: ;
     endcase
+  endtask
+
+  // telecommand pieces: the wait pulse follows the take of a piece, and a
+  // waiting piece's slot is never returned
+  logic take_tc_q = 1'b0;
+  logic [1:0] take_index_q = '0;
+  int tc_waits = 0;
+  bit tc_waiting[2][2];
+
+  always @(posedge clk) begin
+    take_tc_q <= fsy_frame_valid && dma_frame_ready && fsy_frame_tc;
+    take_index_q <= {fsy_frame_chan, fsy_frame_slot};
+    if (dma_frame_wait) begin
+      tc_waits++;
+      if (!take_tc_q) begin
+        $error("wait pulse without a telecommand piece taken in the cycle before");
+        errors++;
+      end
+    end
+    if (dma_frame_done && tc_waiting[dma_frame_done_chan][dma_frame_done_slot]) begin
+      $error("slot %0d of channel %0d returned while its piece waits", dma_frame_done_slot,
+             dma_frame_done_chan);
+      errors++;
+    end
+  end
+
+  // One piece of a CLTU in a slot, offered until the DMA keeps it. The CRC
+  // offered is the one of the slot's octets, or a wrong one when corrupt is
+  // set, which the DMA must report as a buffer error. A piece that waits is
+  // offered again after a frame of the other channel when frame_between is
+  // set, as frame sync passes over a waiting channel. The number of waits
+  // comes back in waits.
+  int piece_id = 5000;
+
+  task automatic offer_piece(int chan, int slot, int bytes, logic [31:0] status, bit corrupt,
+                             bit frame_between, output int waits);
+    logic [7:0] octets[];
+    logic [31:0] words[$];
+    logic [15:0] crc;
+    octets = new[bytes];
+    for (int i = 0; i < bytes; i++) octets[i] = 8'(payload_word(piece_id, i / 4) >> (8 * (i % 4)));
+    crc = crc16(octets, bytes);
+    if (corrupt) crc ^= 16'h0100;
+    words.delete();
+    for (int w = 0; w < 256; w++) begin
+      logic [31:0] v = 32'h0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < bytes) v[8*b+:8] = octets[4*w+b];
+      slot_data[chan][slot][w] = v;
+      if (4 * w < bytes) words.push_back(v);
+    end
+    waits = 0;
+    tc_waiting[chan][slot] = 1;
+    forever begin
+      fsy_frame_valid  <= 1'b1;
+      fsy_frame_chan   <= 1'(chan);
+      fsy_frame_slot   <= 1'(slot);
+      fsy_frame_bytes  <= 11'(bytes);
+      fsy_frame_status <= status;
+      fsy_frame_crc    <= crc;
+      fsy_frame_tc     <= 1'b1;
+      do @(posedge clk); while (!dma_frame_ready);
+      fsy_frame_valid <= 1'b0;
+      fsy_frame_tc    <= 1'b0;
+      @(posedge clk);
+      if (!dma_frame_wait) break;
+      waits++;
+      if (frame_between) offer_frame(1 - chan, 0, 40);
+    end
+    tc_waiting[chan][slot] = 0;
+    reference_take(chan, bytes, piece_id, corrupt ? status | 32'h0000_0200 : status, words, 1'b1);
+    piece_id++;
+  endtask
+
+  task automatic offer_frame(int chan, int slot, int bytes);
+    logic [31:0] words[$];
+    logic [31:0] status;
+    fsy_frame_valid  <= 1'b1;
+    fsy_frame_chan   <= 1'(chan);
+    fsy_frame_slot   <= 1'(slot);
+    fsy_frame_bytes  <= 11'(bytes);
+    fsy_frame_status <= 32'h0000_0003;
+    fsy_frame_crc    <= 16'h0000;
+    fsy_frame_tc     <= 1'b0;
+    do @(posedge clk); while (!dma_frame_ready);
+    fill_slot(chan, slot, frames_sent, bytes, 32'h0000_0003, words, status);
+    reference_take(chan, bytes, frames_sent, status, words);
+    frames_sent++;
+    fsy_frame_valid <= 1'b0;
+    @(posedge clk);
+    if (dma_frame_wait) begin
+      $error("frame handed back as a waiting piece");
+      errors++;
+    end
   endtask
 
   // the same bit of all three copies of the next burst offset, beyond what the vote repairs
@@ -965,6 +1065,113 @@ module tb_dma;
       strict_bursts = 1;
     end
     short_stalls = 0;
+
+    // telecommand pieces: header mark and CRC check
+    traffic = 0;
+    wait_idle();
+    directed = 1;
+    for (int r = 0; r < 3; r++) ring_init(r);
+    begin
+      logic [7:0] check[];
+      int waits;
+      int buf_before;
+      int drops_before;
+      int records_before[3];
+      logic [31:0] word0;
+
+      // the testbench CRC against the CRC-16-CCITT check value of "123456789"
+      check = new[9];
+      for (int i = 0; i < 9; i++) check[i] = 8'h31 + 8'(i);
+      if (crc16(check, 9) !== 16'h29B1) begin
+        $error("testbench CRC %04h, expected 29B1", crc16(check, 9));
+        errors++;
+      end
+
+      // 14 octets, status with an odd codeblock count and one with an even
+      // one, each with the right CRC and then a wrong one
+      buf_before = buf_errors;
+      offer_piece(0, 0, 14, 32'h1000_8003, 1'b0, 1'b0, waits);
+      wait_idle();
+      word0 = {mem[32'h1000_0F03], mem[32'h1000_0F02], mem[32'h1000_0F01], mem[32'h1000_0F00]};
+      if (word0 !== 32'h0004_000E || waits != 0) begin
+        $error("first telecommand record: word 0 %08h, expected 0004000E, %0d waits", word0, waits);
+        errors++;
+      end
+      offer_piece(0, 1, 14, 32'h2100_8802, 1'b0, 1'b0, waits);
+      offer_piece(1, 0, 7, 32'h3000_8101, 1'b1, 1'b0, waits);
+      offer_piece(1, 1, 7, 32'h3100_8102, 1'b1, 1'b0, waits);
+      wait_idle();
+      if (buf_errors - buf_before != 2) begin
+        $error("telecommand buffer errors %0d, expected 2", buf_errors - buf_before);
+        errors++;
+      end
+
+      // ring 0 filled to 96 bytes of room: a piece of 91 octets (a record of
+      // 100 bytes) waits, while a frame of channel 1 and measurement records
+      // are written, and is kept once software frees the ring
+      consume_all();
+      for (int i = 0; i < 3; i++) offer_frame(0, i % 2, 300);
+      wait_idle();
+      drops_before = drops[0];
+      records_before = records;
+      traffic = 1;
+      fork
+        offer_piece(0, 1, 91, 32'h4000_880D, 1'b0, 1'b1, waits);
+        begin
+          repeat (4000) @(posedge clk);
+          if (records[0] != records_before[0] || drops[0] != drops_before) begin
+            $error("waiting piece written or dropped: %0d records, %0d drops",
+                   records[0] - records_before[0], drops[0] - drops_before);
+            errors++;
+          end
+          reg_ring_rptr[31:0] <= ring_field(dma_ring_wptr, 0);
+        end
+      join
+      traffic = 0;
+      wait_idle();
+      $display("telecommand wait: %0d waits, records %0d %0d %0d meanwhile", waits,
+               records[0] - records_before[0], records[1] - records_before[1],
+               records[2] - records_before[2]);
+      if (waits < 2 || records[0] != records_before[0] + 1 || drops[0] != drops_before ||
+          records[1] - records_before[1] < 2 || records[2] == records_before[2]) begin
+        $error("telecommand wait: %0d waits, %0d %0d %0d records, %0d drops on ring 0", waits,
+               records[0] - records_before[0], records[1] - records_before[1],
+               records[2] - records_before[2], drops[0] - drops_before);
+        errors++;
+      end
+
+      // a piece waits while the DMA is stopped, as frames do
+      consume_all();
+      reg_dma_stop <= 1'b1;
+      wait_idle();
+      fork
+        offer_piece(1, 0, 21, 32'h5000_8103, 1'b0, 1'b0, waits);
+        begin
+          repeat (300) @(posedge clk);
+          if (!fsy_frame_valid) begin
+            $error("piece taken while the DMA was stopped");
+            errors++;
+          end
+          reg_dma_stop <= 1'b0;
+        end
+      join
+      wait_idle();
+
+      // a halted ring drops a piece and returns its slot
+      drops_before = drops[1];
+      ref_halted[1] = 1;
+      reg_ring_par_err[1] <= 1'b1;
+      repeat (3) @(posedge clk);
+      offer_piece(1, 1, 14, 32'h5100_8102, 1'b0, 1'b0, waits);
+      reg_ring_par_err[1] <= 1'b0;
+      wait_idle();
+      if (drops[1] != drops_before + 1 || waits != 0) begin
+        $error("piece on a halted ring: %0d drops, %0d waits", drops[1] - drops_before, waits);
+        errors++;
+      end
+      ring_init(1);
+    end
+    directed = 0;
 
     // records flow again after the faults
     consume_all();
