@@ -8,6 +8,7 @@ module gb_frame_sync_order_chk #(
     input logic [0:0] fsy_frame_chan,
     input logic fsy_frame_slot,
     input logic dma_frame_ready,
+    input logic dma_frame_wait,
     input logic dma_frame_done,
     input logic [0:0] dma_frame_done_chan,
     input logic dma_frame_done_slot,
@@ -18,20 +19,28 @@ module gb_frame_sync_order_chk #(
     input logic [NCH-1:0] fsy_evt_drop_fail
 );
 
-  // slots the DMA holds, and the slot each channel hands over next
+  // slots the DMA holds, and the slot each channel hands over next; a piece
+  // handed back to wait is the channel's next one again
   logic [3:0] owned;
   logic [1:0] next_take;
+  logic [1:0] taken_index;
   wire [1:0] offer_index = {fsy_frame_chan, fsy_frame_slot};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned <= '0;
       next_take <= '0;
+      taken_index <= '0;
     end else begin
       if (dma_frame_done) owned[{dma_frame_done_chan, dma_frame_done_slot}] <= 1'b0;
+      if (dma_frame_wait) begin
+        owned[taken_index] <= 1'b0;
+        next_take[taken_index[1]] <= taken_index[0];
+      end
       if (dma_frame_ready && fsy_frame_valid) begin
         owned[offer_index] <= 1'b1;
         next_take[fsy_frame_chan] <= ~next_take[fsy_frame_chan];
+        taken_index <= offer_index;
       end
     end
   end
@@ -77,6 +86,7 @@ bind gb_frame_sync gb_frame_sync_order_chk #(
     .fsy_frame_chan(fsy_frame_chan),
     .fsy_frame_slot(fsy_frame_slot),
     .dma_frame_ready(dma_frame_ready),
+    .dma_frame_wait(dma_frame_wait),
     .dma_frame_done(dma_frame_done),
     .dma_frame_done_chan(dma_frame_done_chan),
     .dma_frame_done_slot(dma_frame_done_slot),
