@@ -111,7 +111,8 @@ module gb_frame_sync_chk #(
   generate
     for (c = 0; c < NCH; c = c + 1) begin : g_chan
       // shared slots: one unit fills a channel, and the decoder takes only
-      // a free slot and offers only a slot it holds and has not offered
+      // a free slot, offers only a slot it holds and has not offered, and
+      // never writes an offered slot
       a_one_filler :
       assert property (@(posedge clk) disable iff (!rst_n)
           tc_slot_take[c] |-> !slot_claim[c] && !slot_keep[c])
@@ -126,11 +127,10 @@ module gb_frame_sync_chk #(
           tc_piece_valid[c] |-> slot_held[c][tc_piece_slot[c]] && !slot_ready[c][tc_piece_slot[c]])
       else $error("piece offered from a slot of channel %0d not held or already offered", c);
 
-      a_tc_write_held :
+      a_tc_write_not_offered :
       assert property (@(posedge clk) disable iff (!rst_n)
-          fsy_tc_fb_ack && (NCH == 1 || tc_fb_addr[9] == c[0]) |->
-          slot_held[c][tc_fb_addr[8]] && !slot_ready[c][tc_fb_addr[8]])
-      else $error("decoder write to a slot of channel %0d not held or already offered", c);
+          fsy_tc_fb_ack && (NCH == 1 || tc_fb_addr[9] == c[0]) |-> !slot_ready[c][tc_fb_addr[8]])
+      else $error("decoder write to an offered slot of channel %0d", c);
 
       a_one_check_result :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

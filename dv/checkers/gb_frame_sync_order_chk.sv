@@ -12,6 +12,8 @@ module gb_frame_sync_order_chk #(
     input logic dma_frame_done,
     input logic [0:0] dma_frame_done_chan,
     input logic dma_frame_done_slot,
+    input logic fsy_tc_fb_ack,
+    input logic [9:0] tc_fb_addr,
     input logic [NCH-1:0] fsy_evt_frame_ok,
     input logic [NCH-1:0] fsy_evt_crc_fail,
     input logic [NCH-1:0] fsy_evt_hdr_fail,
@@ -48,6 +50,11 @@ module gb_frame_sync_order_chk #(
   a_offer_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) fsy_frame_valid |-> !owned[offer_index])
   else $error("frame offered from a slot the DMA holds");
+
+  a_tc_write_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsy_tc_fb_ack |-> !owned[{NCH > 1 ? tc_fb_addr[9] : 1'b0, tc_fb_addr[8]}])
+  else $error("decoder write to a slot the DMA holds");
 
   a_frames_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +97,8 @@ bind gb_frame_sync gb_frame_sync_order_chk #(
     .dma_frame_done(dma_frame_done),
     .dma_frame_done_chan(dma_frame_done_chan),
     .dma_frame_done_slot(dma_frame_done_slot),
+    .fsy_tc_fb_ack(fsy_tc_fb_ack),
+    .tc_fb_addr(tc_fb_addr),
     .fsy_evt_frame_ok(fsy_evt_frame_ok),
     .fsy_evt_crc_fail(fsy_evt_crc_fail),
     .fsy_evt_hdr_fail(fsy_evt_hdr_fail),

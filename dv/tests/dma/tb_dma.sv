@@ -675,12 +675,18 @@ module tb_dma;
     crc = crc16(octets, bytes);
     if (corrupt) crc ^= 16'h0100;
     words.delete();
-    for (int w = 0; w < 256; w++) begin
+    for (int w = 0; w < (bytes + 3) / 4; w++) begin
       logic [31:0] v = 32'h0;
       for (int b = 0; b < 4; b++) if (4 * w + b < bytes) v[8*b+:8] = octets[4*w+b];
-      slot_data[chan][slot][w] = v;
-      if (4 * w < bytes) words.push_back(v);
+      words.push_back(v);
     end
+    offer_slot_words(chan, slot, bytes, status, crc, words, corrupt, frame_between, waits);
+  endtask
+
+  task automatic offer_slot_words(int chan, int slot, int bytes, logic [31:0] status,
+                                  logic [15:0] crc, logic [31:0] words[$], bit corrupt,
+                                  bit frame_between, output int waits);
+    for (int w = 0; w < 256; w++) slot_data[chan][slot][w] = w < words.size() ? words[w] : 32'h0;
     waits = 0;
     tc_waiting[chan][slot] = 1;
     forever begin
@@ -1087,17 +1093,25 @@ module tb_dma;
         errors++;
       end
 
-      // 14 octets, status with an odd codeblock count and one with an even
-      // one, each with the right CRC and then a wrong one
+      // The example piece of the telecommand specification: 14 octets
+      // 18 20 00 0D 00 C0 00 11 22 33 44 55 66 77, CRC 0x0FB4, status
+      // 0x00019802. Its record is 0x0004000E, the status, then the words.
       buf_before = buf_errors;
-      offer_piece(0, 0, 14, 32'h1000_8003, 1'b0, 1'b0, waits);
+      offer_slot_words(0, 0, 14, 32'h0001_9802, 16'h0FB4,
+                       '{32'h0D00_2018, 32'h1100_C000, 32'h5544_3322, 32'h0000_7766}, 1'b0, 1'b0,
+                       waits);
       wait_idle();
       word0 = {mem[32'h1000_0F03], mem[32'h1000_0F02], mem[32'h1000_0F01], mem[32'h1000_0F00]};
-      if (word0 !== 32'h0004_000E || waits != 0) begin
-        $error("first telecommand record: word 0 %08h, expected 0004000E, %0d waits", word0, waits);
+      if (word0 !== 32'h0004_000E || waits != 0 || buf_errors != buf_before) begin
+        $error("example piece: word 0 %08h, expected 0004000E, %0d waits, %0d buffer errors",
+               word0, waits, buf_errors - buf_before);
         errors++;
       end
-      offer_piece(0, 1, 14, 32'h2100_8802, 1'b0, 1'b0, waits);
+
+      // pieces with an odd codeblock count and with an even one, each with
+      // the right CRC and then a wrong one
+      offer_piece(0, 1, 14, 32'h1000_8003, 1'b0, 1'b0, waits);
+      offer_piece(0, 0, 14, 32'h2100_8802, 1'b0, 1'b0, waits);
       offer_piece(1, 0, 7, 32'h3000_8101, 1'b1, 1'b0, waits);
       offer_piece(1, 1, 7, 32'h3100_8102, 1'b1, 1'b0, waits);
       wait_idle();
