@@ -65,9 +65,12 @@ Proofs
      - The frame sync never offers, and never writes, a slot that the DMA
        holds. Every frame end gives exactly one of the frame-ok, CRC-fail and
        header-fail events, a dropped frame is a frame end with a drop count,
-       and every frame kept is offered, at most two per channel, in the
-       order in which the frames were kept
-     - unbounded, k-induction at depth 4
+       and every frame kept and every telecommand piece is offered, at most
+       two per channel, in the order in which they were kept, also when the
+       DMA hands a piece back. A channel in telecommand mode offers only
+       pieces and a channel in AOS mode only frames, and the decoder's writes
+       never reach a slot that the DMA holds
+     - unbounded, k-induction at depth 8
    * - ``meas``
      - ``gb_meas``
      - Every trigger gives exactly one record event or one drop, two cycles
@@ -202,7 +205,14 @@ so the wrappers bound the environment instead:
   and the frame buffer reads, so they name signals inside ``gb_dma`` (the
   voted outputs of the queue, not the copies).
 * ``frame_sync``: two channels, 8-byte frames, header check off. The frame
-  buffer is replaced by a model whose reads return free values. The proof
+  buffer is replaced by a model whose reads return free values. Each
+  channel's link mode is a free value fixed from the reset, and a channel in
+  telecommand mode gets no decoded bits. A model of the decoder stands in
+  for ``gb_tc_dec``: it holds at most one open slot, takes the next slot
+  only while it is free, and offers its open slot at any time, also in the
+  cycle of a take. It writes words into its open slot, or into the next slot
+  while no unit holds it, as the decoder does before it takes a slot. The
+  DMA model may hand a piece back in the cycle after it took it. The proof
   also asserts helper invariants on the slot and offer registers of the
   unit, so it names internal registers.
 * ``fft_arb``: two channels and the weak search. A job is released by its

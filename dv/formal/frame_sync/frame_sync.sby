@@ -1,7 +1,7 @@
-# Frame sync: slot ownership against the DMA, and the count of frame ends
+# Frame sync: slot ownership against the decoder and the DMA, and the count of frame ends and pieces
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices
