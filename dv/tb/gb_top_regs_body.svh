@@ -144,6 +144,12 @@ function automatic void build_map();
     add(ch_reg(c, REG_CH_CNT_DROP_LOCK), $sformatf("CH%0d_CNT_DROP_LOCK", c), K_RO, 0, '1, '1);
     add(ch_reg(c, REG_CH_CNT_DROP_FAIL), $sformatf("CH%0d_CNT_DROP_FAIL", c), K_RO, 0, '1, '1);
     add(ch_reg(c, REG_CH_CNT_RESYNC), $sformatf("CH%0d_CNT_RESYNC", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_CLTU), $sformatf("CH%0d_CNT_TC_CLTU", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_CB_OK), $sformatf("CH%0d_CNT_TC_CB_OK", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_CB_CORR), $sformatf("CH%0d_CNT_TC_CB_CORR", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_CB_REJ), $sformatf("CH%0d_CNT_TC_CB_REJ", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_ABANDON), $sformatf("CH%0d_CNT_TC_ABANDON", c), K_RO, 0, '1, '1);
+    add(ch_reg(c, REG_CH_CNT_TC_EMPTY), $sformatf("CH%0d_CNT_TC_EMPTY", c), K_RO, 0, '1, '1);
     if (NCH == 2) begin
       add(ch_reg(c, REG_CH_WEAK0), $sformatf("CH%0d_WEAK0", c), K_RW, REG_CH_WEAK0_RST, REG_CH_WEAK0_MASK, '1);
       add(ch_reg(c, REG_CH_WEAK1), $sformatf("CH%0d_WEAK1", c), K_RW, REG_CH_WEAK1_RST, REG_CH_WEAK1_MASK, '1);
