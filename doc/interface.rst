@@ -475,7 +475,9 @@ where L is the frame length in bytes as frame sync clamps it. When ``RESYNC``
 periods pass without frame lock, symbol sync drops its edge and searches
 again, node sync and frame sync restart with it, and ``CNT_RESYNC`` counts the
 event. The count of periods starts again at the next symbol lock and after
-every frame lock, and ``RESYNC`` = 0 turns the recovery off. Symbols of
+every frame lock, and ``RESYNC`` = 0 turns the recovery off. It is also off
+while the active ``CH_SF.TC_MODE`` is set, because a telecommand channel
+never reaches frame lock. Symbols of
 PULL_IN are not counted, because frame sync runs only in TRACK. The reset
 value of 8 gives frame sync room for a node-sync slip and several markers
 before the edge is doubted. The tracking specification gives the rule cycle
@@ -963,10 +965,27 @@ TX FIFO meet requests as below. The unit specifications give the full rules.
    * - A frame sync write and a DMA read of the frame buffer in one cycle
      - The write takes the port. The read is accepted in the next cycle
        without a write.
+   * - A frame sync write, a telecommand decoder write and a DMA read of the
+       frame buffer in one cycle
+     - Frame sync's write takes the port, the decoder's write follows in
+       the next cycle without a frame sync write, and the read in the first
+       cycle with neither.
    * - A frame starts in the cycle in which the DMA frees the slot it needs
      - The frame takes the slot.
-   * - Complete frames of both channels wait for the DMA
+   * - A telecommand codeblock needs a new slot in the cycle in which the
+       DMA frees that slot
+     - The slot counts as free in that cycle, so the codeblock takes it and
+       the CLTU goes on.
+   * - Complete frames or telecommand pieces of both channels wait for the
+       DMA
      - The channel that was not taken last goes first.
+   * - A telecommand piece waits for room in its ring while frames or pieces
+       of the other channel and measurement records wait
+     - The DMA hands the piece back in its check cycle, and the other
+       channel's offer and the measurement records are taken meanwhile. The
+       piece is offered again every three cycles or so, never dropped for
+       lack of room, and written at the first check that finds room. A
+       CLTU of that channel that needs a new slot meanwhile is abandoned.
    * - A frame and a measurement record wait for the DMA
      - They alternate. The order between rings is free, and the records of
        each ring stay in order.

@@ -7,7 +7,11 @@ channel. The Viterbi decoder (``gb_viterbi``) decodes the CCSDS rate 1/2,
 K = 7 convolutional code. Frame sync (``gb_frame_sync``) finds the attached
 sync marker (ASM), resolves the BPSK polarity, checks the AOS header and the
 FECF and stores whole frames in the frame buffer. The DMA (``gb_dma``) writes
-frames and measurement records into rings in memory over AXI4.
+frames and measurement records into rings in memory over AXI4. A channel in
+telecommand mode bypasses the first two. Its bits go to the telecommand
+decoder (telecommand specification), which shares frame sync's slots, offers
+and frame buffer port, so its CLTU pieces reach the DMA on the same path as
+frames.
 
 Rates
 -----
@@ -309,6 +313,23 @@ slot becomes the next one again, so the following frame reuses it. If the
 next slot is still held, the whole frame runs without storing. A slot freed
 by ``dma_frame_done`` in the same cycle as a frame start is available to it.
 
+The slots and their offers are kept in ``gb_fsy_slots``, which the
+telecommand decoder uses as well. Only one of the two units fills a channel
+at a time, chosen by the link mode (``CH_SF.TC_MODE``), and both take the
+channel's next slot. Frame sync shows that slot to the decoder on
+``fsy_slot_next[c]``, and ``fsy_slot_free[c]`` is high while it is free,
+including the cycle in which ``dma_frame_done`` frees it. The decoder takes
+it with a ``tc_slot_take[c]`` pulse, and the other slot becomes the next one
+at once, because the decoder offers every slot it takes. The decoder closes a
+piece with a ``tc_piece_valid[c]`` pulse that names the slot and carries the
+piece's length, status word and CRC, and frame sync enters these into the
+slot's offer state as it does for a kept frame. A channel's offers are
+therefore in the order of its slots whichever unit filled them, and
+``dma_frame_done`` frees the slots in the same order. For example, a CLTU of
+200 codeblocks on channel 0 takes slot 0 with its first codeblock and slot 1
+with codeblock 146, when piece 0 (146 codeblocks in slot 0) is offered, and
+piece 1 follows in slot 1 when the CLTU ends.
+
 At the last bit of a frame the checks are complete and exactly one of the
 pulses ``fsy_evt_frame_ok``, ``fsy_evt_crc_fail`` or ``fsy_evt_hdr_fail`` is
 raised. The CRC failure takes precedence, so ``hdr_fail`` means a good CRC
@@ -341,23 +362,53 @@ DMA handshake
 ~~~~~~~~~~~~~
 
 A complete frame is offered with ``fsy_frame_valid``, ``fsy_frame_chan``,
-``fsy_frame_slot``, ``fsy_frame_bytes`` (``L``) and ``fsy_frame_status``,
-held until ``dma_frame_ready``. Frames of a channel are offered in order.
-When both channels have frames waiting, the channel that was not taken last
-goes first. The DMA reads the slot and then returns it with a
-``dma_frame_done`` pulse naming the channel and slot.
+``fsy_frame_slot``, ``fsy_frame_bytes`` (``L``), ``fsy_frame_status``,
+``fsy_frame_crc`` and ``fsy_frame_tc``, held until ``dma_frame_ready``. A
+telecommand piece is offered the same way with ``fsy_frame_tc`` set, its
+octet count in ``fsy_frame_bytes`` and the decoder's CRC of its octets in
+``fsy_frame_crc``. For a frame both are 0. Frames and pieces of a channel
+are offered in order. When both channels have offers waiting, the channel
+that was not taken last goes first. The DMA reads the slot and then returns
+it with a ``dma_frame_done`` pulse naming the channel and slot.
+
+The DMA hands a telecommand piece back with a ``dma_frame_wait`` pulse in the
+cycle after it took the piece, when the piece's record does not fit its ring
+(see Record sources). Frame sync then makes the piece the channel's next
+offer again and loads no offer in that cycle. The piece's channel counts as
+taken last, so the other channel's offer goes next if it has one, and the
+same piece is offered again otherwise. A waiting piece is thus offered
+every three cycles or so until its ring has room, and frames and pieces of
+the other channel pass it meanwhile.
 
 Frame buffer port
 ~~~~~~~~~~~~~~~~~
 
 The frame buffer is one single-port SRAM of 32-bit words, 1,024 deep in the
 large build and 512 in the small one. The word address is
-``{chan, slot, word}`` with an 8-bit word index. Frame sync writes a word the
-cycle after its last byte arrives, and a write always wins the port. A DMA
-request (``dma_fb_req`` with ``dma_fb_addr``) is accepted with
-``fsy_fb_ack`` in any cycle without a write, and the word comes back on
-``fsy_fb_rdata`` with ``fsy_fb_rvalid`` one cycle later. Writes take at most
-two cycles in 32, so reads are never held off for long.
+``{chan, slot, word}`` with an 8-bit word index. The port serves three users
+in a fixed order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - request
+     - served
+   * - 1
+     - frame sync's word write, the cycle after the word's last byte
+     - always
+   * - 2
+     - decoder write, ``tc_fb_req`` with ``tc_fb_addr`` and ``tc_fb_wdata``
+     - with ``fsy_tc_fb_ack`` in any cycle without a frame sync write
+   * - 3
+     - DMA read, ``dma_fb_req`` with ``dma_fb_addr``
+     - with ``fsy_fb_ack`` in any cycle without a write, and the word comes
+       back on ``fsy_fb_rdata`` with ``fsy_fb_rvalid`` one cycle later
+
+Frame sync writes take at most two cycles in 32, so a decoder write waits at
+most two cycles. The decoder writes at most three words per 64-bit codeblock,
+so reads are never held off for long.
+The small build drops the channel bit of both write addresses.
 
 DMA
 ---
@@ -400,17 +451,20 @@ Records
    * - word
      - content
    * - 0
-     - bits 15..0 payload length in bytes, bits 17..16 ring, bits 23..18
-       zero, bits 31..24 sequence number
+     - bits 15..0 payload length in bytes, bits 17..16 ring, bit 18 set for
+       a telecommand piece, bits 23..19 zero, bits 31..24 sequence number
    * - 1
-     - frame status word, or 0 for a measurement record
+     - frame status word, telecommand status word (interface document,
+       "Telecommand record"), or 0 for a measurement record
    * - 2 ..
      - payload
 
 A frame's payload is ``L`` bytes, with frame byte ``k`` at byte ``8 + k`` of
 the record (AXI byte lanes, so byte ``k`` is in ``wdata`` bits
 ``8(k mod 4) + 7 .. 8(k mod 4)``). It is padded with zero bytes to whole
-words, so ``R = 8 + 4 * ceil(L / 4)``, 1,032 bytes at most. A measurement
+words, so ``R = 8 + 4 * ceil(L / 4)``, 1,032 bytes at most. A telecommand
+piece is laid out as a frame, with its octet count as ``L``, so its record
+takes 1,032 bytes at most as well (1,022 octets). A measurement
 payload is 76 bytes, word ``i`` being bits ``32i + 31 .. 32i`` of the 608-bit
 ``meas_rec_data``, so ``R = 84``. The sequence number counts the records
 started on the ring since its last init, modulo 256, and is 0 for the first.
@@ -418,8 +472,8 @@ started on the ring since its last init, modulo 256, and is 0 for the first.
 Record bytes go to ring offsets ``iptr``, ``iptr + 1`` and so on, modulo the
 size, so a record can wrap past the end of the ring.
 
-A frame record is written payload first and header last, because its status
-word carries the check of the payload read (see Frame check). A measurement
+A frame or piece record is written payload first and header last, because
+its status word carries the check of the payload read (see Frame check). A measurement
 record is written in order. Software reads a record only once the write
 pointer has passed it, which happens after the B response of its last burst,
 so the order of the writes is not visible and every record has the layout
@@ -492,6 +546,21 @@ at once with ``dma_frame_done``. Otherwise ``iptr`` moves on by ``R`` and the
 bursts are written. A frame's slot is returned when the last payload word has
 been read from the frame buffer.
 
+A telecommand piece is never dropped for lack of room, because a lost middle
+piece would leave a CLTU in memory that looks whole but is short. When its
+record does not fit, the DMA hands it back with ``dma_frame_wait`` in its
+check cycle, returns to idle without an event and without returning the
+slot, and takes the next record. The hand-back is decided in the first check
+cycle even when a record of the same ring completes in it, since it raises no
+event that could meet the record pulse. The piece waits in its slot, and the
+other frame ring and the measurement ring go on (see DMA handshake). It is
+written at the first check that finds room. While it waits, its channel
+fills the other slot and then has none free, so the decoder abandons the
+CLTU that needs the next slot (telecommand specification). A halted ring or
+one with a parity error drops a piece as it drops a frame, and with
+``reg_dma_enable`` clear or ``reg_dma_stop`` set pieces wait at frame sync
+as frames do.
+
 Frame check
 ~~~~~~~~~~~
 
@@ -508,10 +577,21 @@ CRC passed (bit 0) and the recomputed CRC is not zero, the slot has changed
 since frame sync checked it. The DMA then sets bit 9
 (``FRAME_STATUS_BUF_ERROR``) of the status word of the record and pulses
 ``dma_evt_buf_err`` once, in the cycle after the first header word is
-fetched. A frame delivered with a failed CRC never gets the bit. A frame
-that is dropped when it is taken, or whose record is abandoned before its
-last payload word is read, is not fully read, so it is not checked, gives no
-``dma_evt_buf_err`` and is not counted in ``SEU_BUF_ERR_CNT``.
+fetched. A frame delivered with a failed CRC never gets the bit.
+
+A telecommand piece has no FECF. The decoder runs the same CRC register over
+the piece's octets as it writes them and offers the result, and the DMA's
+register over the octets it reads must end at that value. Every piece is
+checked, whatever its status word holds, and a difference sets bit 9
+(``TC_STATUS_BUF_ERROR``) and pulses ``dma_evt_buf_err`` as for a frame. So
+an octet upset in the slot, in the decoder's partial word or in its CRC
+register reaches memory marked bad. For example, the 14 octets
+``18 20 00 0D 00 C0 00 11 22 33 44 55 66 77`` give the CRC 0x0FB4.
+
+A frame or piece that is dropped when it is taken, or whose record is
+abandoned before its last payload word is read, is not fully read, so it is
+not checked, gives no ``dma_evt_buf_err`` and is not counted in
+``SEU_BUF_ERR_CNT``.
 
 Completion and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -665,7 +745,7 @@ cycles and do not add to this. A further upset during the drain pulses
    * - ``dma_evt_buf_err``
      - out
      - 1
-     - a frame slot failed the recomputed CRC
+     - a frame or telecommand slot failed the recomputed CRC
    * - ``dma_illegal``
      - out
      - 1

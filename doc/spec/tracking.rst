@@ -369,7 +369,9 @@ to 8 .. 1,024, as frame sync clamps it, a period is
 
 from 192 at ``L = 8`` to 16,448 at ``L = 1,024`` (the reset value). The
 limit ``R`` is ``reg_resync`` (``CH_FRAME.RESYNC``, reset 8), and ``R = 0``
-turns the recovery off. Two counters hold the count, the symbols ``s`` of the
+turns the recovery off. The channel gives symbol sync ``R = 0`` while the
+active ``CH_SF.TC_MODE`` is set, because a telecommand channel never reaches
+frame lock. Two counters hold the count, the symbols ``s`` of the
 current period and the periods ``n`` already complete, both 0 after a hard
 reset. In every cycle:
 
