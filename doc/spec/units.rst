@@ -70,6 +70,10 @@ with channel ``c`` in bits ``[c*W +: W]``.
    * - ``gb_viterbi``
      - shared
      - decodes the soft symbols into bits
+   * - ``gb_tc_dec``
+     - shared
+     - turns the channel bits of channels in telecommand mode into CLTU
+       pieces in the frame buffer (telecommand specification)
    * - ``gb_frame_sync``
      - shared
      - turns decoded bits into checked frames in the frame buffer
