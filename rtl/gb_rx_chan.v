@@ -96,6 +96,7 @@ module gb_rx_chan #(
     output wire sym_boundary,
     output wire sym_valid,
     output wire [2:0] sym_soft,
+    output wire sym_lock,
     output wire sym_resync,
     output wire [2:0] seq_state,
     output wire seq_fll_req,
@@ -138,8 +139,6 @@ module gb_rx_chan #(
   wire trk_desp_valid;
   wire [4:0] trk_desp_i;
   wire [4:0] trk_desp_q;
-
-  wire sym_lock;
 
   wire [1:0] seq_dop_owner;
   wire seq_chan_clear;
@@ -275,6 +274,11 @@ module gb_rx_chan #(
       .trk_code_epoch(trk_code_epoch)
   );
 
+  // Frame lock never comes in telecommand mode, so the recovery that waits
+  // for it is turned off there.
+  wire [FRAME_RESYNC_W-1:0] symsync_resync = reg_ch_sf[SF_TC_MODE] ?
+      {FRAME_RESYNC_W{1'b0}} : reg_ch_frame[FRAME_RESYNC_LSB+:FRAME_RESYNC_W];
+
   gb_symsync u_symsync (
       .clk(clk),
       .rst_n(rst_n),
@@ -285,7 +289,7 @@ module gb_rx_chan #(
       .seq_state(seq_state),
       .loop_carr_lock(loop_carr_lock),
       .reg_frame_len(reg_ch_frame[FRAME_LEN_LSB+:GB_FRAME_LEN_W]),
-      .reg_resync(reg_ch_frame[FRAME_RESYNC_LSB+:FRAME_RESYNC_W]),
+      .reg_resync(symsync_resync),
       .fsy_lock(fsy_lock),
       .trk_desp_valid(trk_desp_valid),
       .trk_desp_i(trk_desp_i),

@@ -45,7 +45,8 @@ module gb_ttc_core #(
   `include "gb_regmap.vh"
 
   localparam CH_RO_W = 6 * 32;
-  localparam CH_CNT_W = 7;
+  localparam CH_CNT_W = 13;
+  localparam RX_CNT_W = 7;
 
   // reset and trigger synchronizers
   wire core_rst_n;
@@ -161,6 +162,7 @@ module gb_ttc_core #(
   wire [NCH-1:0] sym_boundary;
   wire [NCH-1:0] sym_valid;
   wire [NCH*3-1:0] sym_soft;
+  wire [NCH-1:0] sym_lock;
   wire [NCH-1:0] sym_resync;
 
   wire [NCH*3-1:0] seq_state;
@@ -253,11 +255,16 @@ module gb_ttc_core #(
   wire [NCH-1:0] vit_fault;
 
   wire fsy_bit_ready;
+  wire [NCH-1:0] fsy_slot_free;
+  wire [NCH-1:0] fsy_slot_next;
+  wire fsy_tc_fb_ack;
   wire fsy_frame_valid;
   wire [0:0] fsy_frame_chan;
   wire fsy_frame_slot;
   wire [10:0] fsy_frame_bytes;
   wire [31:0] fsy_frame_status;
+  wire [15:0] fsy_frame_crc;
+  wire fsy_frame_tc;
   wire fsy_fb_ack;
   wire fsy_fb_rvalid;
   wire [31:0] fsy_fb_rdata;
@@ -284,12 +291,35 @@ module gb_ttc_core #(
   wire [2:0] dma_evt_drop;
   wire [2:0] dma_evt_error;
   wire dma_frame_ready;
+  wire dma_frame_wait;
   wire dma_frame_done;
   wire [0:0] dma_frame_done_chan;
   wire dma_frame_done_slot;
   wire dma_fb_req;
   wire [9:0] dma_fb_addr;
   wire dma_meas_ready;
+
+  // telecommand decoder outputs
+  wire [NCH-1:0] tc_slot_take;
+  wire tc_fb_req;
+  wire [9:0] tc_fb_addr;
+  wire [31:0] tc_fb_wdata;
+  wire [NCH-1:0] tc_piece_valid;
+  wire [NCH-1:0] tc_piece_slot;
+  wire [NCH*11-1:0] tc_piece_bytes;
+  wire [NCH*32-1:0] tc_piece_status;
+  wire [NCH*16-1:0] tc_piece_crc;
+  wire [NCH-1:0] tc_decode;
+  wire [NCH-1:0] tc_invert;
+  wire [NCH-1:0] tc_evt_cltu;
+  wire [NCH-1:0] tc_evt_cb_ok;
+  wire [NCH-1:0] tc_evt_cb_corr;
+  wire [NCH-1:0] tc_evt_cb_rej;
+  wire [NCH-1:0] tc_evt_abandon;
+  wire [NCH-1:0] tc_evt_empty;
+  wire [NCH-1:0] tc_abort_ack;
+  wire tc_illegal;
+  wire [NCH-1:0] tc_fault;
 
   // weak-signal search outputs, tied off in the small build
   wire weak_req;
@@ -370,7 +400,7 @@ module gb_ttc_core #(
   // fault that names every channel leaves the tracking channels alone.
   wire [NCH-1:0] fft_fault_held = fft_fault & (seq_fll_req | seq_weak_req);
   wire [NCH-1:0] core_fault = fft_fault_held | fqa_fault | srch_fault | weak_fault | loop_fault
-      | vit_fault | fsy_fault;
+      | vit_fault | fsy_fault | tc_fault;
 
   // registers and interrupts
   wire [NCH*CH_RO_W-1:0] core_ch_ro;
@@ -528,13 +558,35 @@ module gb_ttc_core #(
   assign core_illegal[SEU_UNIT_TX] = tx_illegal;
   assign core_illegal[SEU_UNIT_REGS] = 1'b0;
   assign core_illegal[SEU_UNIT_CARRIER] = car_illegal;
+  assign core_illegal[SEU_UNIT_TC] = tc_illegal;
 
   // receive channels
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
       assign core_abort_ack[ch] = fft_abort_ack[ch] & fqa_abort_ack[ch] & srch_abort_ack[ch]
-          & weak_abort_ack[ch] & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch];
+          & weak_abort_ack[ch] & loop_abort_ack[ch] & vit_abort_ack[ch] & fsy_abort_ack[ch]
+          & tc_abort_ack[ch];
+
+      // channel words, counters and interrupts with the decoder's
+      wire [CH_RO_W-1:0] rx_ro;
+      wire [RX_CNT_W-1:0] rx_cnt;
+      wire [IRQ_CH_STRIDE-1:0] rx_irq;
+
+      assign core_ch_ro[ch*CH_RO_W+:CH_RO_W] = rx_ro |
+          ({{(CH_RO_W - 1) {1'b0}}, tc_decode[ch]} << CH_STATUS_TC_DECODE) |
+          ({{(CH_RO_W - 1) {1'b0}}, tc_invert[ch]} << CH_STATUS_TC_INVERT);
+      assign core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W] = {
+        tc_evt_empty[ch],
+        tc_evt_abandon[ch],
+        tc_evt_cb_rej[ch],
+        tc_evt_cb_corr[ch],
+        tc_evt_cb_ok[ch],
+        tc_evt_cltu[ch],
+        rx_cnt
+      };
+      assign core_irq_evt[ch*IRQ_CH_STRIDE+:IRQ_CH_STRIDE] = rx_irq |
+          ({{(IRQ_CH_STRIDE - 1) {1'b0}}, tc_evt_abandon[ch]} << IRQ_DROP);
 
       // The local code serves one search of the channel at a time.
       wire code_req = srch_code_req[ch] | weak_code_req[ch];
@@ -631,6 +683,7 @@ module gb_ttc_core #(
           .sym_boundary(sym_boundary[ch]),
           .sym_valid(sym_valid[ch]),
           .sym_soft(sym_soft[ch*3+:3]),
+          .sym_lock(sym_lock[ch]),
           .sym_resync(sym_resync[ch]),
           .seq_state(seq_state[ch*3+:3]),
           .seq_fll_req(seq_fll_req[ch]),
@@ -640,9 +693,9 @@ module gb_ttc_core #(
           .seq_track(seq_track[ch]),
           .seq_srst(seq_srst[ch]),
           .seq_illegal(seq_illegal[ch]),
-          .rx_ch_ro(core_ch_ro[ch*CH_RO_W+:CH_RO_W]),
-          .rx_cnt_evt(core_ch_cnt_evt[ch*CH_CNT_W+:CH_CNT_W]),
-          .rx_irq_evt(core_irq_evt[ch*IRQ_CH_STRIDE+:IRQ_CH_STRIDE])
+          .rx_ch_ro(rx_ro),
+          .rx_cnt_evt(rx_cnt),
+          .rx_irq_evt(rx_irq)
       );
     end
 
@@ -674,6 +727,12 @@ module gb_ttc_core #(
   wire [NCH-1:0] core_deliver_failed;
   wire [NCH*15-1:0] core_loop_sf;
   wire [NCH*10-1:0] core_loop_dump_len;
+  wire [NCH-1:0] core_tc_mode;
+  wire [NCH-1:0] core_tc_sec;
+  wire [NCH-1:0] core_tc_derand;
+  wire [NCH-1:0] core_tc_tol;
+  wire [NCH-1:0] core_vit_sym_valid;
+  wire [NCH-1:0] core_tc_sym_bit;
 
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_fields
@@ -705,6 +764,14 @@ module gb_ttc_core #(
       assign core_deliver_failed[ch] = reg_ch_ctrl[ch*8+CH_CTRL_DELIVER_FAILED];
       assign core_loop_sf[ch*15+:15] = reg_ch_sf[ch*32+SF_LSB+:GB_SF_W];
       assign core_loop_dump_len[ch*10+:10] = reg_ch_trk[ch*32+TRK_DUMP_LEN_LSB+:TRK_DUMP_LEN_W];
+      assign core_tc_mode[ch] = reg_ch_sf[ch*32+SF_TC_MODE];
+      assign core_tc_sec[ch] = reg_ch_sf[ch*32+SF_TC_SEC];
+      assign core_tc_derand[ch] = reg_ch_sf[ch*32+SF_TC_DERAND];
+      assign core_tc_tol[ch] = reg_ch_sf[ch*32+SF_TC_START_TOL];
+
+      // In telecommand mode the symbols go to the CLTU decoder only.
+      assign core_vit_sym_valid[ch] = sym_valid[ch] & ~core_tc_mode[ch];
+      assign core_tc_sym_bit[ch] = sym_soft[ch*3+2];
     end
   endgenerate
 
@@ -877,7 +944,7 @@ module gb_ttc_core #(
       .reg_node_window(core_node_window),
       .sym_resync(sym_resync),
       .seq_abort(seq_abort),
-      .sym_valid(sym_valid),
+      .sym_valid(core_vit_sym_valid),
       .sym_soft(sym_soft),
       .fsy_bit_ready(fsy_bit_ready),
       .vit_bit_valid(vit_bit_valid),
@@ -910,12 +977,27 @@ module gb_ttc_core #(
       .vit_bit_chan(vit_bit_chan),
       .vit_bit(vit_bit),
       .fsy_bit_ready(fsy_bit_ready),
+      .fsy_slot_free(fsy_slot_free),
+      .fsy_slot_next(fsy_slot_next),
+      .tc_slot_take(tc_slot_take),
+      .tc_fb_req(tc_fb_req),
+      .tc_fb_addr(tc_fb_addr),
+      .tc_fb_wdata(tc_fb_wdata),
+      .fsy_tc_fb_ack(fsy_tc_fb_ack),
+      .tc_piece_valid(tc_piece_valid),
+      .tc_piece_slot(tc_piece_slot),
+      .tc_piece_bytes(tc_piece_bytes),
+      .tc_piece_status(tc_piece_status),
+      .tc_piece_crc(tc_piece_crc),
       .fsy_frame_valid(fsy_frame_valid),
       .fsy_frame_chan(fsy_frame_chan),
       .fsy_frame_slot(fsy_frame_slot),
       .fsy_frame_bytes(fsy_frame_bytes),
       .fsy_frame_status(fsy_frame_status),
+      .fsy_frame_crc(fsy_frame_crc),
+      .fsy_frame_tc(fsy_frame_tc),
       .dma_frame_ready(dma_frame_ready),
+      .dma_frame_wait(dma_frame_wait),
       .dma_frame_done(dma_frame_done),
       .dma_frame_done_chan(dma_frame_done_chan),
       .dma_frame_done_slot(dma_frame_done_slot),
@@ -964,7 +1046,10 @@ module gb_ttc_core #(
       .fsy_frame_slot(fsy_frame_slot),
       .fsy_frame_bytes(fsy_frame_bytes),
       .fsy_frame_status(fsy_frame_status),
+      .fsy_frame_crc(fsy_frame_crc),
+      .fsy_frame_tc(fsy_frame_tc),
       .dma_frame_ready(dma_frame_ready),
+      .dma_frame_wait(dma_frame_wait),
       .dma_frame_done(dma_frame_done),
       .dma_frame_done_chan(dma_frame_done_chan),
       .dma_frame_done_slot(dma_frame_done_slot),
@@ -995,6 +1080,47 @@ module gb_ttc_core #(
       .bresp(bresp),
       .bvalid(bvalid),
       .bready(bready)
+  );
+
+  // telecommand decoder
+  gb_tc_dec #(
+      .NCH(NCH)
+  ) u_tc_dec (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_tc_mode(core_tc_mode),
+      .reg_tc_sec(core_tc_sec),
+      .reg_tc_derand(core_tc_derand),
+      .reg_tc_tol(core_tc_tol),
+      .reg_commit_apply(reg_commit_apply),
+      .seq_abort(seq_abort),
+      .seq_track(seq_track),
+      .sym_lock(sym_lock),
+      .sym_valid(sym_valid),
+      .sym_bit(core_tc_sym_bit),
+      .fsy_slot_free(fsy_slot_free),
+      .fsy_slot_next(fsy_slot_next),
+      .tc_slot_take(tc_slot_take),
+      .tc_fb_req(tc_fb_req),
+      .tc_fb_addr(tc_fb_addr),
+      .tc_fb_wdata(tc_fb_wdata),
+      .fsy_tc_fb_ack(fsy_tc_fb_ack),
+      .tc_piece_valid(tc_piece_valid),
+      .tc_piece_slot(tc_piece_slot),
+      .tc_piece_bytes(tc_piece_bytes),
+      .tc_piece_status(tc_piece_status),
+      .tc_piece_crc(tc_piece_crc),
+      .tc_decode(tc_decode),
+      .tc_invert(tc_invert),
+      .tc_evt_cltu(tc_evt_cltu),
+      .tc_evt_cb_ok(tc_evt_cb_ok),
+      .tc_evt_cb_corr(tc_evt_cb_corr),
+      .tc_evt_cb_rej(tc_evt_cb_rej),
+      .tc_evt_abandon(tc_evt_abandon),
+      .tc_evt_empty(tc_evt_empty),
+      .tc_abort_ack(tc_abort_ack),
+      .tc_illegal(tc_illegal),
+      .tc_fault(tc_fault)
   );
 
   // weak-signal search, large build only

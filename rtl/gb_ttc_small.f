@@ -30,6 +30,9 @@ gb_vit_input.v
 gb_viterbi.v
 gb_frame_sync.v
 gb_fsy_slots.v
+gb_tc_ctx.v
+gb_tc_job.v
+gb_tc_dec.v
 gb_dma.v
 gb_vote_reg.v
 gb_dma_ring.v
