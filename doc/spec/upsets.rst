@@ -59,9 +59,10 @@ Classes of state
        generator at every load
      - a wrong code for at most one code period
    * - frame buffer slots
-     - the DMA recomputes the CRC-16 of each frame as it reads the slot
+     - the DMA recomputes the CRC-16 of each frame or telecommand piece as
+       it reads the slot
      - a mismatch sets the buffer-error bit in the record's status and is
-       counted, so software never takes a corrupted frame as good
+       counted, so software never takes a corrupted frame or piece as good
    * - TX frame FIFO
      - none, software writes each frame with its own FECF
      - a CRC failure on the ground
@@ -378,8 +379,9 @@ reached the frame length, or the marker bit count outside a frame in VERIFY
 or LOCK is above 31. An illegal context restarts that channel's frame sync as
 a loss of lock does, also resetting the frame length, so the partial frame is
 dropped and counted in ``CNT_DROP_LOCK``, its slot is freed, and
-``fsy_fault[c]`` pulses. The slot flags, pointers and offers take every value
-of their bits and are not checked.
+``fsy_fault[c]`` pulses. The slot flags, pointers and offers, the telecommand
+flag and CRC of an offer included, take every value of their bits and are not
+checked.
 
 DMA drain
 ---------
@@ -412,6 +414,11 @@ status in the record, counts the frame in ``SEU_BUF_ERR_CNT`` and raises
 status can carry the result (back-end specification, "Frame check"). The
 frame is still delivered, so software sees the record and its status. A frame
 that the DMA drops without reading it is not checked.
+
+A telecommand piece is checked the same way against the CRC that the decoder
+formed from the octets as it wrote them, so an upset of a stored octet, of
+the decoder's partial word or of its CRC register gives the buffer-error bit
+of the telecommand status word.
 
 Status, counters and interrupts
 -------------------------------
