@@ -163,10 +163,20 @@ Features
      - ``frame_sync``, ``fsy_model``, ``top_chain_small``,
        ``top_chain_large``
      - ``cg_fsy_state``, ``cg_fsy_frame``, ``cg_fsy_polarity``
+   * - Slots shared with the telecommand decoder, piece offers in slot
+       order, the decoder's frame buffer writes
+     - ``tc_backend``, the ``frame_sync`` proof of ``make formal`` with a
+       decoder model
+     -
    * - DMA and rings
      - ``dma``, ``dma_model``, ``top_axi_small``, ``top_chain_large``,
        ``top_hard_reset_large``
      - ``cg_dma``, ``cg_dma_ring``
+   * - Telecommand records: header mark, piece CRC check, wait for ring
+       room
+     - ``dma`` (directed cases, including the telecommand specification's
+       example piece), ``tc_backend``
+     -
    * - Return-link modulator and turnaround
      - ``tx_smoke``, ``tx_frames_sf12``, ``tx_frames_sf2046``,
        ``tx_frames_sf30690``, ``tx_slave``, ``top_tx_turnaround_small``,
@@ -337,6 +347,18 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
        acknowledged in a write cycle; the meeting itself is not counted
    * - A slot freed in the cycle of a frame start
      - none
+   * - A frame sync write, a decoder write and a DMA read of the frame
+       buffer
+     - ``tc_backend`` meets decoder writes with DMA reads, through the bound
+       checker's assertions on the port order; no test runs frame sync
+       writes beside decoder writes
+   * - A slot freed in the cycle in which a telecommand codeblock needs it
+     - the ``frame_sync`` proof, whose decoder model may take a slot in the
+       cycle of its return; no simulation forces the meeting
+   * - A telecommand piece waiting for ring room beside other traffic
+     - ``dma`` (frames of the other channel and measurement records pass
+       the piece), ``tc_backend`` (a CLTU abandoned while the piece
+       waits), the ``frame_sync`` proof (hand-backs at any take)
    * - Complete frames of both channels waiting for the DMA
      - none at unit level; ``top_chain_large`` runs both channels but does
        not force the meeting
