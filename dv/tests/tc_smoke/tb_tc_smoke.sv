@@ -91,7 +91,9 @@ module tb_tc_smoke;
   int stream_chan[MAX_STREAMS];
   int stream_len[MAX_STREAMS];
   bit [2:0] stream_cfg[MAX_STREAMS];
-  int stream_abort[MAX_STREAMS];
+  int stream_event[MAX_STREAMS];
+  int stream_sent[MAX_STREAMS];
+  int stream_delay[MAX_STREAMS];
   string stream_hex[MAX_STREAMS];
   string stream_ends[MAX_STREAMS];
 
@@ -139,7 +141,7 @@ module tb_tc_smoke;
   bit [NCH-1:0] free_now;
   bit [NCH-1:0] free_slot;
   bit dma_hold;
-  int unsigned stall_seed = 11;
+  integer stall_seed = 11;
 
   always_comb begin
     for (int c = 0; c < NCH; c++) begin
@@ -150,7 +152,7 @@ module tb_tc_smoke;
 
   // The port is busy in about one cycle in eight, as with frame sync writes.
   bit stall;
-  always @(posedge clk) stall <= ($urandom(stall_seed) % 8) == 0;
+  always @(posedge clk) stall <= ($unsigned($random(stall_seed)) % 8) == 0;
   assign fsy_tc_fb_ack = tc_fb_req && !stall;
 
   always @(posedge clk) begin
@@ -241,11 +243,10 @@ module tb_tc_smoke;
   // channel bits
   task automatic send_stream(int index, int gap);
     int c = stream_chan[index];
-    int stop = (stream_abort[index] >= 0) ? stream_abort[index] : stream_len[index];
     reg_tc_sec[c] = stream_cfg[index][0];
     reg_tc_derand[c] = stream_cfg[index][1];
     reg_tc_tol[c] = stream_cfg[index][2];
-    for (int k = 0; k < stop; k++) begin
+    for (int k = 0; k < stream_sent[index]; k++) begin
       bit block_end = hex_bit(stream_ends[index], k);
       @(posedge clk);
       sym_valid[c] <= 1'b1;
@@ -254,31 +255,56 @@ module tb_tc_smoke;
       if (block_end) last_end_valid[c] = cycle + 1;
       @(posedge clk);
       sym_valid[c] <= 1'b0;
+      if (k == stream_sent[index] - 1 && stream_event[index] != 0) break;
       repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
     end
-    if (stream_abort[index] >= 0) begin
-      repeat (200) @(posedge clk);
-      seq_abort[c] <= 1'b1;
-      @(posedge clk);
-      if (tc_abort_ack[c]) begin
-        $error("abort acknowledged in its first cycle");
-        errors++;
-      end
-      @(posedge clk);
-      if (!tc_abort_ack[c] || tc_decode[c]) begin
-        $error("abort not acknowledged the cycle after, or the context still decodes");
-        errors++;
-      end
-      repeat (20) @(posedge clk);
-      seq_abort[c] <= 1'b0;
-      @(posedge clk);
-      @(posedge clk);
-      if (tc_abort_ack[c]) begin
-        $error("abort acknowledgement held after the abort fell");
-        errors++;
-      end
+    if (stream_event[index] != 0) begin
+      repeat (stream_delay[index] - 1) @(posedge clk);
+      end_event(c, stream_event[index]);
     end
     repeat (300) @(posedge clk);
+  endtask
+
+  // an end from outside: 1 abort, 2 track loss, 3 symbol loss, 4 commit
+  task automatic end_event(int c, int kind);
+    case (kind)
+      1: begin
+        seq_abort[c] <= 1'b1;
+        @(posedge clk);
+        if (tc_abort_ack[c]) begin
+          $error("abort acknowledged in its first cycle");
+          errors++;
+        end
+        @(posedge clk);
+        if (!tc_abort_ack[c] || tc_decode[c]) begin
+          $error("abort not acknowledged the cycle after, or the context still decodes");
+          errors++;
+        end
+        repeat (20) @(posedge clk);
+        seq_abort[c] <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        if (tc_abort_ack[c]) begin
+          $error("abort acknowledgement held after the abort fell");
+          errors++;
+        end
+      end
+      2: begin
+        seq_track[c] <= 1'b0;
+        repeat (20) @(posedge clk);
+        seq_track[c] <= 1'b1;
+      end
+      3: begin
+        sym_lock[c] <= 1'b0;
+        repeat (20) @(posedge clk);
+        sym_lock[c] <= 1'b1;
+      end
+      default: begin
+        reg_commit_apply[c] <= 1'b1;
+        @(posedge clk);
+        reg_commit_apply[c] <= 1'b0;
+      end
+    endcase
   endtask
 
   initial begin
@@ -312,6 +338,18 @@ module tb_tc_smoke;
     dma_hold = 0;
     repeat (100) @(posedge clk);
     send_stream(7, 0);
+
+    // ends in the end work, a commit, a tail with one error and an abort
+    // while the last bit waits in the input register
+    send_stream(8, 0);
+    phase_shared = 1;
+    send_stream(9, 320);
+    phase_shared = 0;
+    send_stream(10, 0);
+    send_stream(11, 0);
+    phase_shared = 1;
+    send_stream(12, 0);
+    phase_shared = 0;
     repeat (200) @(posedge clk);
 
     for (int c = 0; c < NCH; c++) begin

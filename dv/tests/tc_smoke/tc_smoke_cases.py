@@ -15,6 +15,7 @@ TAIL = [0xC5] * 7 + [0x79]
 PIECE_MAX = 146
 IDLE = 0x55
 
+EVENT = {"ABORT": 1, "TRACK_LOSS": 2, "SYM_LOSS": 3, "COMMIT": 4}
 CAUSE = {"TAIL": 1, "REJECT": 2, "SYM_LOSS": 3, "TRACK_LOSS": 4, "ABORT": 5, "COMMIT": 6}
 
 
@@ -69,7 +70,8 @@ def crc16(octets):
     return value
 
 
-def build_cltu(octet_blocks, derand, errors=(), start_error=None, invert=False, tail=True):
+def build_cltu(octet_blocks, derand, errors=(), start_error=None, invert=False, tail=True,
+               tail_error=None):
     """Channel bits of one CLTU; errors are (codeblock, bit) pairs."""
     info = [bit for block in octet_blocks for bit in octet_bits(block)]
     if derand:
@@ -85,6 +87,8 @@ def build_cltu(octet_blocks, derand, errors=(), start_error=None, invert=False, 
         bits += block
     if tail:
         bits += octet_bits(TAIL)
+        if tail_error is not None:
+            bits[tail_error - 64] ^= 1
     if invert:
         bits = [bit ^ 1 for bit in bits]
     return bits
@@ -122,8 +126,8 @@ class Channel:
             self.close(CAUSE[cause])
         self.search()
 
-    def run(self, bits, sec, derand, tol, slots=True):
-        for bit in bits:
+    def run(self, bits, sec, derand, tol, slots=True, discard_last=False):
+        for index, bit in enumerate(bits):
             self.block_ends.append(0)
             if not self.decoding:
                 self.window = ((self.window << 1) | bit) & 0xFFFF
@@ -136,7 +140,8 @@ class Channel:
             self.block.append(bit ^ self.invert)
             if len(self.block) == 64:
                 self.block_ends[-1] = 1
-                self.finish(sec, derand, slots)
+                if not (discard_last and index == len(bits) - 1):
+                    self.finish(sec, derand, slots)
                 self.block = []
 
     def start(self, inverted):
@@ -204,13 +209,19 @@ def main():
     channels = [Channel(0), Channel(1)]
     streams = []
 
-    def add(name, chan, bits, sec, derand, tol, slots=True, abort_after=None):
-        channels[chan].block_ends = []
-        channels[chan].run(bits if abort_after is None else bits[:abort_after], sec, derand, tol, slots)
-        if abort_after is not None:
-            channels[chan].end("ABORT")
-        ends = channels[chan].block_ends + [0] * (len(bits) - len(channels[chan].block_ends))
-        streams.append((name, chan, bits, ends, sec, derand, tol, abort_after))
+    def add(name, chan, bits, sec, derand, tol, slots=True, event=None):
+        # event: (cause, bits sent before it, cycles after the last pulse,
+        # whether it lands in the job of a codeblock that the last bit ended)
+        channel = channels[chan]
+        channel.block_ends = []
+        if event is None:
+            channel.run(bits, sec, derand, tol, slots)
+        else:
+            cause, sent, delay, in_job = event
+            channel.run(bits[:sent], sec, derand, tol, slots, discard_last=in_job)
+            channel.end(cause)
+        ends = channel.block_ends + [0] * (len(bits) - len(channel.block_ends))
+        streams.append((name, chan, bits, ends, sec, derand, tol, event))
 
     def blocks(count):
         return [[rng.randrange(256) for _ in range(7)] for _ in range(count)]
@@ -219,13 +230,13 @@ def main():
     # an inverted CLTU whose start sequence has one error
     example = [[0x18, 0x20, 0x00, 0x0D, 0x00, 0xC0, 0x00], [0x11, 0x22, 0x33, 0x44, 0x55, 0x66, 0x77]]
     add("a", 0, idle(24) + build_cltu(example, True, errors=[(0, 20)]) + idle(16), 1, 1, 0)
-    add("b", 1, idle(32) + build_cltu(blocks(3), False, start_error=5, invert=True) + idle(16), 0, 0, 1)
+    add("b", 1, idle(24) + build_cltu(blocks(3), False, start_error=5, invert=True) + idle(16), 0, 0, 1)
     # phase 2, channel 0: a TED rejection after one codeblock, then an empty CLTU
     add("c", 0, idle(16) + build_cltu(blocks(3), False, errors=[(1, 40)]) + idle(16), 0, 0, 0)
     add("d", 0, idle(16) + build_cltu([], False) + idle(16), 0, 0, 0)
     # phase 3, channel 1: abort after two codeblocks
     e_bits = idle(16) + build_cltu(blocks(3), True, tail=False)
-    add("e", 1, e_bits, 1, 1, 0, abort_after=16 + 16 + 128 + 10)
+    add("e", 1, e_bits, 1, 1, 0, event=("ABORT", 16 + 16 + 128 + 10, 200, False))
     # phase 4, channel 0: two pieces, corrections in both
     add("f", 0, idle(16) + build_cltu(blocks(147), True, errors=[(3, 2), (145, 60), (146, 63 - 1)]) + idle(16),
         1, 1, 0)
@@ -233,15 +244,28 @@ def main():
     add("g", 0, idle(16) + build_cltu(blocks(2), False) + idle(16), 0, 0, 0, slots=False)
     # phase 6, channel 0: slots back, one CLTU with a corrected parity bit
     add("h", 0, idle(16) + build_cltu(blocks(4), False, errors=[(2, 58)]) + idle(16), 1, 0, 0)
+    # phase 7: ends in the middle of the end work, and a tail with one error
+    block_end = lambda count: 16 + 16 + 64 * count
+    add("i", 0, idle(16) + build_cltu(blocks(3), False), 0, 0, 0,
+        event=("TRACK_LOSS", block_end(3), 100, True))
+    add("j", 1, idle(16) + build_cltu(blocks(2), True), 1, 1, 0,
+        event=("SYM_LOSS", block_end(1), 30, True))
+    add("k", 0, idle(16) + build_cltu(blocks(3), True), 0, 1, 0,
+        event=("COMMIT", block_end(2) + 20, 300, False))
+    add("l", 0, idle(16) + build_cltu(blocks(2), False, tail_error=5) + idle(16), 1, 0, 0)
+    add("m", 1, idle(16) + build_cltu(blocks(3), False), 0, 0, 0,
+        event=("ABORT", block_end(2), 1, True))
 
     lines = ["// CLTU streams and expected pieces of tc_smoke, generated by",
              "// dv/tests/tc_smoke/tc_smoke_cases.py. Do not edit; run the script instead.",
              "streams = %d;" % len(streams)]
-    for index, (name, chan, bits, ends, sec, derand, tol, abort_after) in enumerate(streams):
+    for index, (name, chan, bits, ends, sec, derand, tol, event) in enumerate(streams):
+        kind, sent, delay = (0, len(bits), 0) if event is None else (EVENT[event[0]],) + event[1:3]
         lines.append("// stream %s" % name)
-        lines.append("stream_chan[%d] = %d; stream_len[%d] = %d; stream_cfg[%d] = 3'b%d%d%d; "
-                     "stream_abort[%d] = %d;" % (index, chan, index, len(bits), index, tol, derand, sec,
-                                                 index, -1 if abort_after is None else abort_after))
+        lines.append("stream_chan[%d] = %d; stream_len[%d] = %d; stream_cfg[%d] = 3'b%d%d%d;" %
+                     (index, chan, index, len(bits), index, tol, derand, sec))
+        lines.append("stream_event[%d] = %d; stream_sent[%d] = %d; stream_delay[%d] = %d;" %
+                     (index, kind, index, sent, index, delay))
         lines.append('stream_hex[%d] = "%s";' % (index, hex_of(bits)))
         lines.append('stream_ends[%d] = "%s";' % (index, hex_of(ends)))
     for channel in channels:
