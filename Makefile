@@ -154,7 +154,8 @@ FORMAL_PROOFS := srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:engine tx_car
   vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby: \
   srch/srch.sby:n1 srch/srch.sby:n2 srch/srch.sby:n4 srch/srch.sby:n8 srch/srch.sby:n16 srch/srch.sby:n32 \
   srch/srch.sby:square srch/srch_chain.sby:n1 srch/srch_chain.sby:n2 srch/srch_chain.sby:n4 \
-  srch/srch_chain.sby:n8 srch/srch_chain.sby:n16 srch/srch_chain.sby:n32 tx_carrier/tx_carrier.sby:bounds
+  srch/srch_chain.sby:n8 srch/srch_chain.sby:n16 srch/srch_chain.sby:n32 tx_carrier/tx_carrier.sby:bounds \
+  tc_dec/tc_dec.sby:
 FORMAL_JOBS ?= 2
 FORMAL_OUT := $(abspath build/formal)
 

@@ -11,9 +11,10 @@ assertions, or as clocked assertions of one expression, with counters and
 shadow models where an order has to be tracked. The same properties are
 written as concurrent assertions in checkers bound to the units
 (``gb_dma_order_chk``, ``gb_frame_sync_order_chk``, ``gb_fft_arb_order_chk``,
-``gb_meas_order_chk`` and ``gb_srch_corr_chk`` in ``dv/checkers``), which run
-with the tests ``dma``, ``frame_sync``, ``fsy_model``, ``fft_arb``,
-``weak_arb``, ``meas_latch`` and ``srch``. The search has a second checker,
+``gb_meas_order_chk``, ``gb_srch_corr_chk`` and ``gb_tc_dec_chk`` in
+``dv/checkers``), which run with the tests ``dma``, ``frame_sync``,
+``fsy_model``, ``fft_arb``, ``weak_arb``, ``meas_latch``, ``srch`` and
+``tc_smoke``. The search has a second checker,
 ``gb_srch_chain_chk``, which compares R_N with the chain recursion in the
 ``srch`` test. The chain's properties of single memory words are stated in
 its proof only. The carrier's checker ``gb_tx_carrier_chk`` states at full
@@ -67,6 +68,17 @@ Proofs
        header-fail events, a dropped frame is a frame end with a drop count,
        and every frame kept is offered, at most two per channel, in the
        order in which the frames were kept
+     - unbounded, k-induction at depth 4
+   * - ``tc_dec``
+     - ``gb_tc_dec``
+     - Every accepted codeblock is in an offered piece, in the open piece, or
+       is the codeblock of an abandon, so it reaches an offer at most once and
+       exactly once unless ``CNT_TC_ABANDON`` counts it. A codeblock joins its
+       piece only in the cycle its first word is written, after its middle and
+       last words, at the word where the piece goes on. Each slot taken is
+       offered once, pieces of a CLTU are offered in order and full unless
+       last, and the decoder writes and offers only the slot it holds or the
+       free next one, never a slot the DMA holds
      - unbounded, k-induction at depth 4
    * - ``meas``
      - ``gb_meas``
@@ -205,6 +217,12 @@ so the wrappers bound the environment instead:
   buffer is replaced by a model whose reads return free values. The proof
   also asserts helper invariants on the slot and offer registers of the
   unit, so it names internal registers.
+* ``tc_dec``: two channels at full size, every input free. The slots are
+  kept as frame sync keeps them and given back by the DMA in the order
+  offered, and the frame buffer port is busy in any cycle. No upset is
+  injected, so the proof also asserts that the upset check never fires. It
+  names the job's state, step and flags and the contexts' piece index in
+  its helper invariants.
 * ``fft_arb``: two channels and the weak search. A job is released by its
   owner within 6 cycles of its grant, weak bit starts come at least 4 cycles
   apart and a refused weak search asks again within 13 cycles. The weak

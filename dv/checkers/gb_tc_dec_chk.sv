@@ -110,6 +110,11 @@ module gb_tc_dec_chk #(
       tc_fb_req |-> tc_fb_addr[8] == (job_new_piece ? fsy_slot_next[job_entry] : ctx_slot[job_entry]))
   else $error("write outside the piece's slot");
 
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_fb_req && job_new_piece |-> fsy_slot_free[job_entry])
+  else $error("write into a new slot that is not free");
+
   a_write_chan :
   assert property (@(posedge clk) disable iff (!rst_n) tc_fb_req |-> tc_fb_addr[9] == job_entry)
   else $error("write to another channel's slot");
@@ -155,6 +160,10 @@ module gb_tc_dec_chk #(
     a_abort_ends :
     assert property (@(posedge clk) disable iff (!rst_n) seq_abort[c] |=> !tc_decode[c] && !ctx_has_slot[c])
     else $error("channel %0d still in a CLTU after an abort", c);
+
+    a_ok_in_job :
+    assert property (@(posedge clk) disable iff (!rst_n) tc_evt_cb_ok[c] |-> !job_idle && job_entry == c)
+    else $error("channel %0d codeblock accepted outside its job", c);
 
     a_take_free :
     assert property (@(posedge clk) disable iff (!rst_n) tc_slot_take[c] |-> fsy_slot_free[c])
