@@ -3,7 +3,7 @@
 module tb_tc_smoke;
 
   localparam int NCH = 2;
-  localparam int MAX_STREAMS = 16;
+  localparam int MAX_STREAMS = 24;
   localparam int COUNT_KINDS = 6;
 
   bit clk;
@@ -94,6 +94,7 @@ module tb_tc_smoke;
   int stream_event[MAX_STREAMS];
   int stream_sent[MAX_STREAMS];
   int stream_delay[MAX_STREAMS];
+  bit stream_resume[MAX_STREAMS];
   string stream_hex[MAX_STREAMS];
   string stream_ends[MAX_STREAMS];
 
@@ -179,6 +180,8 @@ module tb_tc_smoke;
   longint cycle;
   longint last_end_valid[NCH];
   bit phase_shared;
+  bit expect_illegal;
+  bit [NCH-1:0] illegal_faults;
 
   task automatic check_piece(int c);
     piece_t want;
@@ -234,33 +237,44 @@ module tb_tc_smoke;
       counts[c][4] += tc_evt_abandon[c];
       counts[c][5] += tc_evt_empty[c];
     end
-    if (tc_illegal) begin
+    if (tc_illegal && !expect_illegal) begin
       $error("upset check fired without an upset");
       errors++;
     end
+    if (tc_illegal) illegal_faults |= tc_fault;
   end
 
   // channel bits
+  // one bit on sym_valid, then the gap: at the top rate, or short except
+  // after a codeblock's last bit, which leaves room for the end work
+  task automatic send_bit(int index, int k, int gap, bit last);
+    int c = stream_chan[index];
+    bit block_end = hex_bit(stream_ends[index], k);
+    @(posedge clk);
+    sym_valid[c] <= 1'b1;
+    sym_bit[c]   <= hex_bit(stream_hex[index], k);
+    // the pulse is sampled at the next edge
+    if (block_end) last_end_valid[c] = cycle + 1;
+    @(posedge clk);
+    sym_valid[c] <= 1'b0;
+    if (!last) repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
+  endtask
+
   task automatic send_stream(int index, int gap);
     int c = stream_chan[index];
+    int event_kind = stream_event[index];
     reg_tc_sec[c] = stream_cfg[index][0];
     reg_tc_derand[c] = stream_cfg[index][1];
     reg_tc_tol[c] = stream_cfg[index][2];
     for (int k = 0; k < stream_sent[index]; k++) begin
-      bit block_end = hex_bit(stream_ends[index], k);
-      @(posedge clk);
-      sym_valid[c] <= 1'b1;
-      sym_bit[c]   <= hex_bit(stream_hex[index], k);
-      // the pulse is sampled at the next edge
-      if (block_end) last_end_valid[c] = cycle + 1;
-      @(posedge clk);
-      sym_valid[c] <= 1'b0;
-      if (k == stream_sent[index] - 1 && stream_event[index] != 0) break;
-      repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
+      send_bit(index, k, gap, k == stream_sent[index] - 1 && event_kind != 0);
     end
-    if (stream_event[index] != 0) begin
+    if (event_kind != 0) begin
       repeat (stream_delay[index] - 1) @(posedge clk);
-      end_event(c, stream_event[index]);
+      end_event(c, event_kind);
+    end
+    if (stream_resume[index]) begin
+      for (int k = stream_sent[index]; k < stream_len[index]; k++) send_bit(index, k, gap, 0);
     end
     repeat (300) @(posedge clk);
   endtask
@@ -299,10 +313,24 @@ module tb_tc_smoke;
         repeat (20) @(posedge clk);
         sym_lock[c] <= 1'b1;
       end
-      default: begin
+      4: begin
         reg_commit_apply[c] <= 1'b1;
         @(posedge clk);
         reg_commit_apply[c] <= 1'b0;
+      end
+      default: begin
+        // an illegal context state, or no job step at all
+        expect_illegal = 1;
+        illegal_faults = '0;
+        if (kind == 6) dut.u_job.state = 7'd0;
+        else if (c == 0) dut.g_ctx[0].u_ctx.state = 2'b11;
+        else dut.g_ctx[1].u_ctx.state = 2'b11;
+        repeat (3) @(posedge clk);
+        if (illegal_faults != (NCH'(1) << c)) begin
+          $error("upset of channel %0d gave faults %b", c, illegal_faults);
+          errors++;
+        end
+        expect_illegal = 0;
       end
     endcase
   endtask
@@ -349,7 +377,10 @@ module tb_tc_smoke;
     send_stream(11, 0);
     phase_shared = 1;
     send_stream(12, 0);
+    send_stream(13, 0);
+    send_stream(14, 0);
     phase_shared = 0;
+    send_stream(15, 0);
     repeat (200) @(posedge clk);
 
     for (int c = 0; c < NCH; c++) begin
