@@ -567,8 +567,8 @@ each context and the job:
    * - piece counts
      - more than 146 codeblocks, or more corrected codeblocks than codeblocks
    * - job state
-     - not exactly one step, a step count above 63 in the first pass or above
-       62 in the second, or a job whose channel is not in DECODE
+     - not exactly one step, a step count above 62 in the second pass or its
+       middle word write, or a job whose channel is not in DECODE
 
 A failing check of a context, or of the job for the job's channel, raises
 ``tc_illegal`` and ``tc_fault[c]`` in that cycle and ends the channel's CLTU
