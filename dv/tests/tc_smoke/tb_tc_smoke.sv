@@ -3,7 +3,7 @@
 module tb_tc_smoke;
 
   localparam int NCH = 2;
-  localparam int MAX_STREAMS = 16;
+  localparam int MAX_STREAMS = 24;
   localparam int COUNT_KINDS = 6;
 
   bit clk;
@@ -91,7 +91,10 @@ module tb_tc_smoke;
   int stream_chan[MAX_STREAMS];
   int stream_len[MAX_STREAMS];
   bit [2:0] stream_cfg[MAX_STREAMS];
-  int stream_abort[MAX_STREAMS];
+  int stream_event[MAX_STREAMS];
+  int stream_sent[MAX_STREAMS];
+  int stream_delay[MAX_STREAMS];
+  bit stream_resume[MAX_STREAMS];
   string stream_hex[MAX_STREAMS];
   string stream_ends[MAX_STREAMS];
 
@@ -139,7 +142,7 @@ module tb_tc_smoke;
   bit [NCH-1:0] free_now;
   bit [NCH-1:0] free_slot;
   bit dma_hold;
-  int unsigned stall_seed = 11;
+  integer stall_seed = 11;
 
   always_comb begin
     for (int c = 0; c < NCH; c++) begin
@@ -150,7 +153,7 @@ module tb_tc_smoke;
 
   // The port is busy in about one cycle in eight, as with frame sync writes.
   bit stall;
-  always @(posedge clk) stall <= ($urandom(stall_seed) % 8) == 0;
+  always @(posedge clk) stall <= ($unsigned($random(stall_seed)) % 8) == 0;
   assign fsy_tc_fb_ack = tc_fb_req && !stall;
 
   always @(posedge clk) begin
@@ -177,6 +180,8 @@ module tb_tc_smoke;
   longint cycle;
   longint last_end_valid[NCH];
   bit phase_shared;
+  bit expect_illegal;
+  bit [NCH-1:0] illegal_faults;
 
   task automatic check_piece(int c);
     piece_t want;
@@ -232,53 +237,102 @@ module tb_tc_smoke;
       counts[c][4] += tc_evt_abandon[c];
       counts[c][5] += tc_evt_empty[c];
     end
-    if (tc_illegal) begin
+    if (tc_illegal && !expect_illegal) begin
       $error("upset check fired without an upset");
       errors++;
     end
+    if (tc_illegal) illegal_faults |= tc_fault;
   end
 
   // channel bits
+  // one bit on sym_valid, then the gap: at the top rate, or short except
+  // after a codeblock's last bit, which leaves room for the end work
+  task automatic send_bit(int index, int k, int gap, bit last);
+    int c = stream_chan[index];
+    bit block_end = hex_bit(stream_ends[index], k);
+    @(posedge clk);
+    sym_valid[c] <= 1'b1;
+    sym_bit[c]   <= hex_bit(stream_hex[index], k);
+    // the pulse is sampled at the next edge
+    if (block_end) last_end_valid[c] = cycle + 1;
+    @(posedge clk);
+    sym_valid[c] <= 1'b0;
+    if (!last) repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
+  endtask
+
   task automatic send_stream(int index, int gap);
     int c = stream_chan[index];
-    int stop = (stream_abort[index] >= 0) ? stream_abort[index] : stream_len[index];
+    int event_kind = stream_event[index];
     reg_tc_sec[c] = stream_cfg[index][0];
     reg_tc_derand[c] = stream_cfg[index][1];
     reg_tc_tol[c] = stream_cfg[index][2];
-    for (int k = 0; k < stop; k++) begin
-      bit block_end = hex_bit(stream_ends[index], k);
-      @(posedge clk);
-      sym_valid[c] <= 1'b1;
-      sym_bit[c]   <= hex_bit(stream_hex[index], k);
-      // the pulse is sampled at the next edge
-      if (block_end) last_end_valid[c] = cycle + 1;
-      @(posedge clk);
-      sym_valid[c] <= 1'b0;
-      repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
+    for (int k = 0; k < stream_sent[index]; k++) begin
+      send_bit(index, k, gap, k == stream_sent[index] - 1 && event_kind != 0);
     end
-    if (stream_abort[index] >= 0) begin
-      repeat (200) @(posedge clk);
-      seq_abort[c] <= 1'b1;
-      @(posedge clk);
-      if (tc_abort_ack[c]) begin
-        $error("abort acknowledged in its first cycle");
-        errors++;
-      end
-      @(posedge clk);
-      if (!tc_abort_ack[c] || tc_decode[c]) begin
-        $error("abort not acknowledged the cycle after, or the context still decodes");
-        errors++;
-      end
-      repeat (20) @(posedge clk);
-      seq_abort[c] <= 1'b0;
-      @(posedge clk);
-      @(posedge clk);
-      if (tc_abort_ack[c]) begin
-        $error("abort acknowledgement held after the abort fell");
-        errors++;
-      end
+    if (event_kind != 0) begin
+      repeat (stream_delay[index] - 1) @(posedge clk);
+      end_event(c, event_kind);
+    end
+    if (stream_resume[index]) begin
+      for (int k = stream_sent[index]; k < stream_len[index]; k++) send_bit(index, k, gap, 0);
     end
     repeat (300) @(posedge clk);
+  endtask
+
+  // an end from outside: 1 abort, 2 track loss, 3 symbol loss, 4 commit
+  task automatic end_event(int c, int kind);
+    case (kind)
+      1: begin
+        seq_abort[c] <= 1'b1;
+        @(posedge clk);
+        if (tc_abort_ack[c]) begin
+          $error("abort acknowledged in its first cycle");
+          errors++;
+        end
+        @(posedge clk);
+        if (!tc_abort_ack[c] || tc_decode[c]) begin
+          $error("abort not acknowledged the cycle after, or the context still decodes");
+          errors++;
+        end
+        repeat (20) @(posedge clk);
+        seq_abort[c] <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        if (tc_abort_ack[c]) begin
+          $error("abort acknowledgement held after the abort fell");
+          errors++;
+        end
+      end
+      2: begin
+        seq_track[c] <= 1'b0;
+        repeat (20) @(posedge clk);
+        seq_track[c] <= 1'b1;
+      end
+      3: begin
+        sym_lock[c] <= 1'b0;
+        repeat (20) @(posedge clk);
+        sym_lock[c] <= 1'b1;
+      end
+      4: begin
+        reg_commit_apply[c] <= 1'b1;
+        @(posedge clk);
+        reg_commit_apply[c] <= 1'b0;
+      end
+      default: begin
+        // an illegal context state, or no job step at all
+        expect_illegal = 1;
+        illegal_faults = '0;
+        if (kind == 6) dut.u_job.state = 7'd0;
+        else if (c == 0) dut.g_ctx[0].u_ctx.state = 2'b11;
+        else dut.g_ctx[1].u_ctx.state = 2'b11;
+        repeat (3) @(posedge clk);
+        if (illegal_faults != (NCH'(1) << c)) begin
+          $error("upset of channel %0d gave faults %b", c, illegal_faults);
+          errors++;
+        end
+        expect_illegal = 0;
+      end
+    endcase
   endtask
 
   initial begin
@@ -312,6 +366,21 @@ module tb_tc_smoke;
     dma_hold = 0;
     repeat (100) @(posedge clk);
     send_stream(7, 0);
+
+    // ends in the end work, a commit, a tail with one error and an abort
+    // while the last bit waits in the input register
+    send_stream(8, 0);
+    phase_shared = 1;
+    send_stream(9, 320);
+    phase_shared = 0;
+    send_stream(10, 0);
+    send_stream(11, 0);
+    phase_shared = 1;
+    send_stream(12, 0);
+    send_stream(13, 0);
+    send_stream(14, 0);
+    phase_shared = 0;
+    send_stream(15, 0);
     repeat (200) @(posedge clk);
 
     for (int c = 0; c < NCH; c++) begin
