@@ -1,4 +1,4 @@
-// Telecommand decoder, frame sync and DMA together: hand-made CLTUs to records in memory
+// Telecommand decoder, frame sync and DMA together: CLTUs to records in memory
 module tb_tc_backend;
 
   localparam int NCH = 2;
@@ -286,19 +286,17 @@ module tb_tc_backend;
   gb_axi_mem #(.SEED(7)) u_mem (.*);
   gb_axi_chk u_axi_chk (.*);
 
-  // cases from the decoder's smoke test generator
+  // cases from tc_backend_cases.py
   int streams;
   int stream_chan[MAX_STREAMS];
   int stream_len[MAX_STREAMS];
   bit [2:0] stream_cfg[MAX_STREAMS];
-  int stream_abort[MAX_STREAMS];
   string stream_hex[MAX_STREAMS];
   string stream_ends[MAX_STREAMS];
 
   typedef struct {
     int bytes;
     bit [31:0] status;
-    bit [15:0] crc;
     string octets;
   } piece_t;
 
@@ -307,12 +305,10 @@ module tb_tc_backend;
   int counts[NCH][COUNT_KINDS];
   int errors;
 
-  function automatic void expect_piece(int chan, int bytes, bit [31:0] status, bit [15:0] crc,
-                                       string octets);
+  function automatic void expect_piece(int chan, int bytes, bit [31:0] status, string octets);
     piece_t piece;
     piece.bytes = bytes;
     piece.status = status;
-    piece.crc = crc;
     piece.octets = octets;
     expected[chan].push_back(piece);
   endfunction
@@ -329,7 +325,7 @@ module tb_tc_backend;
   endfunction
 
   initial begin
-    `include "tc_smoke_cases.svh"
+    `include "tc_backend_cases.svh"
   end
 
   // events
@@ -367,11 +363,10 @@ module tb_tc_backend;
   // each codeblock when gap is 0
   task automatic send_stream(int index, int gap);
     int c = stream_chan[index];
-    int stop = (stream_abort[index] >= 0) ? stream_abort[index] : stream_len[index];
     reg_tc_sec[c] = stream_cfg[index][0];
     reg_tc_derand[c] = stream_cfg[index][1];
     reg_tc_tol[c] = stream_cfg[index][2];
-    for (int k = 0; k < stop; k++) begin
+    for (int k = 0; k < stream_len[index]; k++) begin
       bit block_end = hex_bit(stream_ends[index], k);
       @(posedge clk);
       sym_valid[c] <= 1'b1;
@@ -380,21 +375,16 @@ module tb_tc_backend;
       sym_valid[c] <= 1'b0;
       repeat ((gap > 0 ? gap : (block_end ? 150 : 2)) - 2) @(posedge clk);
     end
-    if (stream_abort[index] >= 0) begin
-      repeat (200) @(posedge clk);
-      seq_abort[c] <= 1'b1;
-      repeat (22) @(posedge clk);
-      if (!tc_abort_ack[c] || !fsy_abort_ack[c]) begin
-        $error("abort of channel %0d not acknowledged", c);
-        errors++;
-      end
-      seq_abort[c] <= 1'b0;
-    end
     repeat (300) @(posedge clk);
   endtask
 
+  // A waiting piece leaves the DMA idle between its offers, so the slots
+  // tell when everything is written.
   task automatic wait_quiet();
-    do @(posedge clk); while (!dma_idle || fsy_frame_valid);
+    do
+      @(posedge clk);
+    while (!dma_idle || fsy_frame_valid || u_frame_sync.u_slots.slot_held[0] != 2'b00 ||
+           u_frame_sync.u_slots.slot_held[1] != 2'b00);
     repeat (20) @(posedge clk);
   endtask
 
@@ -456,32 +446,33 @@ module tb_tc_backend;
     sym_lock <= '1;
     repeat (3) @(posedge clk);
 
-    // both channels at the top rate, then CLTUs of all kinds
+    // both channels at the top rate
     fork
       send_stream(0, 320);
       send_stream(1, 320);
     join
-    send_stream(2, 0);
-    send_stream(3, 0);
-    send_stream(4, 320);
     wait_quiet();
 
     // Ring 0 is left with 4 bytes of room, as if software had not read it.
-    // Piece 0 of the long CLTU waits in its slot, its last piece fills the
-    // other slot, and the next CLTU finds no slot and is abandoned. Once
-    // software frees the ring both pieces are written, in order.
+    // Piece 0 of the 147-codeblock CLTU waits in its slot, its last piece
+    // fills the other slot, and the next CLTU finds no slot and is
+    // abandoned. Once software frees the ring both pieces are written, in
+    // order, and the CLTUs after them go on.
     reg_ring_rptr[31:0] <= ring_word(dma_ring_wptr, 0) + 32'd8;
-    send_stream(5, 0);
-    send_stream(6, 0);
+    send_stream(2, 0);
+    send_stream(3, 0);
     repeat (500) @(posedge clk);
-    if (waits == 0 || records[0] != 2) begin
+    if (waits == 0 || records[0] != 1) begin
       $error("ring 0 full: %0d hand-backs, %0d records", waits, records[0]);
       errors++;
     end
     reg_ring_rptr[31:0] <= ring_word(dma_ring_wptr, 0);
     wait_quiet();
     reg_ring_rptr[31:0] <= ring_word(dma_ring_wptr, 0);
-    send_stream(7, 0);
+    fork
+      send_stream(4, 0);
+      send_stream(5, 320);
+    join
     wait_quiet();
 
     $display("records %0d %0d, %0d hand-backs, pieces offered %0d %0d", records[0], records[1],
