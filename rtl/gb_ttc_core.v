@@ -346,12 +346,6 @@ module gb_ttc_core #(
   wire tx_illegal;
   wire tx_chip_on;
   wire tx_chip_neg;
-  // The pins take the carrier's samples, and the modulator's own pair is
-  // kept for its unit tests.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [11:0] tx_dac_i;
-  wire [11:0] tx_dac_q;
-  // verilator lint_on UNUSEDSIGNAL
 
   // return-link carrier outputs
   wire car_apply;
@@ -1156,7 +1150,6 @@ module gb_ttc_core #(
       .reg_tx_frame_len(reg_tx_frame_len),
       .reg_tx_code_taps(reg_tx_code_taps),
       .reg_tx_code_init(reg_tx_code_init),
-      .reg_tx_amp(reg_tx_amp),
       .reg_code_fcw(reg_code_fcw),
       .reg_tx_wr_valid(reg_tx_wr_valid),
       .reg_tx_wr_data(reg_tx_wr_data),
@@ -1172,8 +1165,6 @@ module gb_ttc_core #(
       .tx_evt_frame(tx_evt_frame),
       .tx_evt_idle(tx_evt_idle),
       .tx_evt_slot_free(tx_evt_slot_free),
-      .dac_i(tx_dac_i),
-      .dac_q(tx_dac_q),
       .tx_chip_on(tx_chip_on),
       .tx_chip_neg(tx_chip_neg),
       .tx_code_chip(tx_code_chip),

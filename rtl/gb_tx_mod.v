@@ -1,8 +1,8 @@
 // Return-link modulator. Software fills a two-slot frame FIFO over APB, and
 // one bit-serial datapath sends the ASM and then the next frame, or an idle
 // frame with its own FECF when no frame waits, through the K = 7 encoder.
-// Each coded symbol is spread over SF chips of the gb_tx_code Gold code and
-// goes out as BPSK on dac_i.
+// Each coded symbol is spread over SF chips of the gb_tx_code Gold code, and
+// the chip level goes to the carrier unit, which forms the DAC samples.
 module gb_tx_mod (
     input wire clk,
     input wire rst_n,
@@ -14,7 +14,6 @@ module gb_tx_mod (
     input wire [31:0] reg_tx_code_taps,
     input wire [31:0] reg_tx_code_init,
     // verilator lint_on UNUSEDSIGNAL
-    input wire [10:0] reg_tx_amp,
     input wire [31:0] reg_code_fcw,
     input wire reg_tx_wr_valid,
     input wire [31:0] reg_tx_wr_data,
@@ -34,8 +33,6 @@ module gb_tx_mod (
     output wire tx_evt_frame,
     output wire tx_evt_idle,
     output wire tx_evt_slot_free,
-    output wire [11:0] dac_i,
-    output wire [11:0] dac_q,
     output wire tx_chip_on,
     output wire tx_chip_neg,
     output wire [9:0] tx_code_chip,
@@ -69,7 +66,6 @@ module gb_tx_mod (
   localparam RAM_DEPTH = 512;
   localparam RAM_ADDR_W = 9;
   localparam BIT_W = 13;
-  localparam DAC_W = 12;
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
@@ -369,18 +365,9 @@ module gb_tx_mod (
       .ram_rdata(tx_ram_rdata)
   );
 
-  // Chip level and DAC samples
-  reg [DAC_W-1:0] tx_dac_i;
-  wire [DAC_W-1:0] tx_amp_pos = {1'b0, reg_tx_amp};
-  wire [DAC_W-1:0] tx_amp_neg = -tx_amp_pos;
+  // Chip level
   wire tx_chip_live = !tx_clear && tx_sending;
   wire tx_chip_value = tx_code_bit ^ tx_sym;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tx_dac_i <= {DAC_W{1'b0}};
-    else if (!tx_chip_live) tx_dac_i <= {DAC_W{1'b0}};
-    else tx_dac_i <= tx_chip_value ? tx_amp_neg : tx_amp_pos;
-  end
 
   // Status and outputs
   wire [ 1:0] tx_frames = {1'b0, tx_slot_full[0]} + {1'b0, tx_slot_full[1]};
@@ -402,8 +389,6 @@ module gb_tx_mod (
   assign tx_evt_frame = tx_evt_frame_q;
   assign tx_evt_idle = tx_evt_idle_q;
   assign tx_evt_slot_free = tx_evt_frame_q;
-  assign dac_i = tx_dac_i;
-  assign dac_q = {DAC_W{1'b0}};
   assign tx_chip_on = tx_chip_live;
   assign tx_chip_neg = tx_chip_value;
   assign tx_illegal = tx_state_bad && !tx_clear;

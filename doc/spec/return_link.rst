@@ -48,10 +48,6 @@ Ports
      - in
      - 32, 32
      - G1 in bits 9:0, G2 in bits 25:16, as for the receive code
-   * - ``reg_tx_amp``
-     - in
-     - 11
-     - DAC amplitude A
    * - ``reg_code_fcw``
      - in
      - 32
@@ -89,16 +85,11 @@ Ports
      - out
      - 1
      - one-cycle pulses, see "Frame events"
-   * - ``dac_i``, ``dac_q``
-     - out
-     - 12
-     - two's complement samples without the carrier, used by the unit tests
-       only (the core takes the DAC pair from the carrier unit)
    * - ``tx_chip_on``, ``tx_chip_neg``
      - out
      - 1, 1
-     - chip level of cycle *s*, which the DAC sample of cycle *s + 1*
-       carries: ``tx_chip_on`` is 1 while frames are sent and
+     - chip level of cycle *s*, which the carrier puts on the DAC sample of
+       cycle *s + 1*. ``tx_chip_on`` is 1 while frames are sent and
        ``tx_chip_neg`` is ``v``, see "Chip value and DAC sample"
    * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
      - out
@@ -238,17 +229,18 @@ Chip value and DAC sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Chip ``n`` of a symbol ``d`` carries ``v = c(n) XOR d``, with ``c(n)`` the
-code bit of code index ``n``. While frames are sent, the modulator's own
-``dac_i`` of cycle *s + 1* is ``+A`` for ``v = 0`` and ``-A`` for ``v = 1``,
-where ``A`` is ``TX_AMP`` (0 .. 2,047) in cycle *s* and ``v`` belongs to the
-chip of the code phase of cycle *s*. So code bit 0 and channel bit 0 are both
-+1, as the receiver expects. While no frame is sent, ``dac_i`` is 0, and its
-``dac_q`` is always 0. In cycle *s* the modulator also shows the same chip on
-``tx_chip_on`` (1 while frames are sent) and ``tx_chip_neg`` (``v``), and the
-carrier unit turns it into the DAC pins' sample of cycle *s + 1*, as
-"Carrier" below gives. With the carrier's phase at 0, which it keeps from
-reset while ``TX_COH_CWORD`` and ``TX_COH_CNUM`` are 0 and coherence is off,
-the pins carry exactly the modulator's ``dac_i`` and ``dac_q``.
+code bit of code index ``n``. In cycle *s* the modulator shows the chip of
+the code phase of cycle *s* on ``tx_chip_on`` (1 while frames are sent, 0
+otherwise and in soft reset) and ``tx_chip_neg`` (``v``). The carrier unit
+turns that level into the DAC sample of cycle *s + 1*, as "Carrier" below
+gives.
+
+With the carrier's phase at 0, which it keeps from reset while
+``TX_COH_CWORD`` and ``TX_COH_CNUM`` are 0 and coherence is off, the pins
+carry plain BPSK. ``dac_i`` of cycle *s + 1* is ``+A`` for ``v = 0`` and
+``-A`` for ``v = 1``, where ``A`` is ``TX_AMP`` (0 .. 2,047) in cycle *s*,
+and ``dac_q`` is 0. So code bit 0 and channel bit 0 are both +1, as the
+receiver expects. While no frame is sent both pins are 0.
 
 Start, stop and frame boundaries
 --------------------------------
@@ -713,9 +705,8 @@ ahead, so the chip-to-DAC latency stays one cycle):
 with ``A`` taken in cycle *s* and ``sin``, ``cos`` from ``P(s - 1)``. The
 registered table entries take those of phase 0 in a hard reset and in every
 cycle of the TX soft reset, so the first sample after either reset has the
-phase-0 values. At phase 0 the pair is (±A, 0), which
-is what the modulator alone gives, and a positive word turns the pair
-counter-clockwise.
+phase-0 values. At phase 0 the pair is (±A, 0), the plain BPSK sample of
+the chip, and a positive word turns the pair counter-clockwise.
 
 Reset
 ~~~~~
@@ -945,8 +936,8 @@ Reset
 A hard reset and the soft reset ``TX_CTRL.SRST`` do the same to the
 modulator. The soft reset is a level, held as long as software keeps the bit
 set. Either one empties the FIFO (both slots free, a partial frame thrown
-away, slot 0 next for writing and reading), stops the transmitter with
-``dac_i`` at 0, clears the encoder state, the code phase ``n``, ``f`` and
+away, slot 0 next for writing and reading), stops the transmitter with the
+chip level off, clears the encoder state, the code phase ``n``, ``f`` and
 ``E``, the correction, the held rate and the slave pipeline. The code
 generators are loaded with the initial states in the first cycle out of
 reset. The register block's counters and the other units are not touched by
@@ -1005,7 +996,7 @@ read completes before the bit that needs it, that the chip index stays below
 1,023 and moves by at most one per cycle, that the step stays within ``B`` of
 the receive rate in slaved mode, that ``tx_evt_slot_free`` comes only with
 ``tx_evt_frame`` and never with ``tx_evt_idle``, that ``tx_wr_ready`` is low
-in soft reset, that ``dac_i`` is 0 after a cycle in soft reset or without a
-frame, that an illegal state is back at IDLE one cycle later, and that a
+in soft reset, that ``tx_chip_on`` is 0 in soft reset and while no frame is
+sent, that an illegal state is back at IDLE one cycle later, and that a
 disagreement between the copies of the held rate or of the epoch count is
 gone one cycle later.

@@ -334,10 +334,6 @@ job to an upset).
      - in
      - 32, 32
      - Gold code taps and initial states
-   * - ``reg_tx_amp``
-     - in
-     - 11
-     - DAC amplitude
    * - ``reg_code_fcw``
      - in
      - 32
@@ -374,10 +370,10 @@ job to an upset).
      - out
      - 1
      - data frame sent, idle frame sent, a slot freed
-   * - ``dac_i``, ``dac_q``
+   * - ``tx_chip_on``, ``tx_chip_neg``
      - out
-     - 12
-     - return-link samples
+     - 1, 1
+     - chip level for the carrier unit, which forms the DAC samples
    * - ``tx_code_chip``, ``tx_code_frac``, ``tx_code_epoch``, ``tx_slaved``
      - out
      - 10, 32, 32, 1

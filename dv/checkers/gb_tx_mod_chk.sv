@@ -18,7 +18,7 @@ module gb_tx_mod_chk (
     input logic tx_evt_frame,
     input logic tx_evt_idle,
     input logic tx_evt_slot_free,
-    input logic [11:0] dac_i,
+    input logic tx_chip_on,
     input logic [9:0] tx_code_chip,
     input logic tx_mode,
     input logic [31:0] tx_step,
@@ -93,13 +93,13 @@ module gb_tx_mod_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tx_srst |-> !tx_wr_ready)
   else $error("FIFO ready in soft reset");
 
-  a_srst_dac :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_srst |=> dac_i == 12'd0)
-  else $error("DAC sample after a cycle in soft reset");
+  a_srst_chip :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_srst |-> !tx_chip_on)
+  else $error("chip level on in soft reset");
 
-  a_quiet_dac :
-  assert property (@(posedge clk) disable iff (!rst_n) !tx_sending |=> dac_i == 12'd0)
-  else $error("DAC sample while no frame is sent");
+  a_quiet_chip :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_sending |-> !tx_chip_on)
+  else $error("chip level on while no frame is sent");
 
   a_illegal_recovers :
   assert property (@(posedge clk) disable iff (!rst_n) tx_illegal |=> tx_state == ST_IDLE)
@@ -130,7 +130,7 @@ bind gb_tx_mod gb_tx_mod_chk u_tx_mod_chk (
     .tx_evt_frame(tx_evt_frame),
     .tx_evt_idle(tx_evt_idle),
     .tx_evt_slot_free(tx_evt_slot_free),
-    .dac_i(dac_i),
+    .tx_chip_on(tx_chip_on),
     .tx_code_chip(tx_code_chip),
     .tx_mode(u_code.tx_mode),
     .tx_step(u_code.tx_step),

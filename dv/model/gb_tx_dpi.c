@@ -7,7 +7,7 @@ extern "C" {
 #endif
 int gb_tx_ref_new(void);
 void gb_tx_ref_restart(int model, int hard);
-void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init, int amp, int code_fcw);
+void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init, int code_fcw);
 void gb_tx_ref_cycle(int model, int wr_valid, int wr_data, int trk_chip, int trk_frac, int seq_track,
                      int code_lock);
 void gb_tx_ref_step(int model);
@@ -42,7 +42,7 @@ void gb_tx_ref_restart(int model, int hard)
         gb_tx_ref_reset(models[model], hard);
 }
 
-void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init, int amp, int code_fcw)
+void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init, int code_fcw)
 {
     gb_tx_ref_in_t *in;
     if (!valid(model))
@@ -53,7 +53,6 @@ void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int in
     in->frame_len = (uint32_t)frame_len;
     in->taps = (uint32_t)taps;
     in->init = (uint32_t)init;
-    in->amp = (uint32_t)amp;
     in->code_fcw = (uint32_t)code_fcw;
 }
 
@@ -94,7 +93,7 @@ int gb_tx_ref_out(int model, int what)
     case 3: return m->evt_frame;
     case 4: return m->evt_idle;
     case 5: return m->evt_slot_free;
-    case 6: return m->dac;
+    case 6: return m->dac_neg;
     case 7: return (int)m->n;
     case 8: return (int)m->f;
     case 9: return (int)m->e_count;

@@ -151,7 +151,6 @@ void gb_tx_ref_step_cycle(gb_tx_ref_t *m, const gb_tx_ref_in_t *in)
     uint64_t fsum;
     int64_t e, sum, corr_next;
     int chip_start_next, started = 0;
-    int amp = (int)(in->amp & 0x7FF);
 
     if (in->ctrl & 2) {
         gb_tx_ref_reset(m, 0);
@@ -214,10 +213,10 @@ void gb_tx_ref_step_cycle(gb_tx_ref_t *m, const gb_tx_ref_in_t *in)
         m->hold_valid = 1;
     }
 
-    /* DAC sample of the next cycle, from the chip of this one */
+    /* chip level of this cycle, carried by the DAC sample of the next */
     m->dac_sending = m->sending;
     m->dac_code_bit = m->code[m->n];
-    m->dac = m->sending ? ((m->code[m->n] ^ m->d) ? -amp : amp) : 0;
+    m->dac_neg = m->sending && (m->code[m->n] ^ m->d);
     m->dac_chip_first = m->chip_start_cur;
     m->dac_chip_n = (int)m->n;
     m->dac_symbol_first = m->chip_start_cur && m->sending && m->chip_idx == 0;

@@ -20,7 +20,6 @@ typedef struct {
     uint32_t frame_len;
     uint32_t taps;
     uint32_t init;
-    uint32_t amp;
     uint32_t code_fcw;
     int wr_valid;
     uint32_t wr_data;
@@ -66,12 +65,13 @@ typedef struct {
     int chip_start_cur;
 
     /* outputs of the current cycle */
-    int dac;
     int evt_frame, evt_idle, evt_slot_free;
     int first_after_hard;
     int in_soft;
 
-    /* what the DAC sample of the current cycle carries */
+    /* the chip level of the cycle before, which the DAC sample of the
+       current cycle carries */
+    int dac_neg;
     int dac_chip_first;
     int dac_code_bit;
     int dac_symbol_first;

@@ -34,8 +34,6 @@ module gb_tx_fifo_formal (
   logic tx_evt_frame;
   logic tx_evt_idle;
   logic tx_evt_slot_free;
-  logic [11:0] dac_i;
-  logic [11:0] dac_q;
   logic [9:0] tx_code_chip;
   logic [31:0] tx_code_frac;
   logic [31:0] tx_code_epoch;
@@ -85,7 +83,6 @@ module gb_tx_fifo_formal (
       .reg_tx_frame_len(FRAME_BYTES),
       .reg_tx_code_taps(32'd0),
       .reg_tx_code_init(32'd0),
-      .reg_tx_amp(11'd100),
       .reg_code_fcw(32'd0),
       .reg_tx_wr_valid(reg_tx_wr_valid),
       .reg_tx_wr_data(reg_tx_wr_data),
@@ -101,8 +98,6 @@ module gb_tx_fifo_formal (
       .tx_evt_frame(tx_evt_frame),
       .tx_evt_idle(tx_evt_idle),
       .tx_evt_slot_free(tx_evt_slot_free),
-      .dac_i(dac_i),
-      .dac_q(dac_q),
       .tx_code_chip(tx_code_chip),
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),

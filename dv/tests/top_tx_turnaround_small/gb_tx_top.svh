@@ -4,15 +4,20 @@ localparam real CLOCK_NS = 12.207;
 localparam real RF_HZ = 2.2e9;
 localparam real CHIP_HZ = 3.069e6;
 
-// DAC pins against the modulator's port, the same cycle
+// DAC pins against the modulator's chip level of the cycle before. The
+// carrier words stay at reset here, so the carrier phase is 0 and a chip
+// gives (+A, 0) or (-A, 0) at the reset TX_AMP.
+localparam logic [11:0] TX_AMP_PIN = 12'(REG_TX_AMP_RST);
 longint unsigned dac_pin_errors = 0;
 always @(posedge clk) begin
   if (rst_n && tx_probes > 0) begin
-    if (dac_i !== tx_port_dac_i[0] || dac_q !== tx_port_dac_q[0]) begin
+    logic [11:0] expected_i;
+    expected_i = !tx_dac_chip_on[0] ? 12'd0 : tx_dac_chip_neg[0] ? -TX_AMP_PIN : TX_AMP_PIN;
+    if (dac_i !== expected_i || dac_q !== 12'd0) begin
       dac_pin_errors++;
       if (dac_pin_errors <= 5)
-        $error("DAC pins %0d/%0d, the modulator's port %0d/%0d in the same cycle", $signed(dac_i), $signed(dac_q),
-               $signed(tx_port_dac_i[0]), $signed(tx_port_dac_q[0]));
+        $error("DAC pins %0d/%0d, %0d/0 expected from the modulator's chip level", $signed(dac_i), $signed(dac_q),
+               $signed(expected_i));
     end
   end
 end
@@ -139,7 +144,8 @@ function automatic void tx_report(int min_data, int min_idle);
                                                                gb_tx_rx_count(rx, RX_DATA_OK), min_data));
   if (gb_tx_rx_count(rx, RX_IDLE_OK) < min_idle) fail($sformatf("%0d idle frames received, %0d wanted",
                                                                gb_tx_rx_count(rx, RX_IDLE_OK), min_idle));
-  if (dac_pin_errors != 0) fail($sformatf("%0d cycles with the DAC pins off the modulator's port", dac_pin_errors));
+  if (dac_pin_errors != 0)
+    fail($sformatf("%0d cycles with the DAC pins off the modulator's chip level", dac_pin_errors));
 endfunction
 
 // the Doppler word that software predicts for an RF Doppler, for CH_DOP_CENTRE

@@ -2,7 +2,7 @@
 package gb_tx_ref_pkg;
   import "DPI-C" function int gb_tx_ref_new();
   import "DPI-C" function void gb_tx_ref_restart(int model, int hard);
-  import "DPI-C" function void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init, int amp,
+  import "DPI-C" function void gb_tx_ref_regs(int model, int ctrl, int sf, int frame_len, int taps, int init,
                                               int code_fcw);
   import "DPI-C" function void gb_tx_ref_cycle(int model, int wr_valid, int wr_data, int trk_chip, int trk_frac,
                                                int seq_track, int code_lock);
@@ -26,7 +26,7 @@ package gb_tx_ref_pkg;
   localparam int OUT_EVT_FRAME = 3;
   localparam int OUT_EVT_IDLE = 4;
   localparam int OUT_EVT_SLOT_FREE = 5;
-  localparam int OUT_DAC = 6;
+  localparam int OUT_DAC_NEG = 6;
   localparam int OUT_CHIP = 7;
   localparam int OUT_FRAC = 8;
   localparam int OUT_EPOCH = 9;
@@ -72,10 +72,11 @@ package gb_tx_ref_pkg;
   longint tx_phase_jumps[PROBES];
 
   // times of the clock edges that end the cycles whose DAC sample is the
-  // first of transmit chip 0, and the DAC sample at the unit's port
+  // first of transmit chip 0, and the chip level that the DAC sample of the
+  // current cycle carries
   realtime tx_dac_epoch_time[$];
-  logic [11:0] tx_port_dac_i[PROBES];
-  logic [11:0] tx_port_dac_q[PROBES];
+  logic tx_dac_chip_on[PROBES];
+  logic tx_dac_chip_neg[PROBES];
 endpackage
 
 module gb_tx_ref_probe (
@@ -86,7 +87,6 @@ module gb_tx_ref_probe (
     input logic [10:0] reg_tx_frame_len,
     input logic [31:0] reg_tx_code_taps,
     input logic [31:0] reg_tx_code_init,
-    input logic [10:0] reg_tx_amp,
     input logic [31:0] reg_code_fcw,
     input logic reg_tx_wr_valid,
     input logic [31:0] reg_tx_wr_data,
@@ -100,8 +100,8 @@ module gb_tx_ref_probe (
     input logic tx_evt_frame,
     input logic tx_evt_idle,
     input logic tx_evt_slot_free,
-    input logic [11:0] dac_i,
-    input logic [11:0] dac_q,
+    input logic tx_chip_on,
+    input logic tx_chip_neg,
     input logic [9:0] tx_code_chip,
     input logic [31:0] tx_code_frac,
     input logic [31:0] tx_code_epoch,
@@ -125,6 +125,8 @@ module gb_tx_ref_probe (
   logic [31:0] rx_frac_h1 = '0;
   logic [31:0] rx_frac_h2 = '0;
   logic [31:0] rx_frac_h3 = '0;
+  logic chip_on_q = 1'b0;
+  logic chip_neg_q = 1'b0;
 
   initial begin
     id = tx_probes;
@@ -168,9 +170,11 @@ module gb_tx_ref_probe (
       gb_tx_rx_reset(rx, 1);
       in_symbol = 1'b0;
       have_prev = 1'b0;
+      chip_on_q = 1'b0;
+      chip_neg_q = 1'b0;
     end else begin
       gb_tx_ref_regs(model, int'(reg_tx_ctrl), int'(reg_tx_sf), int'(reg_tx_frame_len), int'(reg_tx_code_taps),
-                     int'(reg_tx_code_init), int'(reg_tx_amp), int'(reg_code_fcw));
+                     int'(reg_tx_code_init), int'(reg_code_fcw));
       gb_tx_ref_cycle(model, int'(reg_tx_wr_valid), int'(reg_tx_wr_data), int'(trk_code_chip), int'(trk_code_frac),
                       int'(seq_track), int'(loop_code_lock));
 
@@ -182,8 +186,8 @@ module gb_tx_ref_probe (
       compare("tx_evt_frame", longint'(tx_evt_frame), longint'(gb_tx_ref_out(model, OUT_EVT_FRAME)));
       compare("tx_evt_idle", longint'(tx_evt_idle), longint'(gb_tx_ref_out(model, OUT_EVT_IDLE)));
       compare("tx_evt_slot_free", longint'(tx_evt_slot_free), longint'(gb_tx_ref_out(model, OUT_EVT_SLOT_FREE)));
-      compare("dac_i", longint'($signed(dac_i)), longint'(gb_tx_ref_out(model, OUT_DAC)));
-      compare("dac_q", longint'(dac_q), 0);
+      compare("tx_chip_on", longint'(chip_on_q), longint'(gb_tx_ref_out(model, OUT_SENDING_DAC)));
+      if (chip_on_q) compare("tx_chip_neg", longint'(chip_neg_q), longint'(gb_tx_ref_out(model, OUT_DAC_NEG)));
       compare("tx_code_chip", longint'(tx_code_chip), longint'(gb_tx_ref_out(model, OUT_CHIP)));
       compare("tx_code_frac", longint'(tx_code_frac), longint'(unsigned'(gb_tx_ref_out(model, OUT_FRAC))));
       compare("tx_code_epoch", longint'(tx_code_epoch), longint'(unsigned'(gb_tx_ref_out(model, OUT_EPOCH))));
@@ -220,7 +224,7 @@ module gb_tx_ref_probe (
       if (gb_tx_ref_out(model, OUT_SENDING_DAC) != 0) begin
         if (gb_tx_ref_out(model, OUT_CHIP_FIRST) != 0) begin
           int bit_value;
-          bit_value = int'($signed(dac_i) < 0) ^ gb_tx_ref_out(model, OUT_CODE_BIT);
+          bit_value = int'(chip_neg_q) ^ gb_tx_ref_out(model, OUT_CODE_BIT);
           tx_chips[id]++;
           if (gb_tx_ref_out(model, OUT_SYMBOL_FIRST) != 0) begin
             end_symbol();
@@ -252,6 +256,8 @@ module gb_tx_ref_probe (
       prev_chip = tx_code_chip;
       prev_frac = tx_code_frac;
       have_prev = !reg_tx_ctrl[1];
+      chip_on_q = tx_chip_on;
+      chip_neg_q = tx_chip_neg;
       gb_tx_ref_step(model);
       prev_step = gb_tx_ref_out(model, OUT_STEP);
       prev_mode_slaved = gb_tx_ref_out(model, OUT_MODE_SLAVED) != 0;
@@ -259,8 +265,8 @@ module gb_tx_ref_probe (
   end
 
   always @(negedge clk) begin
-    tx_port_dac_i[id] = dac_i;
-    tx_port_dac_q[id] = dac_q;
+    tx_dac_chip_on[id] = chip_on_q;
+    tx_dac_chip_neg[id] = chip_neg_q;
   end
 
   // receive fractions of the cycles before, for the rate offset

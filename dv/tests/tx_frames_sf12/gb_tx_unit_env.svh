@@ -22,7 +22,6 @@ logic [14:0] reg_tx_sf = 15'd12;
 logic [10:0] reg_tx_frame_len = 11'd8;
 logic [31:0] reg_tx_code_taps = TAPS_RST;
 logic [31:0] reg_tx_code_init = INIT_RST;
-logic [10:0] reg_tx_amp = 11'd1024;
 logic [31:0] reg_code_fcw = NOMINAL_FCW;
 logic reg_tx_wr_valid = 1'b0;
 logic [31:0] reg_tx_wr_data = '0;
@@ -38,8 +37,8 @@ wire [31:0] tx_status;
 wire tx_evt_frame;
 wire tx_evt_idle;
 wire tx_evt_slot_free;
-wire [11:0] dac_i;
-wire [11:0] dac_q;
+wire tx_chip_on;
+wire tx_chip_neg;
 wire [9:0] tx_code_chip;
 wire [31:0] tx_code_frac;
 wire [31:0] tx_code_epoch;
@@ -65,7 +64,6 @@ gb_tx_mod dut (
     .reg_tx_frame_len(reg_tx_frame_len),
     .reg_tx_code_taps(reg_tx_code_taps),
     .reg_tx_code_init(reg_tx_code_init),
-    .reg_tx_amp(reg_tx_amp),
     .reg_code_fcw(reg_code_fcw),
     .reg_tx_wr_valid(reg_tx_wr_valid),
     .reg_tx_wr_data(reg_tx_wr_data),
@@ -81,8 +79,8 @@ gb_tx_mod dut (
     .tx_evt_frame(tx_evt_frame),
     .tx_evt_idle(tx_evt_idle),
     .tx_evt_slot_free(tx_evt_slot_free),
-    .dac_i(dac_i),
-    .dac_q(dac_q),
+    .tx_chip_on(tx_chip_on),
+    .tx_chip_neg(tx_chip_neg),
     .tx_code_chip(tx_code_chip),
     .tx_code_frac(tx_code_frac),
     .tx_code_epoch(tx_code_epoch),
@@ -98,7 +96,6 @@ gb_tx_ref_probe probe (
     .reg_tx_frame_len(reg_tx_frame_len),
     .reg_tx_code_taps(reg_tx_code_taps),
     .reg_tx_code_init(reg_tx_code_init),
-    .reg_tx_amp(reg_tx_amp),
     .reg_code_fcw(reg_code_fcw),
     .reg_tx_wr_valid(reg_tx_wr_valid),
     .reg_tx_wr_data(reg_tx_wr_data),
@@ -112,8 +109,8 @@ gb_tx_ref_probe probe (
     .tx_evt_frame(tx_evt_frame),
     .tx_evt_idle(tx_evt_idle),
     .tx_evt_slot_free(tx_evt_slot_free),
-    .dac_i(dac_i),
-    .dac_q(dac_q),
+    .tx_chip_on(tx_chip_on),
+    .tx_chip_neg(tx_chip_neg),
     .tx_code_chip(tx_code_chip),
     .tx_code_frac(tx_code_frac),
     .tx_code_epoch(tx_code_epoch),

@@ -37,7 +37,7 @@ module tb_tx_frames_sf12;
     set_ctrl(CTRL_ENABLE, 1'b0);
     wait_events(0, 1, 200000);
     repeat (2000) @(posedge clk);
-    if (dac_i !== 12'd0) fail("dac_i not 0 after the stop");
+    if (tx_chip_on !== 1'b0) fail("chip level on after the stop");
     write_frame(12, 6, number);
     repeat (3000) @(posedge clk);
     set_ctrl(CTRL_ENABLE, 1'b1);

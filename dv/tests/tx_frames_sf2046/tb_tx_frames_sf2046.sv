@@ -11,7 +11,6 @@ module tb_tx_frames_sf2046;
     // We raise the code rate to about two samples a chip to keep the run
     // short, and start the Gold code from other than its reset states.
     reg_code_fcw = 32'h7FF0_0000;
-    reg_tx_amp = 11'd2047;
     reg_tx_code_init = 32'h0123_02A5;
     hard_reset();
     gb_tx_rx_idle_len(probe.rx, 8);

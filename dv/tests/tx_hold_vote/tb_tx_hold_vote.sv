@@ -13,7 +13,7 @@ module tb_tx_hold_vote;
   logic [4:0] reg_tx_ctrl = 5'b00001;
   logic [31:0] tx_status;
   logic tx_wr_ready, tx_frame_boundary, tx_evt_frame, tx_evt_idle, tx_evt_slot_free;
-  logic [11:0] dac_i, dac_q;
+  logic tx_chip_on, tx_chip_neg;
   logic [9:0] tx_code_chip;
   logic [31:0] tx_code_frac, tx_code_epoch;
   logic tx_slaved, tx_illegal;
@@ -28,7 +28,6 @@ module tb_tx_hold_vote;
       .reg_tx_frame_len(11'd16),
       .reg_tx_code_taps(32'h03A6_0204),
       .reg_tx_code_init(32'h0155_03FF),
-      .reg_tx_amp(11'd1024),
       .reg_code_fcw(CODE_FCW),
       .reg_tx_wr_valid(1'b0),
       .reg_tx_wr_data(32'd0),
@@ -44,8 +43,8 @@ module tb_tx_hold_vote;
       .tx_evt_frame(tx_evt_frame),
       .tx_evt_idle(tx_evt_idle),
       .tx_evt_slot_free(tx_evt_slot_free),
-      .dac_i(dac_i),
-      .dac_q(dac_q),
+      .tx_chip_on(tx_chip_on),
+      .tx_chip_neg(tx_chip_neg),
       .tx_code_chip(tx_code_chip),
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),

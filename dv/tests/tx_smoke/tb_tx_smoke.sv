@@ -1,4 +1,4 @@
-// Return-link smoke test: frames through the FIFO, despread DAC samples, slaving
+// Return-link smoke test: frames through the FIFO, despread chip levels, slaving
 module tb_tx_smoke;
 
   localparam int WATCHDOG = 520000;
@@ -13,7 +13,6 @@ module tb_tx_smoke;
   localparam int SF = 12;
   localparam int LEN = 10;
   localparam int WORDS = (LEN + 3) / 4;
-  localparam int AMP = 1000;
   localparam int DATA_FRAMES = 3;
   localparam bit [31:0] ASM = 32'h1ACF_FC1D;
   localparam bit [9:0] G1_TAPS = 10'h204;
@@ -37,7 +36,6 @@ module tb_tx_smoke;
   logic [10:0] reg_tx_frame_len;
   logic [31:0] reg_tx_code_taps;
   logic [31:0] reg_tx_code_init;
-  logic [10:0] reg_tx_amp;
   logic [31:0] reg_code_fcw;
   logic reg_tx_wr_valid;
   logic [31:0] reg_tx_wr_data;
@@ -55,8 +53,8 @@ module tb_tx_smoke;
   wire tx_evt_frame;
   wire tx_evt_idle;
   wire tx_evt_slot_free;
-  wire [11:0] dac_i;
-  wire [11:0] dac_q;
+  wire tx_chip_on;
+  wire tx_chip_neg;
   wire [9:0] tx_code_chip;
   wire [31:0] tx_code_frac;
   wire [31:0] tx_code_epoch;
@@ -71,7 +69,6 @@ module tb_tx_smoke;
       .reg_tx_frame_len(reg_tx_frame_len),
       .reg_tx_code_taps(reg_tx_code_taps),
       .reg_tx_code_init(reg_tx_code_init),
-      .reg_tx_amp(reg_tx_amp),
       .reg_code_fcw(reg_code_fcw),
       .reg_tx_wr_valid(reg_tx_wr_valid),
       .reg_tx_wr_data(reg_tx_wr_data),
@@ -87,8 +84,8 @@ module tb_tx_smoke;
       .tx_evt_frame(tx_evt_frame),
       .tx_evt_idle(tx_evt_idle),
       .tx_evt_slot_free(tx_evt_slot_free),
-      .dac_i(dac_i),
-      .dac_q(dac_q),
+      .tx_chip_on(tx_chip_on),
+      .tx_chip_neg(tx_chip_neg),
       .tx_code_chip(tx_code_chip),
       .tx_code_frac(tx_code_frac),
       .tx_code_epoch(tx_code_epoch),
@@ -207,7 +204,6 @@ module tb_tx_smoke;
   bit m_mode = 0;
   longint m_rate = 0;
   longint m_prev_phase = 0;
-  longint m_prev2_phase = 0;
 
   always @(posedge clk) begin
     if (rst_n && reg_tx_ctrl[1]) begin
@@ -223,7 +219,6 @@ module tb_tx_smoke;
       m_s2 = 0;
       m_slaved = 0;
       m_mode = 0;
-      m_prev2_phase = m_prev_phase;
       m_prev_phase = 0;
     end else if (rst_n) begin
       bit req;
@@ -252,7 +247,6 @@ module tb_tx_smoke;
         m_hold = rate;
         m_hold_valid = 1;
       end
-      m_prev2_phase = m_prev_phase;
       m_prev_phase = m_phase;
       frac = (m_phase & MASK32) + step;
       chip = m_phase / TWO32;
@@ -269,7 +263,7 @@ module tb_tx_smoke;
     end
   end
 
-  // Despreading of the DAC samples
+  // Despreading of the chip levels
   bit started = 0;
   bit resetting = 0;
   bit chip_value;
@@ -283,25 +277,24 @@ module tb_tx_smoke;
   int slot_frees = 0;
   longint max_offset = 0;
 
-  function automatic void check_sample();
+  function automatic void check_chip();
     bit v;
     bit d;
     bit chip_start;
-    if (dac_q !== 12'd0) fail("dac_q not 0");
     if (resetting) return;
     if (!started) begin
-      if (dac_i === 12'd0) return;
+      if (tx_chip_on !== 1'b1) return;
       started = 1;
-      if (!(m_prev_phase / TWO32 == 0 && m_prev2_phase / TWO32 == 1022))
+      if (!(m_phase / TWO32 == 0 && m_prev_phase / TWO32 == 1022))
         fail("transmission did not start at a code epoch");
     end
-    if (dac_i !== 12'(AMP) && dac_i !== 12'(-AMP)) begin
-      fail($sformatf("DAC sample %0d is not +/-%0d", $signed(dac_i), AMP));
+    if (tx_chip_on !== 1'b1) begin
+      fail("chip level off while frames are sent");
       return;
     end
-    v = dac_i[11];
-    d = v ^ code_table[m_prev_phase/TWO32];
-    chip_start = (m_prev_phase / TWO32) != (m_prev2_phase / TWO32);
+    v = tx_chip_neg;
+    d = v ^ code_table[m_phase/TWO32];
+    chip_start = (m_phase / TWO32) != (m_prev_phase / TWO32);
     if (chip_start && chip_samples > 0) begin
       chip_list.push_back(chip_value);
       chip_samples = 0;
@@ -342,7 +335,7 @@ module tb_tx_smoke;
       if (tx_code_epoch !== 32'(m_epoch)) fail("code epoch count differs from the model");
       if (tx_slaved !== m_slaved) fail($sformatf("tx_slaved %0d, model %0d", tx_slaved, m_slaved));
       if (tx_illegal !== 1'b0) fail("tx_illegal without an upset");
-      check_sample();
+      check_chip();
 
       // slaved phase is the receive phase two cycles back
       if (tx_slaved) begin
@@ -429,7 +422,6 @@ module tb_tx_smoke;
     reg_tx_frame_len = 11'(LEN);
     reg_tx_code_taps = {6'd0, G2_TAPS, 6'd0, G1_TAPS};
     reg_tx_code_init = {6'd0, G2_INIT, 6'd0, G1_INIT};
-    reg_tx_amp = 11'(AMP);
     reg_code_fcw = 32'(FCW);
     reg_tx_wr_valid = 1'b0;
     reg_tx_wr_data = 32'd0;
