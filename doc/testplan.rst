@@ -178,6 +178,7 @@ Features
        against the uplink carrier, entry in TRACK, hold, reacquisition,
        switch to channel 0 at 240/221, ratio of the records),
        ``top_coh_small`` (S band at 240/221 across both resets),
+       ``top_coh_commit_small`` (commit timing at the pins),
        ``top_seu_carrier_small``, ``top_seu_carrier_large``
      - ``cg_car_job``, ``cg_car_commit``, ``cg_car_follow``, ``cg_car_mode``,
        ``cg_car_drain``
@@ -375,7 +376,13 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
    * - A measurement trigger during a channel soft reset
      - ``top_meas_trig_large``
    * - A write to a ``TX_COH_*`` word while ``COH_PENDING`` is set
-     - ``regs``, ``top_regs_small``, ``top_coh_small``
+     - ``regs``, ``top_regs_small``, ``top_coh_small``,
+       ``top_coh_commit_small`` (in the load cycle of a commit job)
+   * - A ``COMMIT`` write in the load cycle of a carrier commit job, and a
+       ``COMMIT`` behind a running job
+     - ``top_coh_commit_small`` (the load cycle of a commit job, and 1, 26
+       and 53 cycles into the refresh job after a TX soft reset),
+       ``tx_carrier`` (behind compare and repayment jobs)
    * - A Doppler word change in the start cycle of a carrier commit job, and
        a TX soft reset in the cycle of a word change or mid-job
      - ``tx_carrier`` (word changes in every cycle around commits, soft
