@@ -774,6 +774,45 @@ the tests can upset them and synthesis can keep the copies.
      - job counter and job kind (bit 0 commit, 1 compare, 2 repayment,
        3 refresh)
 
+The upset tests ``top_seu_carrier_small`` and ``top_seu_carrier_large`` run
+with the carrier's checker ``gb_tx_carrier_chk`` bound. Around each
+injection they switch off only the properties that the upset breaks, through
+the checker's flags ``relation_check``, ``division_check`` and
+``word_check``, and turn them back on once the time below has passed after
+the flip. Every other property stays on throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 14 40
+
+   * - upset
+     - switched off
+     - for
+     - reason
+   * - one copy of ``D_src``
+     - none
+     -
+     - the vote repairs the copy at the next edge
+   * - ``D_div``
+     - ``a_relation``, ``a_division``
+     - 110 cycles
+     - ``S`` collects ``D_src - D_div`` with the upset word, and ``q`` and
+       ``s`` no longer belong to ``D_div``, until the compare job loads
+   * - ``S``
+     - ``a_relation``
+     - 4 cycles
+     - the error sum jumps in one cycle, and the repayment keeps the
+       relation
+   * - ``q`` or ``s``
+     - ``a_relation``, ``a_division``
+     - 2^16 + 56 cycles
+     - the phase steps with the upset word until the next job loads
+   * - job counter or job kind
+     - ``a_word_divided``
+     - 110 cycles
+     - the aborted job loads nothing, so a word that changed before it can
+       wait one job longer than the 108-cycle bound
+
 Frequency plan
 ~~~~~~~~~~~~~~
 

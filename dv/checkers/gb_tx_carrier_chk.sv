@@ -103,6 +103,12 @@ module gb_tx_carrier_chk #(
   logic [PHASE_W-1:0] cword_last;
   int stale;
 
+  // The upset tests clear these from an injection that breaks the property
+  // to the end of the upset's repair time.
+  bit relation_check = 1'b1;
+  bit division_check = 1'b1;
+  bit word_check = 1'b1;
+
   wire run = !srst;
   wire n_on = n != '0;
   wire copies_differ = (src_a != src_b) || (src_b != src_c);
@@ -177,7 +183,7 @@ module gb_tx_carrier_chk #(
   end
 
   a_relation :
-  assert property (@(posedge clk) disable iff (!rst_n) relation_armed |-> relation_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !relation_check) relation_armed |-> relation_ok)
   else $error("carrier phase, residue and error sum off the turnaround relation");
 
   a_residue_range :
@@ -193,7 +199,7 @@ module gb_tx_carrier_chk #(
   else $error("residue %0d above %0d", residue, RESIDUE_MAX);
 
   a_division :
-  assert property (@(posedge clk) disable iff (!rst_n) divided && run && n_on |-> division_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !division_check) divided && run && n_on |-> division_ok)
   else $error("q = %0d, s = %0d not the division of D_div = %0d", quot, rem, $signed(div));
 
   a_phase_plain :
@@ -205,7 +211,7 @@ module gb_tx_carrier_chk #(
   else $error("error sum out of its bound");
 
   a_word_divided :
-  assert property (@(posedge clk) disable iff (!rst_n) stale <= WORD_LATENCY)
+  assert property (@(posedge clk) disable iff (!rst_n || !word_check) stale <= WORD_LATENCY)
   else $error("followed word not divided %0d cycles after it changed", WORD_LATENCY);
 
   a_commit_in_time :

@@ -8,6 +8,7 @@ module tb_top_seu_carrier_large;
   `include "gb_seu_env.svh"
 
   `define GB_CAR dut.u_core.u_tx_carrier
+  `define GB_CHK dut.u_core.u_tx_carrier.u_tx_carrier_chk
 
   localparam int FRAME_LEN = 16;
   localparam int JOB_CYCLES = 54;
@@ -77,19 +78,37 @@ module tb_top_seu_carrier_large;
     if (status[TX_STATUS_COH_PENDING]) fail("COH_PENDING still set 1,000 cycles after the commit");
   endtask
 
+  // checker properties that an upset breaks until it is repaired
+  function automatic void checks_off(bit relation, bit division, bit word);
+    `GB_CHK.relation_check = !relation;
+    `GB_CHK.division_check = !division;
+    `GB_CHK.word_check = !word;
+  endfunction
+
+  function automatic void checks_on();
+    checks_off(1'b0, 1'b0, 1'b0);
+  endfunction
+
   // Arm the check for one upset; the caller flips the bit at the falling
-  // edge that follows.
-  task automatic arm(string name, int bound);
+  // edge that follows. The properties it breaks stay off for off_cycles,
+  // the repair time unless given.
+  int checks_back = 0;
+
+  task automatic arm(string name, int bound, bit relation = 1'b0, bit division = 1'b0, int off_cycles = -1);
     @(negedge clk);
     upset_name = name;
     upset_cycle = cycle;
     upset_bound = bound;
     upset_breaks = 0;
+    checks_back = (off_cycles < 0 ? bound : off_cycles) + 2;
+    checks_off(relation, division, 1'b0);
   endtask
 
   // let the repair time pass and a quiet stretch follow, then judge
   task automatic settle(bit must_break);
-    repeat (upset_bound + QUIET_CYCLES) @(posedge clk);
+    repeat (checks_back) @(posedge clk);
+    checks_on();
+    repeat (upset_bound + QUIET_CYCLES - checks_back) @(posedge clk);
     if (must_break && upset_breaks == 0)
       fail($sformatf("the %s upset never showed in the carrier phase", upset_name));
     if (!must_break && upset_breaks != 0)
@@ -121,31 +140,34 @@ module tb_top_seu_carrier_large;
     logic [11:0] rem;
 
     index = int'(seu_rand(32));
-    arm($sformatf("%s D_div bit %0d", mode, index), WORD_BOUND);
+    arm($sformatf("%s D_div bit %0d", mode, index), WORD_BOUND, 1'b1, 1'b1);
     `SEU_FLIP(`GB_CAR.car_div_q, index);
     settle(1'b1);
 
     index = int'(seu_rand(36));
-    arm($sformatf("%s S bit %0d", mode, index), WORD_BOUND);
+    // the sum jumps in one cycle only, and the repayment keeps the relation
+    arm($sformatf("%s S bit %0d", mode, index), WORD_BOUND, 1'b1, 1'b0, 2);
     `SEU_FLIP(`GB_CAR.car_sum_q, index);
     settle(1'b1);
     if (mode == "holding" && `GB_CAR.car_pending !== 1'b0) fail("S not repaid after its upset while holding");
 
     index = int'(seu_rand(32));
-    arm($sformatf("%s q bit %0d", mode, index), REFRESH_BOUND);
+    arm($sformatf("%s q bit %0d", mode, index), REFRESH_BOUND, 1'b1, 1'b1);
     `SEU_FLIP(`GB_CAR.car_quot_q, index);
     settle(1'b1);
 
     // a remainder kept below N, so the residue never runs past its width
     rem = `GB_CAR.car_rem_q;
     do index = int'(seu_rand(8)); while ((rem ^ (12'h1 << index)) >= 12'(COH_N));
-    arm($sformatf("%s s bit %0d", mode, index), REFRESH_BOUND);
+    arm($sformatf("%s s bit %0d", mode, index), REFRESH_BOUND, 1'b1, 1'b1);
     `SEU_FLIP(`GB_CAR.car_rem_q, index);
     settle(1'b1);
   endtask
 
   // Illegal engine states in a running job: a job count past 53, and a
-  // second job kind bit. Each gives one pulse of unit 13.
+  // second job kind bit. Each gives one pulse of unit 13. The aborted job
+  // loads nothing, so a changed word may wait one job longer than the
+  // checker's bound.
   int illegal_count = 0;
 
   task automatic upset_engine_state();
@@ -157,11 +179,13 @@ module tb_top_seu_carrier_large;
       while (!found && cycle - start < 2 * REFRESH_BOUND) begin
         @(negedge clk);
         if (which == 0 && `GB_CAR.car_kind_q != 0 && `GB_CAR.car_count_q >= 6'd48 && `GB_CAR.car_count_q <= 6'd53) begin
+          checks_off(1'b0, 1'b0, 1'b1);
           `GB_CAR.car_count_q[3] = ~`GB_CAR.car_count_q[3];
           found = 1'b1;
         end else if (which == 1 && $onehot(`GB_CAR.car_kind_q) && `GB_CAR.car_count_q < 6'd40) begin
           int index = int'(seu_rand(4));
           while (`GB_CAR.car_kind_q[index]) index = (index + 1) % 4;
+          checks_off(1'b0, 1'b0, 1'b1);
           `GB_CAR.car_kind_q[index] = 1'b1;
           found = 1'b1;
         end
@@ -172,7 +196,8 @@ module tb_top_seu_carrier_large;
       end
       $display("cycle %0d: carrier engine %s upset", cycle, which == 0 ? "job count" : "job kind");
       illegal_count++;
-      repeat (2 * JOB_CYCLES) @(posedge clk);
+      repeat (2 * JOB_CYCLES + 2) @(posedge clk);
+      checks_on();
       seu_expect_illegal(SEU_UNIT_CARRIER, illegal_count, which == 0 ? "job count past 53" : "two job kinds");
       seu_unit_pulses[SEU_UNIT_CARRIER] = 0;
       seu_clear_illegal(which == 0 ? "job count past 53" : "two job kinds");

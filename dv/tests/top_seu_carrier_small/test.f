@@ -20,4 +20,5 @@
 ../../model/gb_back_dma.c
 ../../model/gb_back_sym.c
 ../../model/gb_back_loop.c
+../../checkers/gb_tx_carrier_chk.sv
 tb_top_seu_carrier_small.sv
