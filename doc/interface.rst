@@ -345,10 +345,10 @@ the return-link carrier (return-link specification, "Carrier"). ``EN`` turns
 coherence on, ``SIGN`` makes the sign of the turnaround term negative and
 ``CH`` picks the receive channel whose carrier the return link follows (the
 small build always follows channel 0). ``TX_CARR_PHASE`` reads the carrier
-phase ``P`` of the access cycle, one step later than the setup-cycle rule of
-"APB transfers", because the phase is read live and not from a register of
-the block. So the read right after the write that releases ``TX_CTRL.SRST``
-returns ``C``.
+phase ``P`` like every other word, as it was in the read's setup cycle. So the
+read right after the write that releases ``TX_CTRL.SRST`` returns 0, since the
+first step of ``P`` is made at the end of that setup cycle, and a read one
+cycle later returns ``C``.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
