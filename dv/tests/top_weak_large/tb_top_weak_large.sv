@@ -4,6 +4,7 @@
 `define GB_MEM_SEED 7
 module tb_top_weak_large;
   `include "gb_top_env.svh"
+  `include "gb_read_all.svh"
   import gb_weak_tb_pkg::*;
   import gb_weak_route_pkg::*;
 
@@ -38,6 +39,16 @@ module tb_top_weak_large;
   longint unsigned track_limit = 20000000;
   longint unsigned pullin_limit = 6000000;
   longint unsigned watchdog = 70000000;
+
+  // The test has no random_start file, and every register and memory starts
+  // unknown. We sample the pins before the first reset to make sure, because a
+  // two-state start would hide a word that is read before it is written.
+  initial begin
+    #0.5;
+    if (!$isunknown({irq, awvalid, wvalid, bready}))
+      fail($sformatf("pins known before reset (irq %b, awvalid %b, wvalid %b, bready %b), unknown registers expected",
+                     irq, awvalid, wvalid, bready));
+  end
 
   // The runs behind the make target are longer, so the cycle watchdog is a plusarg.
   initial begin
@@ -161,6 +172,7 @@ module tb_top_weak_large;
     source_on[1] = 1'b1;
 
     hard_reset();
+    read_all_words("after reset");
     apb.read(REG_BUILD, data);
     if (data[4] !== 1'b1) fail($sformatf("BUILD 0x%08h without the weak search", data));
     ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0400, link[0]);
@@ -236,6 +248,7 @@ module tb_top_weak_large;
       check_lead(1, 0, real'(spacing1) - 0.2, real'(spacing1) + 0.2, "TRACK");
       check_gaps(0);
       check_gaps(1);
+      read_all_words("in TRACK");
     end
 
     // A commit of SF 12 with the weak search selected, and then no signal:
