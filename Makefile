@@ -311,12 +311,14 @@ target-weak:
 # channel with the loop processor pulls in at -35 dB from handoffs half a chip
 # and half a bin off. At SF 30,690 only the first WEAK_TRACK_FRAME_SEEDS_30690
 # seeds of each case wait for a frame, and the others hold TRACK for 60
-# million cycles. A run that does not finish, a missing log or a RESULT line
-# that does not parse fails the target, and so does a run that misses TRACK,
-# loses lock, delivers too few frames or reports an error. The runs take the
-# settings for weak signals of the tracking specification, and
-# WEAK_TRACK_SETTINGS replaces register words in hex (+trk=, +loop0=, +loop1=,
-# +loop2=, +limits=), at one spacing only when written as 13:+loop0=...
+# million cycles. Every run starts with its registers unknown rather than
+# from the random start of make test. A run that does not finish, a missing
+# log or a RESULT line that does not parse fails the target, and so does a run
+# that misses TRACK, loses lock, delivers too few frames or reports an error.
+# The runs take the settings for weak signals of the tracking specification,
+# and WEAK_TRACK_SETTINGS replaces register words in hex (+trk=, +loop0=,
+# +loop1=, +loop2=, +limits=), at one spacing only when written as
+# 13:+loop0=...
 WEAK_TRACK_SEEDS ?= 61 62 63 64 65 66 67 68
 WEAK_TRACK_FRAME_SEEDS_30690 ?= 1
 WEAK_TRACK_JOBS ?= $(JOBS)
@@ -326,8 +328,7 @@ WEAK_TRACK_OUT ?= $(TARGET_OUT)/weak_track
 .PHONY: target-weak-track
 
 target-weak-track:
-	@python3 dv/tests/top_weak_track_large/weak_track.py --sim-cmd "$(SIM_TEST_CMD)" \
-	  --random-start "$(SIM_RANDOM_START)" --jobs $(WEAK_TRACK_JOBS) \
+	@python3 dv/tests/top_weak_track_large/weak_track.py --sim-cmd "$(SIM_TEST_CMD)" --jobs $(WEAK_TRACK_JOBS) \
 	  --out $(WEAK_TRACK_OUT) --seeds $(WEAK_TRACK_SEEDS) --frame-seeds-30690 $(WEAK_TRACK_FRAME_SEEDS_30690) \
 	  $(if $(strip $(WEAK_TRACK_SETTINGS)),--settings $(WEAK_TRACK_SETTINGS))
 

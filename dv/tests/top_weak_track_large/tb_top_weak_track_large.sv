@@ -4,6 +4,7 @@
 `define GB_MEM_SEED 7
 module tb_top_weak_track_large;
   `include "gb_top_env.svh"
+  `include "gb_read_all.svh"
   import gb_weak_tb_pkg::*;
 
   localparam int ST_WEAK_SEARCH = 3;
@@ -250,6 +251,7 @@ module tb_top_weak_track_large;
         apb.write(REG_IRQ_STATUS, 32'h1 << (IRQ_CH_STRIDE + IRQ_LOCK_LOSS));
         $display("cycle %0d: TRACK %0d cycles (%0.1f ms) after PULL_IN", cycle, cycle - pull_in_cycle,
                  real'(cycle - pull_in_cycle) / 81920.0);
+        read_all_words("at TRACK");
       end else if (state == ST_PULL_IN) begin
         fail($sformatf("no TRACK within %0d cycles of PULL_IN", track_limit));
       end else begin
@@ -287,6 +289,7 @@ module tb_top_weak_track_large;
       $display("cycle %0d: %0d frames after %0d cycles of TRACK, code %0.3f chips and Doppler %0.1f Hz from the stimulus",
                cycle, gbm_sb_matched(link1), cycle - track_cycle, final_chips, final_hz);
       check_gaps(1);
+      read_all_words("after the frames");
     end
     if (mon_errors != 0) fail($sformatf("%0d weak-search monitor errors", mon_errors));
 

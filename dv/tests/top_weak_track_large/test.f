@@ -2,6 +2,7 @@
 +incdir+../../../rtl/include
 +incdir+../../tb
 +incdir+../weak_search
++incdir+../top_weak_large
 +define+GB_LARGE
 ../../tb/gb_regs_pkg.sv
 ../../tb/gb_model_pkg.sv

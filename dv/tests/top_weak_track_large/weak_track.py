@@ -70,12 +70,9 @@ def pull_in_runs(args):
 
 def run_one(run, args):
     log = os.path.join(args.out, run["name"] + ".log")
-    # the top level starts from a random state, as in make test
-    random = ""
-    if run["kind"] == "top":
-        module = open(os.path.join(ROOT, FOLDER, "random_start")).read().strip()
-        random = args.random_start.format(seed=1, module=module)
-    command = args.sim_cmd.format(list=run["list"], top=run["top"], seed=1, random=random)
+    # No random start: every register begins unknown, so that a word read
+    # before it is written shows as unknown PRDATA.
+    command = args.sim_cmd.format(list=run["list"], top=run["top"], seed=1, random="")
     # exec, so that a time-out stops the simulator and not only its shell
     command = "exec " + command + " " + " ".join(run["plus"])
     start = time.time()
@@ -169,7 +166,6 @@ def table(runs, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", required=True, help="simulator command with {list}, {top}, {seed} and {random}")
-    parser.add_argument("--random-start", default="", help="random start option with {seed} and {module}")
     parser.add_argument("--out", default="build/target/weak_track")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one run in seconds")
