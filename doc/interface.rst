@@ -564,8 +564,11 @@ Interrupts
 ----------
 
 ``IRQ_STATUS`` has one bit per source. A bit is set by its event and cleared by
-writing 1 to it. ``irq`` is high while any bit of ``IRQ_STATUS`` AND
-``IRQ_ENABLE`` is set. Channel c's sources are at bit 8·c + n.
+writing 1 to it. Every bit reads 0 from a hard reset until its event first
+occurs. That includes ``ILLEGAL_STATE``, since every unit's illegal-state check
+looks only at registers that the hard reset sets. ``irq`` is high while any
+bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. Channel c's sources are at
+bit 8·c + n.
 
 ===== ======================= ================================================
 Bit   Source                  Event
