@@ -41,10 +41,15 @@ typedef struct {
 
 typedef struct gb_stim gb_stim_t;
 
+/* channel bit of a symbol, 1 sent as -1, by symbol index from m0 on */
+typedef int (*gb_stim_bit_fn)(void *context, int64_t index);
+
 void gb_stim_default(gb_stim_cfg_t *cfg);
 gb_stim_t *gb_stim_create(const gb_stim_cfg_t *cfg);
 void gb_stim_free(gb_stim_t *st);
 void gb_stim_set_symbols(gb_stim_t *st, const int *symbols, int count);
+void gb_stim_set_bits(gb_stim_t *st, gb_stim_bit_fn bit_at, void *context);
+void gb_stim_dpi_bits(void *handle, gb_stim_bit_fn bit_at, void *context);
 int gb_stim_sample(gb_stim_t *st);
 int64_t gb_stim_index(const gb_stim_t *st);
 double gb_stim_symbol_phase_at(const gb_stim_t *st, int64_t n);

@@ -44,6 +44,8 @@ typedef struct {
     int *symbols;
     int count;
     int cap;
+    gb_stim_bit_fn bit_at;
+    void *bit_context;
 } dpi_stim_t;
 
 /* Generator is built on first use so symbols can be pushed after creation. */
@@ -52,8 +54,20 @@ static gb_stim_t *dpi_stim(dpi_stim_t *d)
     if (!d->st) {
         d->st = gb_stim_create(&d->cfg);
         gb_stim_set_symbols(d->st, d->symbols, d->count);
+        if (d->bit_at)
+            gb_stim_set_bits(d->st, d->bit_at, d->bit_context);
     }
     return d->st;
+}
+
+/* data bits from a source in C, such as a telecommand stream */
+void gb_stim_dpi_bits(void *handle, gb_stim_bit_fn bit_at, void *context)
+{
+    dpi_stim_t *d = (dpi_stim_t *)handle;
+    d->bit_at = bit_at;
+    d->bit_context = context;
+    if (d->st)
+        gb_stim_set_bits(d->st, bit_at, context);
 }
 
 void *gb_stim_new(int seed, double chip_snr_db, double doppler_hz, double doppler_rate,

@@ -72,6 +72,8 @@ struct gb_stim {
     uint8_t chips[1023];
     int *symbols;
     int symbol_count;
+    gb_stim_bit_fn bit_at;
+    void *bit_context;
     double amp;
     double sigma;
     int64_t n;
@@ -142,6 +144,12 @@ void gb_stim_set_symbols(gb_stim_t *st, const int *symbols, int count)
     st->symbol_count = count;
 }
 
+void gb_stim_set_bits(gb_stim_t *st, gb_stim_bit_fn bit_at, void *context)
+{
+    st->bit_at = bit_at;
+    st->bit_context = context;
+}
+
 int64_t gb_stim_index(const gb_stim_t *st)
 {
     return st->n;
@@ -196,10 +204,15 @@ int gb_stim_clips(const gb_stim_t *st)
 static int symbol_at(const gb_stim_t *st, int64_t chip)
 {
     int64_t k, rel;
-    if (st->symbol_count == 0)
+    if (st->symbol_count == 0 && !st->bit_at)
         return 1;
     rel = chip - st->cfg.m0;
     k = rel >= 0 ? rel / st->cfg.sf + 1 : -((-rel + st->cfg.sf - 1) / st->cfg.sf) + 1;
+
+    /* a bit source gives channel bit k - 1 of symbol k, without wrapping */
+    if (st->bit_at)
+        return st->bit_at(st->bit_context, k - 1) ? -1 : 1;
+
     k %= st->symbol_count;
     if (k < 0)
         k += st->symbol_count;
