@@ -100,7 +100,6 @@ void gbm_tc_stream_init(gbm_tc_stream_t *s)
 {
     memset(s, 0, sizeof(*s));
     s->prn = 0xFF;
-    s->cltu_start = -1;
 }
 
 void gbm_tc_stream_free(gbm_tc_stream_t *s)
@@ -138,11 +137,10 @@ void gbm_tc_put_idle(gbm_tc_stream_t *s, int count)
 
 int64_t gbm_tc_put_start(gbm_tc_stream_t *s)
 {
-    s->cltu_start = s->count;
-    s->cltu_codeblocks = 0;
+    int64_t first = s->count;
     s->prn = 0xFF;
     gbm_tc_put_bits(s, GBM_TC_START, 16);
-    return s->cltu_start;
+    return first;
 }
 
 void gbm_tc_put_codeblock(gbm_tc_stream_t *s, const uint8_t info[GBM_TC_CB_OCTETS], int randomize)
@@ -156,7 +154,6 @@ void gbm_tc_put_codeblock(gbm_tc_stream_t *s, const uint8_t info[GBM_TC_CB_OCTET
                 sent[k] ^= (uint8_t)(gbm_tc_prn_step(&s->prn) << b);
     }
     gbm_tc_put_bits(s, gbm_tc_encode(sent), GBM_TC_CB_BITS);
-    s->cltu_codeblocks++;
 }
 
 /* The last codeblock is filled with 0x55 octets before randomizing, so a
@@ -231,10 +228,13 @@ static void push_kind(gbm_tc_dec_t *d, int kind)
     gbm_tc_act_t a;
     memset(&a, 0, sizeof(a));
     a.kind = kind;
-    a.cltu = d->cltu_index;
-    a.piece = d->piece_index;
-    a.codeblock = d->codeblock_index;
     push(d, &a);
+}
+
+static void count(gbm_tc_dec_t *d, int counter, int kind)
+{
+    d->counter[counter]++;
+    push_kind(d, kind);
 }
 
 int gbm_tc_dec_pop(gbm_tc_dec_t *d, gbm_tc_act_t *a)
@@ -263,9 +263,9 @@ static void search_again(gbm_tc_dec_t *d)
     d->window_bits = 0;
     d->bits = 0;
     d->held = 0;
-    d->pending = 0;
     d->prn = 0xFF;
     d->have_slot = 0;
+    d->job.active = 0;
 }
 
 void gbm_tc_dec_reset(gbm_tc_dec_t *d, int chan)
@@ -291,9 +291,6 @@ static void offer(gbm_tc_dec_t *d, int last, int cause)
     a.bytes = d->piece.codeblocks * GBM_TC_CB_OCTETS;
     a.status = gbm_tc_status(&d->piece, d->chan);
     a.crc = d->piece.crc;
-    a.cltu = d->cltu_index;
-    a.piece = d->piece.index;
-    a.codeblock = d->codeblock_index;
     a.ref = d->offers;
     push(d, &a);
     d->offered[d->offers % GBM_TC_OFFERS] = d->piece;
@@ -314,19 +311,17 @@ static void start(gbm_tc_dec_t *d, int invert)
     search_again(d);
     d->decode = 1;
     d->invert = invert;
-    d->accepted = 0;
     d->piece_index = 0;
-    d->codeblock_index = 0;
     d->cltu_index = (int)d->cltu_seq;
     d->cltu_seq++;
-    d->counter[GBM_TC_CNT_CLTU]++;
-    push_kind(d, GBM_TC_ACT_CLTU);
+    count(d, GBM_TC_CNT_CLTU, GBM_TC_ACT_CLTU);
 }
 
 int gbm_tc_dec_bit(gbm_tc_dec_t *d, int bit)
 {
-    uint8_t syndrome;
-    int position;
+    gbm_tc_job_t *job = &d->job;
+    int tol = d->link.tol ? 1 : 0;
+    int distance;
 
     bit &= 1;
     if (!d->decode) {
@@ -335,153 +330,196 @@ int gbm_tc_dec_bit(gbm_tc_dec_t *d, int bit)
             d->window_bits++;
         if (d->window_bits < 16)
             return GBM_TC_BIT_NONE;
-        if (popcount16(d->window ^ GBM_TC_START) <= (d->link.tol ? 1 : 0))
+        distance = popcount16(d->window ^ GBM_TC_START);
+        if (distance <= tol)
             start(d, 0);
-        else if (popcount16(d->window ^ GBM_TC_START_INV) <= (d->link.tol ? 1 : 0))
+        else if (16 - distance <= tol)
             start(d, 1);
         return d->decode ? GBM_TC_BIT_START : GBM_TC_BIT_NONE;
     }
 
-    if (d->pending) {
-        fprintf(stderr, "tc model: channel %d takes a bit before its codeblock is finished\n", d->chan);
+    if (job->active) {
+        fprintf(stderr, "tc model: channel %d takes a bit during its own job\n", d->chan);
         d->misuse++;
     }
     d->held = (d->held << 1) | (uint64_t)(bit ^ d->invert);
     if (++d->bits < GBM_TC_CB_BITS)
         return GBM_TC_BIT_NONE;
 
-    /* codeblock complete: its outcome, applied by gbm_tc_dec_finish */
     d->bits = 0;
-    d->pending = 1;
-    d->corrected_block = d->held;
-    syndrome = gbm_tc_syndrome(d->held);
-    position = gbm_tc_error_position(syndrome);
-    if (syndrome == 0) {
-        d->outcome = GBM_TC_CB_ACCEPT;
-    } else if (d->link.sec && position >= 0) {
-        d->outcome = GBM_TC_CB_CORRECT;
-        d->corrected_block ^= 1ull << (63 - position);
-    } else {
-        d->outcome = d->held == GBM_TC_TAIL ? GBM_TC_CB_TAIL : GBM_TC_CB_REJECT;
-    }
+    memset(job, 0, sizeof(*job));
+    job->active = 1;
+    job->block = d->held;
+    job->syndrome = gbm_tc_syndrome(d->held);
     return GBM_TC_BIT_CODEBLOCK;
-}
-
-int gbm_tc_dec_needs_slot(const gbm_tc_dec_t *d)
-{
-    if (!d->pending || d->outcome == GBM_TC_CB_REJECT || d->outcome == GBM_TC_CB_TAIL)
-        return 0;
-    return !d->have_slot || d->piece.codeblocks == GBM_TC_PIECE_CB;
 }
 
 static void end_cltu(gbm_tc_dec_t *d, int cause)
 {
-    if (d->have_slot && d->piece.codeblocks > 0)
+    if (d->have_slot)
         offer(d, 1, cause);
-    else if (d->accepted == 0) {
-        d->counter[GBM_TC_CNT_EMPTY]++;
-        push_kind(d, GBM_TC_ACT_EMPTY);
-    }
+    else
+        count(d, GBM_TC_CNT_EMPTY, GBM_TC_ACT_EMPTY);
     search_again(d);
 }
 
-static void write_codeblock(gbm_tc_dec_t *d)
+/* Decision: a rejection ends the CLTU here. Otherwise the octets, the CRC,
+   the derandomizer and the word images are formed for the writes. */
+int gbm_tc_dec_decide(gbm_tc_dec_t *d)
 {
+    gbm_tc_job_t *job = &d->job;
     gbm_tc_piece_t *p = &d->piece;
-    int first = p->codeblocks * GBM_TC_CB_OCTETS;
-    int k, b, w;
+    int position = gbm_tc_error_position(job->syndrome);
+    int first, k, b, w;
 
+    if (!job->active)
+        return 0;
+    if (job->syndrome == 0) {
+        job->outcome = GBM_TC_CB_ACCEPT;
+    } else if (d->link.sec && position >= 0) {
+        job->outcome = GBM_TC_CB_CORRECT;
+        job->block ^= 1ull << (63 - position);
+    } else {
+        job->outcome = job->block == GBM_TC_TAIL ? GBM_TC_CB_TAIL : GBM_TC_CB_REJECT;
+        if (job->outcome == GBM_TC_CB_REJECT)
+            count(d, GBM_TC_CNT_CB_REJ, GBM_TC_ACT_CB_REJ);
+        end_cltu(d, job->outcome == GBM_TC_CB_TAIL ? GBM_TC_END_TAIL : GBM_TC_END_REJECT);
+        return 0;
+    }
+
+    job->new_piece = !d->have_slot || p->codeblocks == GBM_TC_PIECE_CB;
+    job->slot = job->new_piece ? 0 : p->slot;
+    first = job->new_piece ? 0 : p->codeblocks * GBM_TC_CB_OCTETS;
+    job->first_octet = first;
+    job->prn = d->prn;
+    job->crc = job->new_piece ? 0xFFFF : p->crc;
     for (k = 0; k < GBM_TC_CB_OCTETS; k++) {
-        uint8_t octet = (uint8_t)(d->corrected_block >> (56 - 8 * k));
-        if (d->link.derand)
-            for (b = 7; b >= 0; b--)
-                octet ^= (uint8_t)(gbm_tc_prn_step(&d->prn) << b);
-        p->data[first + k] = octet;
-        p->crc = gbm_tc_crc_octet(p->crc, octet);
+        uint8_t octet = (uint8_t)(job->block >> (56 - 8 * k));
+        for (b = 7; b >= 0; b--) {
+            uint8_t out = gbm_tc_prn_step(&job->prn);
+            if (d->link.derand)
+                octet ^= (uint8_t)(out << b);
+        }
+        job->octets[k] = octet;
+        job->crc = gbm_tc_crc_octet(job->crc, octet);
     }
-    p->codeblocks++;
 
-    /* every word the codeblock touches, the partial one before it included */
-    for (w = first / 4; w <= (first + GBM_TC_CB_OCTETS - 1) / 4; w++) {
-        gbm_tc_act_t a;
-        memset(&a, 0, sizeof(a));
-        a.kind = GBM_TC_ACT_WRITE;
-        a.slot = p->slot;
-        a.word = w;
-        for (k = 0; k < 4; k++)
-            if (4 * w + k < first + GBM_TC_CB_OCTETS)
-                a.data |= (uint32_t)p->data[4 * w + k] << (8 * k);
-        a.cltu = d->cltu_index;
-        a.piece = p->index;
-        a.codeblock = d->codeblock_index;
-        push(d, &a);
+    /* words in the order written: the middle one if any, the last, the first */
+    job->words = 0;
+    for (w = first / 4 + 1; w <= (first + GBM_TC_CB_OCTETS - 1) / 4; w++) {
+        if (w == (first + GBM_TC_CB_OCTETS - 1) / 4)
+            continue;
+        job->word[job->words++] = w;
     }
+    job->word[job->words++] = (first + GBM_TC_CB_OCTETS - 1) / 4;
+    job->word[job->words++] = first / 4;
+    for (w = 0; w < job->words; w++) {
+        uint32_t data = 0;
+        for (k = 0; k < 4; k++) {
+            int octet = 4 * job->word[w] + k;
+            if (octet < first)
+                data |= (uint32_t)p->data[octet] << (8 * k);
+            else if (octet < first + GBM_TC_CB_OCTETS)
+                data |= (uint32_t)job->octets[octet - first] << (8 * k);
+        }
+        job->data[w] = data;
+    }
+    return 1;
 }
 
-void gbm_tc_dec_finish(gbm_tc_dec_t *d, int slot_free, int slot_next)
+/* Check: a codeblock that needs a new slot takes the one offered, or
+   abandons the CLTU. Returns 1 when the writes follow. */
+int gbm_tc_dec_check(gbm_tc_dec_t *d, int slot_free, int slot_next)
 {
-    int corrected;
-
-    if (!d->pending)
-        return;
-    d->pending = 0;
-
-    if (d->outcome == GBM_TC_CB_REJECT || d->outcome == GBM_TC_CB_TAIL) {
-        if (d->outcome == GBM_TC_CB_REJECT) {
-            d->counter[GBM_TC_CNT_CB_REJ]++;
-            push_kind(d, GBM_TC_ACT_CB_REJ);
-        }
-        end_cltu(d, d->outcome == GBM_TC_CB_TAIL ? GBM_TC_END_TAIL : GBM_TC_END_REJECT);
-        return;
+    gbm_tc_job_t *job = &d->job;
+    if (!job->active)
+        return 0;
+    if (!job->new_piece) {
+        job->slot = d->piece.slot;
+        return 1;
     }
-
-    /* a full piece is offered once the next codeblock is known to be accepted */
-    if (d->have_slot && d->piece.codeblocks == GBM_TC_PIECE_CB) {
+    if (slot_free) {
+        job->slot = slot_next & 1;
+        return 1;
+    }
+    count(d, GBM_TC_CNT_CB_OK, GBM_TC_ACT_CB_OK);
+    if (job->outcome == GBM_TC_CB_CORRECT)
+        count(d, GBM_TC_CNT_CB_CORR, GBM_TC_ACT_CB_CORR);
+    count(d, GBM_TC_CNT_ABANDON, GBM_TC_ACT_ABANDON);
+    if (d->have_slot)
         offer(d, 0, GBM_TC_END_NONE);
-        d->piece_index++;
-    }
-    if (!d->have_slot) {
-        gbm_tc_act_t a;
-        if (!slot_free) {
-            d->counter[GBM_TC_CNT_ABANDON]++;
-            push_kind(d, GBM_TC_ACT_ABANDON);
-            search_again(d);
-            return;
+    search_again(d);
+    return 0;
+}
+
+/* Commit: the codeblock joins the piece, a new slot is taken and a full
+   piece offered. */
+void gbm_tc_dec_commit(gbm_tc_dec_t *d)
+{
+    gbm_tc_job_t *job = &d->job;
+    gbm_tc_piece_t *p = &d->piece;
+    gbm_tc_act_t a;
+    int k;
+
+    if (!job->active)
+        return;
+    if (job->new_piece) {
+        if (d->have_slot) {
+            offer(d, 0, GBM_TC_END_NONE);
+            d->piece_index++;
         }
-        memset(&d->piece, 0, sizeof(d->piece));
-        d->piece.slot = slot_next & 1;
-        d->piece.index = d->piece_index;
-        d->piece.cltu = d->cltu_index;
-        d->piece.invert = d->invert;
-        d->piece.crc = 0xFFFF;
+        memset(p, 0, sizeof(*p));
+        p->slot = job->slot;
+        p->index = d->piece_index;
+        p->cltu = d->cltu_index;
+        p->invert = d->invert;
         d->have_slot = 1;
         memset(&a, 0, sizeof(a));
         a.kind = GBM_TC_ACT_TAKE;
-        a.slot = d->piece.slot;
-        a.cltu = d->cltu_index;
-        a.piece = d->piece_index;
-        a.codeblock = d->codeblock_index;
+        a.slot = job->slot;
         push(d, &a);
     }
-
-    corrected = d->outcome == GBM_TC_CB_CORRECT;
-    write_codeblock(d);
-    d->piece.corrected += corrected;
-    d->accepted++;
-    d->counter[GBM_TC_CNT_CB_OK]++;
-    push_kind(d, GBM_TC_ACT_CB_OK);
-    if (corrected) {
-        d->counter[GBM_TC_CNT_CB_CORR]++;
-        push_kind(d, GBM_TC_ACT_CB_CORR);
+    for (k = 0; k < job->words; k++) {
+        memset(&a, 0, sizeof(a));
+        a.kind = GBM_TC_ACT_WRITE;
+        a.slot = job->slot;
+        a.word = job->word[k];
+        a.data = job->data[k];
+        push(d, &a);
     }
-    d->codeblock_index++;
+    memcpy(p->data + job->first_octet, job->octets, GBM_TC_CB_OCTETS);
+    p->crc = job->crc;
+    p->codeblocks++;
+    d->prn = job->prn;
+    count(d, GBM_TC_CNT_CB_OK, GBM_TC_ACT_CB_OK);
+    if (job->outcome == GBM_TC_CB_CORRECT) {
+        p->corrected++;
+        count(d, GBM_TC_CNT_CB_CORR, GBM_TC_ACT_CB_CORR);
+    }
+    job->active = 0;
 }
 
-/* an end from outside: a codeblock still in its end work is discarded */
+/* every step of a codeblock's end work at once */
+void gbm_tc_dec_finish(gbm_tc_dec_t *d, int slot_free, int slot_next)
+{
+    if (gbm_tc_dec_decide(d) && gbm_tc_dec_check(d, slot_free, slot_next))
+        gbm_tc_dec_commit(d);
+}
+
+int gbm_tc_dec_needs_slot(const gbm_tc_dec_t *d)
+{
+    uint8_t s = d->job.syndrome;
+    if (!d->job.active || (s != 0 && !(d->link.sec && gbm_tc_error_position(s) >= 0)))
+        return 0;
+    return !d->have_slot || d->piece.codeblocks == GBM_TC_PIECE_CB;
+}
+
+/* An end from outside drops a codeblock in its end work. In SEARCH it
+   restarts the count of bits searched. */
 void gbm_tc_dec_end(gbm_tc_dec_t *d, int cause)
 {
-    if (!d->decode)
-        return;
-    d->pending = 0;
-    end_cltu(d, cause);
+    if (d->decode)
+        end_cltu(d, cause);
+    else
+        search_again(d);
 }

@@ -46,8 +46,6 @@ typedef struct {
     int64_t cap;
     int invert;
     uint8_t prn;
-    int64_t cltu_start;
-    int cltu_codeblocks;
 } gbm_tc_stream_t;
 
 void gbm_tc_stream_init(gbm_tc_stream_t *s);
@@ -92,8 +90,7 @@ enum {
     GBM_TC_ACT_EMPTY,
     GBM_TC_ACT_TAKE,
     GBM_TC_ACT_WRITE,
-    GBM_TC_ACT_OFFER,
-    GBM_TC_ACT_KINDS
+    GBM_TC_ACT_OFFER
 };
 
 typedef struct {
@@ -104,9 +101,6 @@ typedef struct {
     int bytes;
     uint32_t status;
     uint16_t crc;
-    int cltu;
-    int piece;
-    int codeblock;
     int ref;
 } gbm_tc_act_t;
 
@@ -129,6 +123,23 @@ enum { GBM_TC_BIT_NONE, GBM_TC_BIT_START, GBM_TC_BIT_CODEBLOCK };
 /* outcome of a codeblock */
 enum { GBM_TC_CB_ACCEPT, GBM_TC_CB_CORRECT, GBM_TC_CB_REJECT, GBM_TC_CB_TAIL };
 
+/* end work of a codeblock; the words are in the order written */
+typedef struct {
+    int active;
+    uint64_t block;
+    uint8_t syndrome;
+    int outcome;
+    int new_piece;
+    int slot;
+    int first_octet;
+    uint8_t octets[GBM_TC_CB_OCTETS];
+    uint16_t crc;
+    uint8_t prn;
+    int words;
+    int word[3];
+    uint32_t data[3];
+} gbm_tc_job_t;
+
 typedef struct {
     int chan;
     gbm_tc_link_t link;
@@ -138,17 +149,13 @@ typedef struct {
     int window_bits;
     int bits;
     uint64_t held;
-    int pending;
-    int outcome;
-    uint64_t corrected_block;
+    gbm_tc_job_t job;
     uint8_t prn;
     int have_slot;
     gbm_tc_piece_t piece;
-    int accepted;
     int piece_index;
     uint32_t cltu_seq;
     int cltu_index;
-    int codeblock_index;
     uint32_t counter[GBM_TC_COUNTERS];
     gbm_tc_piece_t offered[GBM_TC_OFFERS];
     int offers;
@@ -163,11 +170,78 @@ void gbm_tc_dec_reset(gbm_tc_dec_t *d, int chan);
 void gbm_tc_dec_link(gbm_tc_dec_t *d, const gbm_tc_link_t *link);
 int gbm_tc_dec_bit(gbm_tc_dec_t *d, int bit);
 int gbm_tc_dec_needs_slot(const gbm_tc_dec_t *d);
+int gbm_tc_dec_decide(gbm_tc_dec_t *d);
+int gbm_tc_dec_check(gbm_tc_dec_t *d, int slot_free, int slot_next);
+void gbm_tc_dec_commit(gbm_tc_dec_t *d);
 void gbm_tc_dec_finish(gbm_tc_dec_t *d, int slot_free, int slot_next);
 void gbm_tc_dec_end(gbm_tc_dec_t *d, int cause);
 int gbm_tc_dec_pop(gbm_tc_dec_t *d, gbm_tc_act_t *a);
 uint32_t gbm_tc_status(const gbm_tc_piece_t *p, int chan);
 const gbm_tc_piece_t *gbm_tc_dec_offered(const gbm_tc_dec_t *d, int ref);
+
+/* the unit cycle by cycle: both contexts, their input registers and the shared job */
+typedef struct {
+    int mode;
+    int sec;
+    int derand;
+    int tol;
+    int commit;
+    int abort;
+    int track;
+    int lock;
+    int valid;
+    int bit;
+    int slot_free;
+    int slot_next;
+} gbm_tc_port_in_t;
+
+typedef struct {
+    int slot_take;
+    int piece_valid;
+    int piece_slot;
+    int piece_bytes;
+    uint32_t piece_status;
+    uint16_t piece_crc;
+    int piece_ref;
+    int decode;
+    int invert;
+    int evt[GBM_TC_COUNTERS];
+    int abort_ack;
+} gbm_tc_port_out_t;
+
+enum {
+    GBM_TC_JOB_IDLE,
+    GBM_TC_JOB_FIRST_PASS,
+    GBM_TC_JOB_SECOND_PASS,
+    GBM_TC_JOB_MIDDLE_WORD,
+    GBM_TC_JOB_CHECK,
+    GBM_TC_JOB_LAST_WORD,
+    GBM_TC_JOB_FIRST_WORD
+};
+
+typedef struct {
+    int nch;
+    gbm_tc_dec_t ctx[2];
+    int full[2];
+    int held_bit[2];
+    int64_t loaded_at[2];
+    int abort_seen[2];
+    int phase;
+    int job_chan;
+    int step;
+    int64_t job_bit;
+    int64_t cycle;
+    int64_t taken[2];
+    int64_t overflows[2];
+    int64_t longest_wait[2];
+    int64_t longest_job;
+    int64_t waits;
+    int faults;
+} gbm_tc_unit_t;
+
+void gbm_tc_unit_reset(gbm_tc_unit_t *u, int nch);
+void gbm_tc_unit_cycle(gbm_tc_unit_t *u, const gbm_tc_port_in_t *in, int ack, gbm_tc_port_out_t *out, int *req,
+                       int *addr, uint32_t *wdata);
 
 int gbm_tc_selftest(int verbose);
 

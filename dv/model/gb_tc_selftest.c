@@ -349,6 +349,111 @@ static void check_start_tolerance(void)
     free(d);
 }
 
+/* a worked CLTU: encoded bits, syndromes, record and the words in the order written */
+static void check_example(void)
+{
+    static const uint8_t data[14] = {0x18, 0x20, 0x00, 0x0D, 0x00, 0xC0, 0x00,
+                                     0x11, 0x22, 0x33, 0x44, 0x55, 0x66, 0x77};
+    static const uint64_t sent[2] = {0xE7199E57682906B2ull, 0xE44EBA6BF457293Aull};
+    static const int words[5] = {1, 0, 2, 3, 1};
+    static const uint32_t word_data[5] = {0x0000C000u, 0x0D002018u, 0x55443322u, 0x00007766u, 0x1100C000u};
+    gbm_tc_dec_t *d = (gbm_tc_dec_t *)calloc(1, sizeof(gbm_tc_dec_t));
+    gbm_tc_link_t link = {1, 1, 0};
+    gbm_tc_stream_t s;
+    gbm_tc_act_t a;
+    int64_t k;
+    int writes = 0, offers = 0, ok = 0, corr = 0;
+
+    gbm_tc_stream_init(&s);
+    gbm_tc_put_cltu(&s, data, 14, 1);
+    for (k = 0; k < 128; k++)
+        expect(s.bits[16 + k] == ((sent[k / 64] >> (63 - k % 64)) & 1u), "example codeblock bits");
+    expect(gbm_tc_syndrome(sent[0] ^ (1ull << (63 - 20))) == 0x79, "syndrome of an error in b20");
+    expect(gbm_tc_syndrome(sent[0] ^ (1ull << 1)) == 0x01, "syndrome of an error in b62");
+    expect(gbm_tc_syndrome(GBM_TC_TAIL) == 0x43, "syndrome of the tail");
+
+    gbm_tc_flip(&s, 16 + 20);
+    gbm_tc_dec_reset(d, 0);
+    gbm_tc_dec_link(d, &link);
+    for (k = 0; k < s.count; k++)
+        if (gbm_tc_dec_bit(d, s.bits[k]) == GBM_TC_BIT_CODEBLOCK)
+            gbm_tc_dec_finish(d, 1, 0);
+    while (gbm_tc_dec_pop(d, &a)) {
+        if (a.kind == GBM_TC_ACT_WRITE) {
+            expect(writes < 5 && a.word == words[writes] && a.data == word_data[writes], "example word write");
+            writes++;
+        } else if (a.kind == GBM_TC_ACT_OFFER) {
+            expect(a.bytes == 14 && a.status == 0x00019802u && a.crc == 0x0FB4, "example record");
+            offers++;
+        } else if (a.kind == GBM_TC_ACT_CB_OK) {
+            ok++;
+        } else if (a.kind == GBM_TC_ACT_CB_CORR) {
+            corr++;
+        }
+    }
+    expect(writes == 5 && offers == 1 && ok == 2 && corr == 1, "example events");
+    gbm_tc_stream_free(&s);
+    free(d);
+}
+
+/* cycle timing of the worked CLTU: commit at T + 130 for two words and
+   T + 131 for three, the tail's decision at T + 64, and each write wait one
+   cycle more */
+static void check_timing(int waits)
+{
+    static const uint8_t data[14] = {0x18, 0x20, 0x00, 0x0D, 0x00, 0xC0, 0x00,
+                                     0x11, 0x22, 0x33, 0x44, 0x55, 0x66, 0x77};
+    gbm_tc_unit_t *u = (gbm_tc_unit_t *)calloc(1, sizeof(gbm_tc_unit_t));
+    gbm_tc_port_in_t in[2];
+    gbm_tc_port_out_t out[2];
+    gbm_tc_stream_t s;
+    int64_t last_bit[3] = {-1, -1, -1}, commit[2] = {-1, -1}, offer = -1, middle = -1;
+    int64_t cycle, sent = 0, job = -1;
+    int refused = 0, req, addr, blocks = 0;
+    uint32_t wdata;
+
+    gbm_tc_stream_init(&s);
+    gbm_tc_put_cltu(&s, data, 14, 1);
+    gbm_tc_put_idle(&s, 4);
+    gbm_tc_unit_reset(u, 2);
+    memset(in, 0, sizeof(in));
+    in[0].mode = in[0].sec = in[0].derand = in[0].track = in[0].lock = in[0].slot_free = 1;
+
+    for (cycle = 0; cycle < 200 * (s.count + 2); cycle++) {
+        int64_t before = u->taken[0];
+        int ack = 1;
+        in[0].valid = cycle % 200 == 0 && sent < s.count;
+        in[0].bit = in[0].valid ? s.bits[sent] : 0;
+        sent += in[0].valid;
+        if (u->job_bit != job) {
+            job = u->job_bit;
+            refused = 0;
+        }
+        if (u->phase == GBM_TC_JOB_LAST_WORD && refused < waits) {
+            ack = 0;
+            refused++;
+        }
+        gbm_tc_unit_cycle(u, in, ack, out, &req, &addr, &wdata);
+        if (u->taken[0] != before && (u->taken[0] - 16) % 64 == 0 && u->taken[0] > 16 && blocks < 3)
+            last_bit[blocks++] = cycle;
+        if (out[0].evt[GBM_TC_CNT_CB_OK] && commit[0] < 0)
+            commit[0] = cycle;
+        else if (out[0].evt[GBM_TC_CNT_CB_OK])
+            commit[1] = cycle;
+        if (out[0].piece_valid)
+            offer = cycle;
+        if (req && (addr & 0xFF) == 2 && middle < 0)
+            middle = cycle;
+    }
+    expect(blocks == 3, "timing: codeblocks not all taken");
+    expect(commit[0] == last_bit[0] + 130 + waits, "timing: commit of a two-word codeblock");
+    expect(commit[1] == last_bit[1] + 131 + waits, "timing: commit of a three-word codeblock");
+    expect(middle == last_bit[1] + 105, "timing: middle word of a codeblock starting in lane 3");
+    expect(offer == last_bit[2] + 64, "timing: tail decision and offer");
+    gbm_tc_stream_free(&s);
+    free(u);
+}
+
 int gbm_tc_selftest(int verbose)
 {
     failures = 0;
@@ -361,6 +466,9 @@ int gbm_tc_selftest(int verbose)
     check_round_trip();
     check_tail_decode();
     check_start_tolerance();
+    check_example();
+    check_timing(0);
+    check_timing(2);
     if (verbose)
         printf("tc model self-test: %d failures\n", failures);
     return failures;

@@ -27,6 +27,10 @@ package gb_tc_model_pkg;
   localparam int TC_CNT_ABANDON = 4;
   localparam int TC_CNT_EMPTY = 5;
 
+  localparam int TC_SENT_DATA = 0;
+  localparam int TC_SENT_GARBAGE = 1;
+  localparam int TC_SENT_TAIL = 2;
+
   localparam int TC_BIT_NONE = 0;
   localparam int TC_BIT_START = 1;
   localparam int TC_BIT_CODEBLOCK = 2;
@@ -49,6 +53,10 @@ package gb_tc_model_pkg;
   import "DPI-C" function int gbt_sent_codeblocks(int stream);
   import "DPI-C" function int gbt_sent_octet(int stream, int codeblock, int index);
   import "DPI-C" function int gbt_sent_position(int stream, int codeblock);
+  import "DPI-C" function int gbt_sent_kind(int stream, int codeblock);
+  import "DPI-C" function int gbt_sent_first(int stream, int codeblock);
+  import "DPI-C" function int gbt_sent_errors(int stream, int codeblock);
+  import "DPI-C" function int gbt_tagged(int stream, int codeblocks, int chan, int seed, int randomize);
 
   // decoder, one context per channel
   import "DPI-C" function void gbt_dec_hard_reset(int chan);
@@ -68,4 +76,29 @@ package gb_tc_model_pkg;
   import "DPI-C" function int gbt_dec_faults(int chan);
   import "DPI-C" function void gbt_dec_feed(int chan, int stream, int from, int to);
   import "DPI-C" function int gbt_self_test(int verbose);
+
+  // the unit cycle by cycle, for its unit test
+  localparam int TC_JOB_IDLE = 0;
+  localparam int TC_JOB_FIRST_PASS = 1;
+  localparam int TC_JOB_SECOND_PASS = 2;
+  localparam int TC_JOB_MIDDLE_WORD = 3;
+  localparam int TC_JOB_CHECK = 4;
+  localparam int TC_JOB_LAST_WORD = 5;
+  localparam int TC_JOB_FIRST_WORD = 6;
+
+  import "DPI-C" function void gbt_unit_select(int index);
+  import "DPI-C" function void gbt_unit_reset(int nch);
+  import "DPI-C" function void gbt_unit_input(int chan, int word);
+  import "DPI-C" function void gbt_unit_cycle(int ack);
+  import "DPI-C" function void gbt_unit_step(int in0, int in1, int ack, output int out0, output int out1,
+                                             output int req, output int addr, output int data);
+  import "DPI-C" function int gbt_unit_output(int chan);
+  import "DPI-C" function int gbt_unit_piece(int chan, output int bytes, output int status, output int crc,
+                                             output int offer);
+  import "DPI-C" function int gbt_unit_fb(output int addr, output int data);
+  import "DPI-C" function int gbt_unit_counter(int chan, int which);
+  import "DPI-C" function int gbt_unit_offer_octet(int chan, int offer, int index);
+  import "DPI-C" function int gbt_unit_stat(int chan, int which);
+  import "DPI-C" function int gbt_unit_cltu_number(int chan);
+  import "DPI-C" function int gbt_unit_probe(int chan);
 endpackage

@@ -9,6 +9,7 @@
 ../../model/gb_rx_srch.c
 ../../model/gb_rx_stim.c
 ../../model/gb_tc_model.c
+../../model/gb_tc_cycle.c
 ../../model/gb_tc_selftest.c
 ../../model/gb_tc_dpi.c
 ../../model/gb_tc_stim.c
