@@ -18,7 +18,9 @@ module tb_tc_dec;
   localparam int AIM_COMMIT = 9;
   localparam int AIM_AFTER_OFFER = 10;
   localparam int AIM_B63_WAITING = 11;
-  localparam int AIMS = 12;
+  localparam int AIM_BOTH_WAITING = 12;
+  localparam int AIM_OTHER_JOB = 13;
+  localparam int AIMS = 14;
 
   // DMA behaviour: running, stalled, freeing a slot only in a check cycle
   // that needs it, or keeping its last piece back so that a long CLTU finds
@@ -179,6 +181,8 @@ module tb_tc_dec;
   // knobs of the current phase
   int event_rate = 0;
   int aim = AIM_SEARCH;
+  longint aim_since = 0;
+  int aims_given_up = 0;
   bit aiming = 1'b0;
   int aimed[AIMS][END_KINDS];
   bit twin = 1'b0;
@@ -191,6 +195,7 @@ module tb_tc_dec;
   int busy_share = 30;
   int dma_latency = 40;
   int dma_mode = DMA_RUN;
+  bit busy_next;
   int edge_frees = 0;
   int kept_back = 0;
   int abandons_full = 0;
@@ -265,11 +270,16 @@ module tb_tc_dec;
     end
     first = gbt_tagged(s, count, c, item_seed++, int'(link_derand[c]));
 
+    // one or two errors in a codeblock, never more: three can pass for one
+    // in SEC mode and deliver a codeblock that was not sent
     for (int k = 0; k < count; k++) begin
       int base;
+      int draw;
       base = gbt_sent_position(s, first + k);
-      if (int'(rnd() % 1000) < 10 * error_share) gbt_flip(s, base + int'(rnd() % 64));
-      if (int'(rnd() % 1000) < 10 * double_share) begin
+      draw = int'(rnd() % 1000);
+      if (draw < 10 * error_share) begin
+        gbt_flip(s, base + int'(rnd() % 64));
+      end else if (draw < 10 * (error_share + double_share)) begin
         int a;
         int b;
         a = int'(rnd() % 63);
@@ -448,9 +458,11 @@ module tb_tc_dec;
   // whether the model's next cycle is the aimed state of channel c
   function automatic bit aimed_at(int c, int target, bit offered_now);
     int probe;
+    int other;
     int phase;
     int step;
     probe = gbt_unit_probe(c);
+    other = gbt_unit_probe(1 - c);
     phase = (probe >> 8) & 7;
     step = (probe >> 2) & 63;
     case (target)
@@ -462,20 +474,37 @@ module tb_tc_dec;
       AIM_MIDDLE_WORD: return phase == TC_JOB_MIDDLE_WORD;
       AIM_CHECK: return phase == TC_JOB_CHECK;
       AIM_LAST_WORD: return phase == TC_JOB_LAST_WORD;
-      AIM_COMMIT: return phase == TC_JOB_FIRST_WORD && !fb_busy;
+      AIM_COMMIT: return phase == TC_JOB_FIRST_WORD && !busy_next;
       AIM_AFTER_OFFER: return offered_now;
       AIM_B63_WAITING: return probe[0] && phase == TC_JOB_IDLE && step == 63 && probe[1];
+      AIM_BOTH_WAITING: return probe[1] && other[1] && phase == TC_JOB_IDLE && ((other >> 8) & 7) == TC_JOB_IDLE;
+      AIM_OTHER_JOB: return probe[0] && ((other >> 8) & 7) != TC_JOB_IDLE;
       default: return 1'b0;
     endcase
   endfunction
 
   // inputs of the next cycle
   function automatic void drive();
-    bit any_job;
-    any_job = 1'b0;
+    // frame sync's writes, at most two cycles of any 32, mostly where the
+    // decoder writes
+    bit writing;
+    writing = 1'b0;
+    for (int c = 0; c < NCH; c++)
+      writing |= ((gbt_unit_probe(c) >> 8) & 7) inside {TC_JOB_MIDDLE_WORD, TC_JOB_LAST_WORD, TC_JOB_FIRST_WORD};
+    busy_next = chance(writing ? 10 * busy_share : 20) && $countones(busy_history) < 2;
+    fb_busy <= busy_next;
+    busy_history <= {busy_history[29:0], busy_next};
+
+    // a state that the bit timing of the phase never brings is left for another
+    if (aiming && cycle - aim_since > 300_000) begin
+      aims_given_up++;
+      aim = 1 + int'(rnd() % (AIMS - 1));
+      aim_since = cycle;
+    end
+
     for (int c = 0; c < NCH; c++) begin
       bit valid;
-      bit busy_c;
+      bit ending;
       reg_commit_apply[c] <= 1'b0;
       valid = 1'b0;
       if (sending[c] && cycle + 1 >= next_bit[c]) begin
@@ -488,14 +517,15 @@ module tb_tc_dec;
       sym_valid[c] <= valid;
 
       // random and aimed ends
-      busy_c = cycle < abort_until[c] || cycle < track_until[c] || cycle < lock_until[c] || cycle < aos_until[c];
-      if (!busy_c && sending[c]) begin
+      ending = cycle < abort_until[c] || cycle < track_until[c] || cycle < lock_until[c] || cycle < aos_until[c];
+      if (!ending && sending[c]) begin
         if (aiming && aimed_at(c, aim, tc_piece_valid[c] === 1'b1)) begin
           int kind;
           kind = int'(rnd() % END_KINDS);
           aimed[aim][kind]++;
           start_end(c, kind);
           aim = 1 + int'(rnd() % (AIMS - 1));
+          aim_since = cycle;
         end else if (event_rate > 0 && int'(rnd() % 100000) < event_rate) begin
           start_end(c, int'(rnd() % END_KINDS));
         end
@@ -510,19 +540,6 @@ module tb_tc_dec;
       reg_tc_sec[c] <= link_sec[c];
       reg_tc_derand[c] <= link_derand[c];
       reg_tc_tol[c] <= link_tol[c];
-    end
-
-    // frame sync's writes, at most two cycles of any 32, mostly where the
-    // decoder writes
-    begin
-      bit busy;
-      bit writing;
-      writing = 1'b0;
-      for (int c = 0; c < NCH; c++)
-        writing |= ((gbt_unit_probe(c) >> 8) & 7) inside {TC_JOB_MIDDLE_WORD, TC_JOB_LAST_WORD, TC_JOB_FIRST_WORD};
-      busy = chance(writing ? 10 * busy_share : 20) && $countones(busy_history) < 2;
-      fb_busy <= busy;
-      busy_history <= {busy_history[29:0], busy};
     end
   endfunction
 
@@ -688,10 +705,13 @@ module tb_tc_dec;
     event_rate = 0;
     aiming = 1'b1;
     aim = AIM_SEARCH;
+    aim_since = cycle;
     short_share = 90;
     idle_max = 8;
     send(270, 290, 5);
-    run("aimed ends", 6_000_000);
+    run("aimed ends", 4_000_000);
+    send(280, 280, 0);
+    run("aimed ends, bits in the same cycle", 4_000_000);
     aiming = 1'b0;
 
     // Long CLTUs on one channel at a time, then slots held back. One channel
@@ -770,6 +790,7 @@ module tb_tc_dec;
     if (model_faults != 0) fail($sformatf("%0d model faults", model_faults));
     $display("longest job %0d cycles, %0d write waits, %0d slots freed in a check cycle, %0d pieces read with one kept back, %0d abandons with a full piece",
              longest_job, write_waits, edge_frees, kept_back, abandons_full);
+    $display("%0d aimed states not reached within 300,000 cycles and left", aims_given_up);
     for (int a = 1; a < AIMS; a++)
       $display("aimed state %0d: %0d aborts, %0d track losses, %0d lock losses, %0d commits", a, aimed[a][0],
                aimed[a][1], aimed[a][2], aimed[a][3]);
