@@ -20,7 +20,8 @@ module tb_tc_dec;
   localparam int AIM_B63_WAITING = 11;
   localparam int AIM_BOTH_WAITING = 12;
   localparam int AIM_OTHER_JOB = 13;
-  localparam int AIMS = 14;
+  localparam int AIM_START_CUT = 14;
+  localparam int AIMS = 15;
 
   // DMA behaviour: running, stalled, freeing a slot only in a check cycle
   // that needs it, or keeping its last piece back so that a long CLTU finds
@@ -75,9 +76,7 @@ module tb_tc_dec;
 
   always #5 clk = ~clk;
 
-`ifndef TC_STANDIN
   bind gb_tc_dec gb_tc_dec_chk #(.NCH(NCH)) u_chk (.*);
-`endif
 
   gb_tc_dec #(
       .NCH(NCH)
@@ -156,15 +155,12 @@ module tb_tc_dec;
     assign fsy_slot_free[c] = !held[c][next_slot[c]] || (done_now[c] && done_slot[c] == next_slot[c]);
   end
 
-`ifdef TC_STANDIN
-  assign fsy_tc_fb_ack = !fb_busy;
-`else
   assign fsy_tc_fb_ack = tc_fb_req && !fb_busy;
-`endif
 
   // stimulus of each channel
   int stream[NCH];
   int position[NCH];
+  int starts[NCH][$];
   bit sending[NCH];
   int period[NCH];
   longint next_bit[NCH];
@@ -246,7 +242,7 @@ module tb_tc_dec;
       for (int t = 0; t < NCH; t++) begin
         gbt_invert(stream[t], int'(invert));
         gbt_idle(stream[t], idle);
-        void'(gbt_start(stream[t]));
+        starts[t].push_back(gbt_start(stream[t]));
         void'(gbt_tagged(stream[t], count, t, item_seed++, int'(link_derand[t])));
         gbt_tail(stream[t]);
         gbt_invert(stream[t], 0);
@@ -257,6 +253,7 @@ module tb_tc_dec;
     gbt_invert(s, int'(invert));
     gbt_idle(s, idle);
     start = gbt_start(s);
+    starts[c].push_back(start);
     if (rnd() % 10 == 0) gbt_flip(s, start + int'(rnd() % 16));
 
     choice = int'(rnd() % 100);
@@ -435,9 +432,8 @@ module tb_tc_dec;
   endfunction
 
   // an end from outside, held for a while
-  function automatic void start_end(int c, int kind);
-    longint length;
-    length = 1 + longint'(rnd() % (rnd() % 4 == 0 ? 2000 : 40));
+  function automatic void start_end(int c, int kind, longint length = 0);
+    if (length == 0) length = 1 + longint'(rnd() % (rnd() % 4 == 0 ? 2000 : 40));
     case (kind)
       END_ABORT: begin
         abort_until[c] = cycle + length;
@@ -515,11 +511,23 @@ module tb_tc_dec;
         valid = 1'b1;
       end
       sym_valid[c] <= valid;
+      while (starts[c].size() > 0 && starts[c][0] < position[c] - 1) void'(starts[c].pop_front());
 
       // random and aimed ends
       ending = cycle < abort_until[c] || cycle < track_until[c] || cycle < lock_until[c] || cycle < aos_until[c];
       if (!ending && sending[c]) begin
-        if (aiming && aimed_at(c, aim, tc_piece_valid[c] === 1'b1)) begin
+        if (aiming && aim == AIM_START_CUT) begin
+          // an end over the first bit of a start sequence only, so that the
+          // search sees the other 15 and must not find it whole
+          if (valid && starts[c].size() > 0 && starts[c][0] == position[c] - 1) begin
+            int kind;
+            kind = int'(rnd() % END_KINDS);
+            aimed[aim][kind]++;
+            start_end(c, kind, 2);
+            aim = 1 + int'(rnd() % (AIMS - 1));
+            aim_since = cycle;
+          end
+        end else if (aiming && aimed_at(c, aim, tc_piece_valid[c] === 1'b1)) begin
           int kind;
           kind = int'(rnd() % END_KINDS);
           aimed[aim][kind]++;
@@ -598,6 +606,11 @@ module tb_tc_dec;
     end
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+    if (errors + mismatches > 1000) begin
+      $display("TEST FAILED: stopped at cycle %0d after %0d errors, %0d of them mismatches with the model", cycle,
+               errors + mismatches, mismatches);
+      $finish;
+    end
   end
 
   // abort acknowledgement, independent of the model
@@ -640,6 +653,7 @@ module tb_tc_dec;
       for (int k = 0; k < 6; k++) events_seen[c][k] = 0;
       stream[c] = gbt_stream_new();
       position[c] = 0;
+      starts[c].delete();
       bound[c] = new("tc_dec", c, stream[c]);
       abort_until[c] = 0;
       track_until[c] = 0;
