@@ -47,7 +47,6 @@ int gbt_dec_faults(int chan);
 void gbt_dec_feed(int chan, int stream, int from, int to);
 int gbt_self_test(int verbose);
 
-void gbt_unit_select(int index);
 void gbt_unit_reset(int nch);
 void gbt_unit_input(int chan, int word);
 void gbt_unit_cycle(int ack);
@@ -65,7 +64,7 @@ int gbt_unit_probe(int chan);
 }
 #endif
 
-#define STREAMS 8
+#define STREAMS 16
 #define CHANNELS 2
 
 /* kinds of the codeblocks a stream records */
@@ -483,20 +482,14 @@ typedef struct {
     uint32_t wdata;
 } dpi_unit_t;
 
-static dpi_unit_t units[2];
-static dpi_unit_t *selected = &units[0];
-
-/* a second unit, for a bench that runs two */
-void gbt_unit_select(int index)
-{
-    selected = &units[index & 1];
-}
+static dpi_unit_t unit_state;
+static dpi_unit_t *const unit = &unit_state;
 
 void gbt_unit_reset(int nch)
 {
-    gbm_tc_unit_reset(&selected->model, nch);
-    memset(selected->in, 0, sizeof(selected->in));
-    memset(selected->out, 0, sizeof(selected->out));
+    gbm_tc_unit_reset(&unit->model, nch);
+    memset(unit->in, 0, sizeof(unit->in));
+    memset(unit->out, 0, sizeof(unit->out));
 }
 
 /* bits: 0 mode, 1 sec, 2 derand, 3 tol, 4 commit, 5 abort, 6 track, 7 lock,
@@ -506,7 +499,7 @@ void gbt_unit_input(int chan, int word)
     gbm_tc_port_in_t *in;
     if (chan < 0 || chan > 1)
         return;
-    in = &selected->in[chan];
+    in = &unit->in[chan];
     in->mode = word & 1;
     in->sec = (word >> 1) & 1;
     in->derand = (word >> 2) & 1;
@@ -523,7 +516,7 @@ void gbt_unit_input(int chan, int word)
 
 void gbt_unit_cycle(int ack)
 {
-    gbm_tc_unit_cycle(&selected->model, selected->in, ack & 1, selected->out, &selected->req, &selected->addr, &selected->wdata);
+    gbm_tc_unit_cycle(&unit->model, unit->in, ack & 1, unit->out, &unit->req, &unit->addr, &unit->wdata);
 }
 
 /* bits: 0 slot take, 1 piece valid, 2 piece slot, 3 decode, 4 invert, 5 to 10
@@ -534,7 +527,7 @@ int gbt_unit_output(int chan)
     int word, k;
     if (chan < 0 || chan > 1)
         return 0;
-    o = &selected->out[chan];
+    o = &unit->out[chan];
     word = o->slot_take | (o->piece_valid << 1) | ((o->piece_slot & 1) << 2) | (o->decode << 3) |
            (o->invert << 4) | (o->abort_ack << 11);
     for (k = 0; k < GBM_TC_COUNTERS; k++)
@@ -555,7 +548,7 @@ void gbt_unit_step(int in0, int in1, int ack, int *out0, int *out1, int *req, in
 
 int gbt_unit_piece(int chan, int *bytes, int *status, int *crc, int *offer)
 {
-    const gbm_tc_port_out_t *o = &selected->out[chan & 1];
+    const gbm_tc_port_out_t *o = &unit->out[chan & 1];
     *bytes = o->piece_bytes;
     *status = (int)o->piece_status;
     *crc = o->piece_crc;
@@ -565,21 +558,21 @@ int gbt_unit_piece(int chan, int *bytes, int *status, int *crc, int *offer)
 
 int gbt_unit_fb(int *addr, int *data)
 {
-    *addr = selected->addr;
-    *data = (int)selected->wdata;
-    return selected->req;
+    *addr = unit->addr;
+    *data = (int)unit->wdata;
+    return unit->req;
 }
 
 int gbt_unit_counter(int chan, int which)
 {
     if (chan < 0 || chan > 1 || which < 0 || which >= GBM_TC_COUNTERS)
         return 0;
-    return (int)selected->model.ctx[chan].counter[which];
+    return (int)unit->model.ctx[chan].counter[which];
 }
 
 int gbt_unit_offer_octet(int chan, int offer, int index)
 {
-    const gbm_tc_piece_t *p = gbm_tc_dec_offered(&selected->model.ctx[chan & 1], offer);
+    const gbm_tc_piece_t *p = gbm_tc_dec_offered(&unit->model.ctx[chan & 1], offer);
     if (!p || index < 0 || index >= p->codeblocks * GBM_TC_CB_OCTETS)
         return -1;
     return p->data[index];
@@ -592,23 +585,23 @@ int gbt_unit_stat(int chan, int which)
     chan &= 1;
     switch (which) {
     case 0:
-        return (int)selected->model.taken[chan];
+        return (int)unit->model.taken[chan];
     case 1:
-        return (int)selected->model.overflows[chan];
+        return (int)unit->model.overflows[chan];
     case 2:
-        return (int)selected->model.longest_wait[chan];
+        return (int)unit->model.longest_wait[chan];
     case 3:
-        return (int)selected->model.longest_job;
+        return (int)unit->model.longest_job;
     case 4:
-        return (int)selected->model.waits;
+        return (int)unit->model.waits;
     default:
-        return selected->model.faults;
+        return unit->model.faults;
     }
 }
 
 int gbt_unit_cltu_number(int chan)
 {
-    return (int)selected->model.ctx[chan & 1].cltu_seq;
+    return (int)unit->model.ctx[chan & 1].cltu_seq;
 }
 
 /* model state for aiming collisions: bit 0 decode, 1 input register full,
@@ -620,11 +613,11 @@ int gbt_unit_probe(int chan)
     const gbm_tc_dec_t *d;
     int word, phase;
     chan &= 1;
-    d = &selected->model.ctx[chan];
-    phase = selected->model.phase != GBM_TC_JOB_IDLE && selected->model.job_chan == chan ? selected->model.phase : 0;
-    word = d->decode | (selected->model.full[chan] << 1) | (phase << 8);
+    d = &unit->model.ctx[chan];
+    phase = unit->model.phase != GBM_TC_JOB_IDLE && unit->model.job_chan == chan ? unit->model.phase : 0;
+    word = d->decode | (unit->model.full[chan] << 1) | (phase << 8);
     if (phase)
-        word |= ((selected->model.step & 63) << 2) | ((d->job.new_piece & 1) << 11);
+        word |= ((unit->model.step & 63) << 2) | ((d->job.new_piece & 1) << 11);
     else
         word |= (d->bits & 63) << 2;
     word |= (d->piece.codeblocks & 0xFF) << 12;

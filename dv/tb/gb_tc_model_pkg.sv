@@ -86,7 +86,6 @@ package gb_tc_model_pkg;
   localparam int TC_JOB_LAST_WORD = 5;
   localparam int TC_JOB_FIRST_WORD = 6;
 
-  import "DPI-C" function void gbt_unit_select(int index);
   import "DPI-C" function void gbt_unit_reset(int nch);
   import "DPI-C" function void gbt_unit_input(int chan, int word);
   import "DPI-C" function void gbt_unit_cycle(int ack);
