@@ -694,6 +694,8 @@ module tb_tc_dec;
   endtask
 
   initial begin
+    int seed;
+    if ($value$plusargs("tc_seed=%d", seed)) rng = 32'(seed) ^ 32'h2F6E_2B1D;
     for (int c = 0; c < NCH; c++) begin
       link_sec[c] = c == 1;
       link_derand[c] = c == 1;
