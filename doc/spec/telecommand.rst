@@ -130,6 +130,16 @@ a cycle without a job it takes channel 0's bit if channel 0 has one, and
 otherwise channel 1's. A bit taken in cycle *t* updates the context at the
 end of *t*.
 
+The job still counts as running in the cycle in which an end drops it, so no
+bit of either channel is taken in that cycle. The job is idle from the next
+cycle, and a bit that waited can be taken then. Only an enabled channel
+offers its bit, so a bit waiting in channel 0's register in a cycle in which
+channel 0 has an end cause never holds back channel 1. That bit is cleared,
+and channel 1's bit is taken in the same cycle if no job runs. For example,
+if both channels have a bit waiting in cycle *t*, no job runs and channel 0
+is aborted in *t*, channel 1's bit is taken in *t* and channel 0's bit is
+dropped.
+
 Start sequence search
 ---------------------
 
@@ -569,6 +579,56 @@ each context and the job:
    * - job state
      - not exactly one step, a step count above 62 in the second pass or its
        middle word write, or a job whose channel is not in DECODE
+
+The decoder's registers have the names below in either build, seen from the
+top level (``gb_ttc_large`` or ``gb_ttc_small``). ``c`` is the channel, and
+the small build has ``g_ctx[0]`` only. The upset tests flip these registers
+from the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 8 46
+
+   * - register
+     - bits
+     - content
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.state``
+     - 2
+     - context state, 2'b01 SEARCH and 2'b10 DECODE
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.count``
+     - 6
+     - bits taken in SEARCH (held at 16), or bits of the codeblock in DECODE
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.slot_held``,
+       ``u_core.u_tc_dec.g_ctx[c].u_ctx.slot_index``
+     - 1, 1
+     - the CLTU holds a slot, and which
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.cb``,
+       ``u_core.u_tc_dec.g_ctx[c].u_ctx.corr``
+     - 8, 8
+     - codeblocks and corrected codeblocks of the open piece
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.held``
+     - 64
+     - search window or held codeblock, the newest bit in bit 0. After
+       ``b63`` is taken, bit 63 holds ``b0``, and the job reads bit 63 as it
+       rotates the register
+   * - ``u_core.u_tc_dec.g_ctx[c].u_ctx.u_derand.copy0``, ``copy1``,
+       ``copy2``
+     - 8 each
+     - derandomizer state, inverted (``gb_vote_reg``)
+   * - ``u_core.u_tc_dec.u_job.state``
+     - 7
+     - job state, one-hot: bit 0 idle, 1 first pass, 2 second pass, 3 middle
+       word write, 4 check, 5 last word write, 6 first word write
+   * - ``u_core.u_tc_dec.u_job.step``
+     - 6
+     - step count of the passes
+   * - ``u_core.u_tc_dec.u_job.chan_q``
+     - 1
+     - channel of the job
+   * - ``u_core.u_tc_dec.u_job.synd``, ``u_core.u_tc_dec.u_job.synd_first``
+     - 7, 7
+     - syndrome being formed (``s1`` in the first pass, ``s2`` in the
+       second), and ``s1`` kept for the second pass and the check
 
 A failing check of a context, or of the job for the job's channel, raises
 ``tc_illegal`` and ``tc_fault[c]`` in that cycle and ends the channel's CLTU
