@@ -35,7 +35,7 @@ with its reason (kind ``cover``). Code that a test could reach is never
 excluded.
 
 The set holds 12 top-level tests (8 of the small build and 4 of the large
-one) and 18 unit tests, chosen so that the top-level runs reach the upset
+one) and 20 unit tests, chosen so that the top-level runs reach the upset
 classes, the return-link commits and the measurement triggers, and the unit
 tests reach the units that the top-level runs exercise poorly. Every test is
 its own testbench top, so each is built once.
@@ -45,6 +45,13 @@ On this version ``make coverage`` measured 3,647 of 3,701 RTL lines
 lines excluded, and hit all 160 cover bins of its 46 cover points. It took
 1,779 s with eight jobs on a machine running other jobs (30 builds and 30
 runs).
+
+That run came before the telecommand decoder's covergroups and the
+``tc_dec`` run were added, and ``make coverage`` has not been run since.
+Coverage builds of ``tc_backend`` and ``tc_dec`` alone hit every bin of the
+decoder's covergroups except the ``upset`` cause of ``cg_tc_end``, which
+needs a run of the set that upsets the decoder. ``tc_dec`` hits all the
+others and ``tc_backend`` part of them.
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.
@@ -114,6 +121,17 @@ the checkers and sampled on the clock while the unit is out of reset.
        during each other kind, the moves between following and holding,
        N = 0 in force, and a repayment while the residue drains after a
        commit that lowered N
+   * - ``cg_tc_end``, ``cg_tc_accept``, ``cg_tc_start``, ``cg_tc_piece``,
+       ``cg_tc_job``
+     - ``gb_tc_dec``
+     - each of the seven end causes of a CLTU, a codeblock accepted in TED
+       mode, in SEC mode and corrected, a start sequence of each polarity
+       found exact and with one error, an abandon, an empty CLTU, a full
+       piece offered by the next accept, and in the job: the last bits of
+       both channels' codeblocks waiting in one cycle, a write wait, an abort
+       of the job's channel, a job dropped by an end while the other
+       channel has a bit ready, and channel 0 ending with a bit in its input
+       register while channel 1's bit is taken
 
 Features
 --------
@@ -163,6 +181,16 @@ Features
      - ``frame_sync``, ``fsy_model``, ``top_chain_small``,
        ``top_chain_large``
      - ``cg_fsy_state``, ``cg_fsy_frame``, ``cg_fsy_polarity``
+   * - Telecommand decoder: start sequence search, TED and SEC decoding,
+       derandomizer, octets and CRC, pieces and offers, end causes and
+       counters
+     - ``tc_dec`` (against the cycle model in every cycle, both channels,
+       ends aimed at every state of a channel and its job, slot
+       back-pressure, write waits, a hard reset), ``tc_smoke`` (hand-made
+       CLTUs and injected illegal states), ``tc_model`` (the model against
+       the telecommand specification's example), ``tc_backend``
+     - ``cg_tc_end``, ``cg_tc_accept``, ``cg_tc_start``, ``cg_tc_piece``,
+       ``cg_tc_job``
    * - Slots shared with the telecommand decoder, piece offers in slot
        order, the decoder's frame buffer writes
      - ``tc_backend``, the ``frame_sync`` proof of ``make formal`` with a
@@ -262,6 +290,21 @@ Invariants
      - every top-level chain test through the scoreboard of the
        top-level environment, with each gap explained by a drop counter;
        ``dma_model`` and ``fsy_model`` at unit level
+   * - Every accepted telecommand codeblock reaches memory at most once and
+       in order, and exactly once unless a counter says so
+       (``CNT_TC_ABANDON`` counts the codeblock of an abandoned CLTU)
+     - the ``tc_dec`` proof of ``make formal`` (every accepted codeblock is
+       in an offered piece, in the open piece or is the codeblock of an
+       abandon, it joins its piece only when its first word is written, and
+       the pieces of a CLTU are offered in order, each slot once), the
+       ``frame_sync`` proof (pieces go to the DMA in the order offered, at
+       most once, also when the DMA hands one back), and the decoder's bound
+       checker ``gb_tc_dec_chk`` (``a_block_accounting``,
+       ``a_slot_accounting``, ``a_offer_counts``, ``a_commit_writes``) in
+       ``tc_dec``, ``tc_smoke`` and ``tc_backend``. The DMA proofs leave
+       telecommand pieces out, so the last step into memory rests on
+       ``tc_backend``, which reads every record of each ring in order
+       against the CLTUs it sent, and on the directed cases of ``dma``
 
 Corner cases
 ------------
@@ -298,6 +341,19 @@ Corner cases
    * - Full queues: the measurement queue and a ring without room
      - ``meas_smoke``, ``top_meas_trig_large``, ``dma``
      - ``cg_meas`` (``cp_queue_full``), ``cg_dma_ring`` (``full``)
+   * - Telecommand start sequences with one bit in error at tolerance 1, the
+       inverted sequence, back-to-back CLTUs without idle bits, and an end
+       over the first bit of a start sequence
+     - ``tc_dec``, ``tc_smoke``
+     - ``cg_tc_start``
+   * - Telecommand CLTUs of 145 to 148, 292, 293 and 300 codeblocks, a tail
+       with one bit in error, and a codeblock with two errors in SEC mode
+     - ``tc_dec``
+     - ``cg_tc_piece`` (``cp_full_offer``), ``cg_tc_end``
+   * - A telecommand codeblock that finds no free slot, with and without a
+       full piece to offer
+     - ``tc_dec`` (one piece kept back by the DMA), ``tc_backend``
+     - ``cg_tc_piece`` (``cp_abandon``)
 
 Collisions
 ----------
@@ -355,7 +411,28 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
        writes beside decoder writes
    * - A slot freed in the cycle in which a telecommand codeblock needs it
      - the ``frame_sync`` proof, whose decoder model may take a slot in the
-       cycle of its return; no simulation forces the meeting
+       cycle of its return, and ``tc_dec``, whose stand-in for frame sync
+       frees slots in the check cycles that need them; no simulation forces
+       the meeting with frame sync itself
+   * - A commit, an abort, a loss of TRACK or of symbol lock in each state
+       of a telecommand channel and its job, the decision, check and commit
+       cycles included
+     - ``tc_dec`` (ends aimed at each state, against the cycle model)
+   * - A telecommand codeblock's last bit waiting in the first cycle of an
+       abort
+     - ``tc_dec``
+   * - Last bits of both channels' codeblocks waiting in one cycle, and one
+       channel ending while the other's job runs
+     - ``tc_dec`` (both channels sending the same CLTUs in the same cycles,
+       and aimed ends), ``tc_backend`` (last bits waiting together)
+   * - A bit of the other channel waiting in the cycle in which an end drops
+       a telecommand job, and channel 0 ending with a bit waiting while
+       channel 1 has one
+     - ``tc_dec``, against the cycle model, which takes no bit in the cycle
+       of the drop and none from a channel with an end cause
+   * - Telecommand offers of both channels in one cycle
+     - the ``tc_dec`` proof, whose inputs are free; neither ``tc_dec`` nor
+       ``tc_backend`` brings the two offers into one cycle
    * - A telecommand piece waiting for ring room beside other traffic
      - ``dma`` (frames of the other channel and measurement records pass
        the piece), ``tc_backend`` (a CLTU abandoned while the piece
