@@ -10,3 +10,4 @@ gb_tx_cov.sv
 gb_car_cov.sv
 gb_weak_search_cov.sv
 gb_upset_cov.sv
+gb_tc_cov.sv
