@@ -297,7 +297,7 @@ One run of `make formal` in the CI run of this version (`FORMAL_JOBS=2`,
 | `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
 | `fft_arb_bound` | abc pdr | unbounded, PDR | 14 s |
-| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 4 | 1 s |
+| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 8 | 1 s |
 | `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 58 s |
 | `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 54 s |
 | `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 43 s |
