@@ -223,10 +223,20 @@ module gb_trk_code (
   wire trk_prompt_cross = |trk_advance;
   wire trk_early_cross = |trk_early_move;
   wire trk_late_cross = |trk_late_move;
+  wire [GRIDS-1:0] trk_cross = {trk_late_cross, trk_prompt_cross, trk_early_cross};
 
-  reg trk_early_stb_q;
-  reg trk_prompt_stb_q;
-  reg trk_late_stb_q;
+  // Strobe hold-off
+  // A crossing within three cycles of its grid's last strobe is held until
+  // the fourth cycle, so a slew or a change of the spacing never gives a chip
+  // of fewer than four samples. The held strobe starts the chip that the grid
+  // is on by then.
+  reg [GRIDS-1:0] trk_stb_q;
+  reg [GRIDS-1:0] trk_stb_q1;
+  reg [GRIDS-1:0] trk_stb_q2;
+  reg [GRIDS-1:0] trk_stb_owed;
+  wire [GRIDS-1:0] trk_stb_wait = trk_stb_q | trk_stb_q1 | trk_stb_q2;
+  wire [GRIDS-1:0] trk_stb_due = trk_cross | trk_stb_owed;
+  wire [GRIDS-1:0] trk_stb_next = trk_stb_due & ~trk_stb_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,31 +244,34 @@ module gb_trk_code (
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
-      trk_early_stb_q <= 1'b0;
-      trk_prompt_stb_q <= 1'b0;
-      trk_late_stb_q <= 1'b0;
+      trk_stb_q <= {GRIDS{1'b0}};
+      trk_stb_q1 <= {GRIDS{1'b0}};
+      trk_stb_q2 <= {GRIDS{1'b0}};
+      trk_stb_owed <= {GRIDS{1'b0}};
     end else if (reg_srst) begin
       trk_chip <= {GB_CHIP_W{1'b0}};
       trk_frac <= {GB_CODE_FRAC_W{1'b0}};
       trk_early_carry <= 1'b0;
       trk_late_carry <= 1'b1;
-      trk_early_stb_q <= 1'b0;
-      trk_prompt_stb_q <= 1'b0;
-      trk_late_stb_q <= 1'b0;
+      trk_stb_q <= {GRIDS{1'b0}};
+      trk_stb_q1 <= {GRIDS{1'b0}};
+      trk_stb_q2 <= {GRIDS{1'b0}};
+      trk_stb_owed <= {GRIDS{1'b0}};
     end else begin
       trk_chip <= trk_chip_next;
       trk_frac <= trk_frac_next;
       trk_early_carry <= trk_early_carry_next;
       trk_late_carry <= trk_late_carry_next;
-      trk_early_stb_q <= trk_early_cross;
-      trk_prompt_stb_q <= trk_prompt_cross;
-      trk_late_stb_q <= trk_late_cross;
+      trk_stb_q <= trk_stb_next;
+      trk_stb_q1 <= trk_stb_q;
+      trk_stb_q2 <= trk_stb_q1;
+      trk_stb_owed <= trk_stb_due & trk_stb_wait;
     end
   end
 
-  assign trk_early_stb  = trk_early_stb_q;
-  assign trk_prompt_stb = trk_prompt_stb_q;
-  assign trk_late_stb   = trk_late_stb_q;
+  assign trk_early_stb  = trk_stb_q[0];
+  assign trk_prompt_stb = trk_stb_q[1];
+  assign trk_late_stb   = trk_stb_q[2];
   assign trk_code_chip  = trk_chip;
   assign trk_code_frac  = trk_frac;
   assign trk_code_epoch = trk_epoch;
@@ -351,7 +364,6 @@ module gb_trk_code (
   // Chip in progress on each grid, then a delay line to its AGC code
   reg [INFO_W*GRIDS-1:0] trk_current;
   reg [INFO_W*GRIDS-1:0] trk_delay[0:DELAY-1];
-  wire [GRIDS-1:0] trk_cross = {trk_late_cross, trk_prompt_cross, trk_early_cross};
   wire [INFO_W*GRIDS-1:0] trk_starting = {
     trk_late_bit, trk_late_index, trk_prompt_bit, trk_chip_next, trk_early_bit, trk_early_index
   };
@@ -369,7 +381,7 @@ module gb_trk_code (
       trk_delay[stage] <= {(INFO_W * GRIDS) {1'b0}};
     end else begin
       for (grid = 0; grid < GRIDS; grid = grid + 1)
-      if (trk_cross[grid]) trk_current[grid*INFO_W+:INFO_W] <= trk_starting[grid*INFO_W+:INFO_W];
+      if (trk_stb_next[grid]) trk_current[grid*INFO_W+:INFO_W] <= trk_starting[grid*INFO_W+:INFO_W];
       trk_delay[0] <= trk_current;
       for (stage = 1; stage < DELAY; stage = stage + 1) trk_delay[stage] <= trk_delay[stage-1];
     end

@@ -82,6 +82,8 @@ typedef struct {
     uint32_t frac;
     uint32_t epoch;
     int64_t last_grid[3];
+    int since_strobe[3];
+    int strobe_owed[3];
 } gb_code_nco_t;
 
 void gb_ddc_sincos(uint32_t theta, int *s, int *c);

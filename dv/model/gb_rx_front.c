@@ -160,12 +160,19 @@ int gb_agc_next_gain(int gain, int64_t m, int window, int target)
     return (int)g;
 }
 
-/* code NCO, one cycle, with the chip change flags in strobe[] */
+/* code NCO, one cycle, with the grids' strobes in strobe[]. A chip change
+ * less than STROBE_GAP cycles after the grid's last strobe is held until
+ * that many cycles have passed. */
+#define STROBE_GAP 4
+
 void gb_code_nco_init(gb_code_nco_t *nco, uint32_t fcw, int spacing)
 {
+    int g;
     memset(nco, 0, sizeof(*nco));
     nco->fcw = fcw;
     nco->delta = (uint64_t)spacing * fcw;
+    for (g = 0; g < 3; g++)
+        nco->since_strobe[g] = STROBE_GAP;
 }
 
 static int64_t grid_chip(const gb_code_nco_t *nco, int g)
@@ -192,6 +199,13 @@ void gb_code_nco_step(gb_code_nco_t *nco, int slew_valid, int slew_chips, int sl
     nco->chip = (int)(((t % 1023) + 1023) % 1023);
     nco->epoch += (uint32_t)(int32_t)((t - nco->chip) / 1023);
     nco->frac = (uint32_t)fp;
-    for (g = 0; g < 3; g++)
-        strobe[g] = grid_chip(nco, g) != nco->last_grid[g];
+    for (g = 0; g < 3; g++) {
+        int due = grid_chip(nco, g) != nco->last_grid[g] || nco->strobe_owed[g];
+        if (nco->since_strobe[g] < STROBE_GAP)
+            nco->since_strobe[g]++;
+        strobe[g] = due && nco->since_strobe[g] >= STROBE_GAP;
+        nco->strobe_owed[g] = due && !strobe[g];
+        if (strobe[g])
+            nco->since_strobe[g] = 0;
+    }
 }
