@@ -212,7 +212,11 @@ module gb_symsync #(
   wire decide_idle = (decide_q == DECIDE_IDLE);
   wire pass_start = ~in_pass_q & (pos_q == base_q);
   wire in_window = in_pass_q | pass_start;
-  wire search_chip = chip & searching_q & in_window & decide_idle;
+  wire level_done = pass_end_s1 & (pass_count_q >= pass_last);
+  // The decision only turns busy in the cycle after level_done, so a chip in
+  // the level_done cycle is kept out here. It would otherwise open a pass
+  // that the next level then takes over.
+  wire search_chip = chip & searching_q & in_window & decide_idle & ~level_done;
   wire [SLOT_IDX_W-1:0] slot_cur = pass_start ? {SLOT_IDX_W{1'b0}} : slot_q;
   wire [SLOT_LEN_W-1:0] first_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (span_rem != 0)};
   wire [SLOT_LEN_W-1:0] left_cur = pass_start ? first_len : slot_left_q;
@@ -223,7 +227,6 @@ module gb_symsync #(
   wire [SLOT_IDX_W-1:0] slot_after = slot_cur + 1'b1;
   wire [SLOT_LEN_W-1:0] next_len = span_quot + {{(SLOT_LEN_W - 1) {1'b0}}, (slot_after < span_rem)};
   wire pass_ends = slot_ends & (slot_cur == last_slot);
-  wire level_done = pass_end_s1 & (pass_count_q >= pass_last);
 
   // Decision. The scan shifts the histogram down one bin a cycle, so it is
   // empty when the scan ends. scan_sum_q holds b + o(k) of the scanned slot,
