@@ -112,7 +112,8 @@ module tb_srch_smoke;
   int nlog2_cfg[NCH];
   int theta_cfg[NCH];
 
-  // chip generators, 26 or 27 cycles apart, shortened once after a slew
+  // chip generators, 26 or 27 cycles apart, the chip in progress at a slew
+  // shortened by the slew
   int chip_g[NCH];
   int chip_idx[NCH];
   int recent_g[NCH][4];
@@ -155,6 +156,10 @@ module tb_srch_smoke;
         end
         recent_g[ch][0]   = chip_g[ch];
         recent_idx[ch][0] = chip_idx[ch];
+        // A slew pulsed with this chip lands in the chip in progress, which
+        // is the next one to come out.
+        @(negedge clk);
+        if (srch_slew_valid[ch]) slew_short[ch] = (srch_slew_frac * 26) / 256;
         @(posedge clk);
         trk_chip_valid[ch] <= 1'b0;
         chip_g[ch]++;
@@ -228,7 +233,6 @@ module tb_srch_smoke;
     if (rst_n && srch_slew_valid[ch]) begin
       slew_count++;
       last_slew_frac = srch_slew_frac;
-      slew_short[ch] = (srch_slew_frac * 26) / 256;
     end
   end
 
