@@ -66,6 +66,22 @@ module gb_code_search_chk #(
   a_run_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) srch_run_start |-> !srch_run_busy);
 
+  // A run's chip comes at least 26 cycles after the chip before it, as the
+  // channel gives them between slews. Only chip 0 of a pass may come early,
+  // after the sub-chip slew, and it starts no run.
+  localparam int RUN_CHIP_GAP = 26;
+  int since_chip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_chip <= RUN_CHIP_GAP;
+    else if (srch_chip_strobe) since_chip <= 1;
+    else if (since_chip < RUN_CHIP_GAP) since_chip <= since_chip + 1;
+  end
+
+  a_run_chip_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_run_start |-> since_chip >= RUN_CHIP_GAP)
+  else $error("run chip %0d cycles after the chip before it", $sampled(since_chip));
+
   // normalizer stages never hold two hypotheses at once
   a_normalizer_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(srch_valid_x1 && srch_valid_x2));

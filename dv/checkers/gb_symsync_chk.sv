@@ -15,6 +15,7 @@ module gb_symsync_chk (
     input logic sym_resync,
     input logic search_clear,
     input logic level_done,
+    input logic search_chip,
     input logic [2:0] decide_q,
     input logic slot_end_s1,
     input logic [14:0] edge_last_q,
@@ -23,6 +24,7 @@ module gb_symsync_chk (
 
   localparam logic [2:0] TRACK = 3'd5;
 
+  // chips at least four cycles apart, as the tracking channel gives them
   a_chip_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) trk_desp_valid |-> !$past(
       trk_desp_valid, 1
@@ -95,6 +97,10 @@ module gb_symsync_chk (
   a_decide_start :
   assert property (@(posedge clk) disable iff (!rst_n) deciding && !$past(deciding) |-> $past(level_done))
   else $error("edge decision without the end of a level");
+
+  a_level_end_no_search :
+  assert property (@(posedge clk) disable iff (!rst_n) level_done |-> !search_chip)
+  else $error("chip taken by the edge search as its level ended");
 
   a_decide_no_count :
   assert property (@(posedge clk) disable iff (!rst_n) deciding |-> !slot_end_s1)
@@ -205,6 +211,7 @@ bind gb_symsync gb_symsync_chk u_symsync_chk (
     .sym_resync(sym_resync),
     .search_clear(restart | search_drop),
     .level_done(level_done),
+    .search_chip(search_chip),
     .decide_q(decide_q),
     .slot_end_s1(slot_end_s1),
     .edge_last_q(edge_last_q),

@@ -11,7 +11,10 @@ module gb_trk_chan_chk (
     input logic [31:0] trk_delta,
     input logic trk_request,
     input logic trk_late_wait,
+    input logic trk_early_stb,
     input logic trk_prompt_stb,
+    input logic trk_late_stb,
+    input logic [2:0] trk_stb_owed,
     input logic trk_code_valid,
     input logic [9:0] trk_code_chip,
     input logic [9:0] trk_chip_index,
@@ -47,6 +50,34 @@ module gb_trk_chan_chk (
   boundary_between_chips :
   assert property (@(posedge clk) disable iff (!active) sym_boundary |-> !agc_prompt_valid)
   else $error("symbol boundary in the cycle of a prompt chip");
+
+  // Strobes of each grid at least four cycles apart, counted from the last
+  // strobe since the last reset
+  localparam int STROBE_GAP = 4;
+  logic [2:0] strobes;
+  int since_strobe[3];
+
+  assign strobes = {trk_late_stb, trk_prompt_stb, trk_early_stb};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < 3; g++) since_strobe[g] <= STROBE_GAP;
+    end else begin
+      for (int g = 0; g < 3; g++)
+      if (reg_srst) since_strobe[g] <= STROBE_GAP;
+      else if (strobes[g]) since_strobe[g] <= 1;
+      else if (since_strobe[g] < STROBE_GAP) since_strobe[g] <= since_strobe[g] + 1;
+    end
+  end
+
+  for (genvar g = 0; g < 3; g++) begin : g_grid
+    strobe_spacing :
+    assert property (@(posedge clk) disable iff (!active) strobes[g] |-> since_strobe[g] >= STROBE_GAP)
+    else $error("grid %0d strobe %0d cycles after the one before", g, since_strobe[g]);
+
+    strobe_held :
+    cover property (@(posedge clk) disable iff (!active) trk_stb_owed[g]);
+  end
 
   // Indices stay in the code
   index_in_code :
@@ -173,7 +204,10 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .trk_delta(u_code.trk_delta),
     .trk_request(trk_request),
     .trk_late_wait(trk_late_wait),
+    .trk_early_stb(trk_early_stb),
     .trk_prompt_stb(trk_prompt_stb),
+    .trk_late_stb(trk_late_stb),
+    .trk_stb_owed(u_code.trk_stb_owed),
     .trk_code_valid(trk_code_valid),
     .trk_code_chip(trk_code_chip),
     .trk_chip_index(trk_chip_index),

@@ -3,6 +3,7 @@ module gb_weak_pmf_chk (
     input logic clk,
     input logic rst_n,
     input logic pmf_visit_start,
+    input logic pmf_prompt_valid,
     input logic pmf_pair,
     input logic pmf_running,
     input logic pmf_waiting,
@@ -16,6 +17,21 @@ module gb_weak_pmf_chk (
     input logic pmf_wr_valid,
     input logic pmf_wr_block
 );
+
+  // Pairs come at least 26 cycles apart, as the channel gives prompt strobes
+  // in WEAK_SEARCH, where no slew takes effect
+  localparam int PAIR_GAP = 26;
+  int since_prompt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_prompt <= PAIR_GAP;
+    else if (pmf_prompt_valid) since_prompt <= 1;
+    else if (since_prompt < PAIR_GAP) since_prompt <= since_prompt + 1;
+  end
+
+  a_pair_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pmf_pair |-> since_prompt >= PAIR_GAP)
+  else $error("pair %0d cycles after the prompt strobe before it", since_prompt);
 
   // pair queue of one running and one waiting entry
   a_pair_kept :
@@ -41,6 +57,7 @@ bind gb_weak_pmf gb_weak_pmf_chk u_weak_pmf_chk (
     .clk(clk),
     .rst_n(rst_n),
     .pmf_visit_start(pmf_visit_start),
+    .pmf_prompt_valid(pmf_prompt_valid),
     .pmf_pair(pmf_pair),
     .pmf_running(pmf_running),
     .pmf_waiting(pmf_waiting),
