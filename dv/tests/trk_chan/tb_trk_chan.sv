@@ -22,6 +22,7 @@ module tb_trk_chan;
   import "DPI-C" function int trk_model_last_frac();
   import "DPI-C" function int trk_model_wraps_in(input int cycles);
   import "DPI-C" function int trk_model_strobe(input int grid);
+  import "DPI-C" function int trk_model_owed(input int grid);
   import "DPI-C" function int trk_model_chip();
   import "DPI-C" function int trk_model_frac();
   import "DPI-C" function int trk_model_epoch();
@@ -33,13 +34,15 @@ module tb_trk_chan;
   );
   import "DPI-C" function int trk_model_code_bit(input int index);
 
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 500000;
   localparam int AGC_DELAY = 5;
   localparam int SETTLE = 320;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
   localparam int LEN = 1023;
   localparam int SLEW_ALIGN = 352;
   localparam int AFTER_SLEW = 1500;
+  localparam int STROBE_GAP = 4;
+  localparam int SEQ_DELAY = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -189,6 +192,8 @@ module tb_trk_chan;
   bit next_slew = 0;
   int next_chips, next_frac;
   bit next_load = 0;
+  bit next_offset = 0;
+  logic [31:0] next_offset_word;
   bit quiet = 0;
   int last_effect = -AFTER_SLEW - 1;
   int dumps_after_slew = 0;
@@ -198,6 +203,27 @@ module tb_trk_chan;
   bit last_abort = 0;
   int aborts = 0;
   int cancels = 0;
+
+  // Closest strobes of each grid since the last reset, and the strobes that
+  // the model held back for the spacing
+  int since_strobe[3] = '{1000, 1000, 1000};
+  int closest[3] = '{1000, 1000, 1000};
+  int held[3] = '{0, 0, 0};
+  bit owed_before[3] = '{0, 0, 0};
+  int window_closest[3];
+
+  always @(posedge clk) begin
+    logic [2:0] strobes;
+    strobes = {trk_late_stb, trk_prompt_stb, trk_early_stb};
+    for (int g = 0; g < 3; g++) begin
+      if (!rst_n || reg_srst) since_strobe[g] = 1000;
+      else if (strobes[g]) begin
+        if (since_strobe[g] < closest[g]) closest[g] = since_strobe[g];
+        if (since_strobe[g] < window_closest[g]) window_closest[g] = since_strobe[g];
+        since_strobe[g] = 1;
+      end else if (since_strobe[g] < 1000) since_strobe[g]++;
+    end
+  end
 
   // Search code loads
   int load_start = -1;
@@ -530,6 +556,11 @@ module tb_trk_chan;
       loop_code_offset = $urandom_range(0, 2) == 0 ? $urandom() % 32'h0040_0000 :
           32'(-int'($urandom_range(0, 1000000)));
     end
+    if (next_offset) begin
+      next_offset = 0;
+      loop_code_valid = 1'b1;
+      loop_code_offset = next_offset_word;
+    end
     if (next_load || (!quiet && $urandom_range(0, 2999) == 0)) begin
       next_load = 0;
       srch_code_req   = 1'b1;
@@ -571,6 +602,10 @@ module tb_trk_chan;
 
     if (trk_model_cycle(cycle, int'(seq_slew_valid), slew_chips, slew_frac, int'(srch_code_req), int'(seq_abort)) != 0)
       last_effect = cycle;
+    for (int g = 0; g < 3; g++) begin
+      if (trk_model_owed(g) != 0 && !owed_before[g]) held[g]++;
+      owed_before[g] = trk_model_owed(g) != 0;
+    end
     if (loop_code_valid) begin
       offset_word = loop_code_offset;
     end
@@ -725,7 +760,7 @@ module tb_trk_chan;
     repeat (2) @(negedge clk);
     reg_srst = 1'b0;
     clear_model();
-    strobe_skip = 4;
+    strobe_skip = 8;
     while (trk_model_pending()) step(0);
     quiet = 0;
     if (last_effect != SLEW_ALIGN - 1 || trk_model_last_chips() != 0 || trk_model_last_frac() != 0) begin
@@ -739,15 +774,68 @@ module tb_trk_chan;
 
   // A change of the spacing may give an extra early or late strobe in the
   // next three cycles, which ends the chip in progress early and starts one
-  // with another index. The chips in progress and those of the next SETTLE
-  // cycles are therefore unknown, and so is every sum they may enter.
+  // with another index, and the hold-off after that strobe can hold the next
+  // one until the seventh cycle. The chips in progress and those of the next
+  // SETTLE cycles are therefore unknown, and so is every sum they may enter.
   task automatic set_spacing(int value);
     reg_spacing   = 5'(value);
-    strobe_skip   = 4;
+    strobe_skip   = 8;
     unknown_until = cycle + SETTLE;
     current[0].known = 0;
     current[2].known = 0;
     trk_model_set_spacing(value);
+  endtask
+
+  // One slew requested after cycles after a prompt strobe, and the cycles
+  // after it takes effect. The sequencer sends every slew it makes 7 cycles
+  // after a prompt strobe, because the search's done and slew pulses come
+  // with the chip sample of that strobe. With abort set the request comes in
+  // the first cycle of an abort, as at a handoff. A named slew prints the
+  // closest strobes of each grid from the request to the end of its settle
+  // cycles.
+  task automatic slew_after_strobe(int after, int chips, int frac, bit abort, int settle, string name = "");
+    while (trk_model_pending() || abort_left > 0 || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    while (!trk_prompt_stb) step(0);
+    run(after, 0);
+    if (abort) abort_left = 30;
+    next_slew  = 1;
+    next_chips = chips;
+    next_frac  = frac;
+    window_closest = '{1000, 1000, 1000};
+    step(0);
+    while (trk_model_pending() || abort_left > 0) step(0);
+    run(settle, 0);
+    quiet = 0;
+    directed++;
+    if (name != "")
+      $display("%s (%0d chips and %0d/256, %0d cycles after a prompt strobe): closest strobes %0d, %0d and %0d cycles apart",
+               name, chips, frac, after, window_closest[0], window_closest[1], window_closest[2]);
+  endtask
+
+  // Slews of every kind the sequencer makes, at the nominal rate: handoffs
+  // from both searches, the sub-chip slews between search passes, and slews
+  // at every offset from a prompt strobe with fractions that end the chip in
+  // progress at once or leave it a few cycles short. The re-slews of 0 chips after an abort and a
+  // soft reset are run by directed_abort and directed_srst.
+  task automatic spacing_set();
+    int fractions[4] = '{255, 250, 128, 20};
+    // the nominal rate, as the searches run it
+    next_offset = 1;
+    next_offset_word = '0;
+    step(0);
+    slew_after_strobe(SEQ_DELAY, 401, 0, 1, 200, "N-segment handoff");
+    slew_after_strobe(SEQ_DELAY, -37, 0, 1, 200, "N-segment handoff");
+    // the prompt fraction at a strobe differs from strobe to strobe, and so
+    // does the cycle in which the half chip carries
+    for (int k = 0; k < 6; k++) slew_after_strobe(SEQ_DELAY, 5 - 61 * k, 128, 1, 200, "weak-search handoff");
+    slew_after_strobe(SEQ_DELAY, 0, 128, 1, 200, "weak-search handoff");
+    for (int k = 1; k <= 3; k++) slew_after_strobe(SEQ_DELAY, 0, 256 >> k, 0, 200, "sub-chip slew");
+    for (int after = 0; after < 28; after++)
+    foreach (fractions[i]) begin
+      slew_after_strobe(after, 0, fractions[i], 0, 40);
+      slew_after_strobe(after, i - 2, fractions[i], 0, 40);
+    end
   endtask
 
   // Gold code properties from the model's generator, taken from full loads
@@ -772,7 +860,7 @@ module tb_trk_chan;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     // the grid spacing reaches the crossing logic two cycles after reset
-    strobe_skip = 4;
+    strobe_skip = 8;
 
     // A fractional slew inside the alignment after the reset waits like a
     // whole-chip one, because the reset's slew is pending.
@@ -820,6 +908,10 @@ module tb_trk_chan;
     directed_abort(200, 3, 100, 5, 100);
     directed_handoff(401, 0);
     directed_handoff(0, 100);
+
+    // every kind of slew, with the strobes of each grid at least four cycles
+    // apart and the hold-off taken on every grid
+    spacing_set();
 
     // dump length and boundaries together, then random slews and loads
     boundaries_on = 1;
@@ -876,7 +968,7 @@ module tb_trk_chan;
     reg_srst = 1'b0;
     trk_model_code(int'(reg_g1_taps), int'(reg_g2_taps), int'(reg_g1_init), int'(reg_g2_init));
     clear_model();
-    strobe_skip = 4;
+    strobe_skip = 8;
     sf = 12;
 
     // a slew inside the alignment after the reset replaces the reset's own
@@ -895,6 +987,18 @@ module tb_trk_chan;
     $display("%0d directed slews, %0d dumps checked within %0d cycles after a slew", directed, dumps_after_slew,
              AFTER_SLEW);
     $display("%0d aborts, %0d of them with a slew pending", aborts, cancels);
+    $display("closest strobes %0d, %0d and %0d cycles apart, %0d, %0d and %0d held (early, prompt, late)",
+             closest[0], closest[1], closest[2], held[0], held[1], held[2]);
+    for (int g = 0; g < 3; g++) begin
+      if (closest[g] < STROBE_GAP) begin
+        $error("grid %0d: strobes %0d cycles apart", g, closest[g]);
+        errors++;
+      end
+      if (held[g] == 0) begin
+        $error("grid %0d: no strobe held back", g);
+        errors++;
+      end
+    end
     if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -18,6 +18,7 @@ int trk_model_last_chips(void);
 int trk_model_last_frac(void);
 int trk_model_wraps_in(int cycles);
 int trk_model_strobe(int grid);
+int trk_model_owed(int grid);
 int trk_model_chip(void);
 int trk_model_frac(void);
 int trk_model_epoch(void);
@@ -145,6 +146,7 @@ int trk_model_wraps_in(int cycles)
 }
 
 int trk_model_strobe(int grid) { return strobes[grid]; }
+int trk_model_owed(int grid) { return nco.strobe_owed[grid]; }
 int trk_model_chip(void) { return nco.chip; }
 int trk_model_frac(void) { return (int)nco.frac; }
 int trk_model_epoch(void) { return (int)nco.epoch; }
