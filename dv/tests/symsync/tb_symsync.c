@@ -15,6 +15,7 @@ int tb_sym_level(void);
 void tb_sym_timing(int cycles);
 int tb_sym_chip_at(int value, int hold, long long cycle);
 void tb_sym_advance(long long cycle);
+int tb_sym_deciding(void);
 
 #ifdef __cplusplus
 }
@@ -70,4 +71,9 @@ int tb_sym_chip_at(int value, int hold, long long cycle)
 void tb_sym_advance(long long cycle)
 {
     gbm_sym_advance(&model, cycle);
+}
+
+int tb_sym_deciding(void)
+{
+    return model.decide_pending;
 }

@@ -22,6 +22,7 @@ module tb_symsync;
     longint cycle
   );
   import "DPI-C" function void tb_sym_advance(longint cycle);
+  import "DPI-C" function int tb_sym_deciding();
 
   localparam int HIST_LOG2 = 4;
   localparam int CHIP_CYCLES = 26;
@@ -492,6 +493,81 @@ module tb_symsync;
              chips, in_decision);
   endtask
 
+  // Chips 4 cycles apart, the closest the tracking channel gives them, and
+  // after the last chip of every level one more chip in the very next cycle.
+  // That chip meets the end of the level before the decision starts, and it
+  // must stay out of the edge search as the chips of the decision do, so that
+  // the next level still waits for its window. Boundary, soft symbol and lock
+  // are compared with the timed model in every cycle. No channel gives a chip
+  // one cycle after another, so the checker's spacing assertions are off in
+  // that cycle.
+  task automatic close_case(int sf, int true_edge, int symbols);
+    bit exp_boundary[longint];
+    int exp_soft[longint];
+    int chips = 0, close_chips = 0, locked_chips = 0, idle = 0, limit, value, out, count_in;
+    bit was_deciding, close_next = 1'b0, checks_off = 1'b0;
+    longint now;
+    limit = (search_symbols(sf) + 8) * sf;
+    start_case(sf, true_edge, 5, 4, 1'b1);
+    tb_sym_timing(DECISION_CYCLES);
+    while (errors <= 10 && chips < limit && locked_chips < symbols * sf) begin
+      @(negedge clk);
+      now = this_cycle();
+      if (checks_off) begin
+        $asserton(0, u_dut.u_symsync_chk.a_chip_spacing);
+        $asserton(0, u_dut.u_symsync_chk.a_boundary_not_with_chip);
+        checks_off = 1'b0;
+      end
+      tb_sym_advance(now);
+      if (sym_boundary != exp_boundary.exists(now))
+        fail($sformatf("SF %0d, close chips: boundary %0d in cycle %0d, model %0d", sf, sym_boundary, now,
+                       exp_boundary.exists(now)));
+      if (sym_valid != exp_soft.exists(now))
+        fail($sformatf("SF %0d, close chips: soft valid %0d in cycle %0d, model %0d", sf, sym_valid, now,
+                       exp_soft.exists(now)));
+      else if (sym_valid && sym_soft != exp_soft[now])
+        fail($sformatf("SF %0d, close chips: soft %0d, model %0d", sf, sym_soft, exp_soft[now]));
+      if (sym_lock != (tb_sym_lock() != 0))
+        fail($sformatf("SF %0d, close chips: lock %0d in cycle %0d, model %0d", sf, sym_lock, now, tb_sym_lock()));
+      exp_boundary.delete(now);
+      exp_soft.delete(now);
+      trk_desp_valid = 1'b0;
+      if (idle > 0) begin
+        idle--;
+        continue;
+      end
+
+      // a chip in this cycle
+      if (close_next) begin
+        $assertoff(0, u_dut.u_symsync_chk.a_chip_spacing);
+        $assertoff(0, u_dut.u_symsync_chk.a_boundary_not_with_chip);
+        checks_off = 1'b1;
+        close_chips++;
+      end
+      value = stream_value();
+      trk_desp_valid = 1'b1;
+      trk_desp_i = value[4:0];
+      trk_desp_q = 5'd1;
+      count_in = tb_sym_boundaries();
+      was_deciding = tb_sym_deciding() != 0;
+      out = tb_sym_chip_at(value, held(), now);
+      if (tb_sym_boundaries() != count_in) exp_boundary[now+1] = 1'b1;
+      if (out >= 0) exp_soft[now+2] = out;
+      stream_chip++;
+      chips++;
+      if (sym_lock) locked_chips++;
+      close_next = !was_deciding && tb_sym_deciding() != 0;
+      idle = close_next ? 0 : 3;
+    end
+    @(negedge clk);
+    trk_desp_valid = 1'b0;
+    tb_sym_timing(0);
+    check_lock($sformatf("SF %0d, close chips", sf));
+    if (close_chips == 0) fail($sformatf("SF %0d, close chips: no chip right after a level", sf));
+    $display("SF %0d edge %0d, chips every 4 cycles and one right after each level: lock after %0d chips, %0d close",
+             sf, true_edge, chips - locked_chips, close_chips);
+  endtask
+
   // Symbols sent since the last restart of the tests' own counts
   function automatic int symbols_of(int chips);
     return chips / stream_sf;
@@ -704,6 +780,7 @@ module tb_symsync;
     fast_case(12, 2, 20, 0);
     fast_case(12, 9, 20, 1);
 
+
     // recovery from a wrong edge
     begin
       int pulse, lock;
@@ -718,6 +795,12 @@ module tb_symsync;
     if (resyncs_seen != resyncs_expected)
       fail($sformatf("%0d recovery pulses, expected %0d", resyncs_seen, resyncs_expected));
     $display("%0d recovery pulses, %0d expected", resyncs_seen, resyncs_expected);
+
+    // a chip in the cycle after a level's last chip
+    close_case(12, 4, 20);
+    close_case(100, 71, 8);
+    true_edge = $urandom_range(0, 2045);
+    close_case(2046, true_edge, 4);
 
     // a commit restarts symbol sync
     @(negedge clk);
