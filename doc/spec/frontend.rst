@@ -321,18 +321,21 @@ one chip. At the nominal rate this allows ``reg_spacing`` up to 26, and the
 reset value 13 gives 0.487 chip. The product and δ are registered one after
 the other, so δ follows a change of ``reg_spacing`` or ``reg_code_fcw`` two
 cycles later and a change of ``seq_half_chip`` one cycle later. The early and
-late strobes of the first four cycles after a reset, and of the three cycles
-after a change of δ, are not defined (one extra strobe can appear), so the
-model should not predict them.
+late strobes of the first eight cycles after a reset, and of the seven cycles
+after a change of δ, are not defined (one extra strobe can appear, and the
+hold-off of Chip spacing can then hold the next one), so the model should
+not predict them.
 
 Take the code phase as one extended number ``Φ = (1023E + n) + f/2^32``
 (without the modulo of E). The grids' chip numbers are ``floor(Φ + δ)``
 (early), ``floor(Φ)`` (prompt) and ``floor(Φ - δ)`` (late). A grid's strobe
-is high in cycle *s* exactly when its chip number in cycle *s* differs from
-that in cycle *s-1*, and sample *s* is then the first of the grid's new
-chip. That chip has code index ``chip number mod 1023``, and it is despread
-with the code bit of that index. A slew that moves a chip number gives one
-strobe, however far it moves it.
+is high in cycle *s* when its chip number in cycle *s* differs from that in
+cycle *s-1*, and sample *s* is then the first of the grid's new chip. The
+one exception is a change less than four cycles after the grid's last
+strobe, whose strobe waits (see Chip spacing). The new chip has code index
+``chip number mod 1023`` of its strobe's cycle, and it is despread with the
+code bit of that index. A slew that moves a chip number gives one strobe,
+however far it moves it.
 
 The tracking generator holds the code at index n - 1 and looks up to four
 chips ahead of it, so it serves every step of the NCO in one cycle, up to the
@@ -423,6 +426,118 @@ and a hard reset loads all ones. Taps and initial states should be changed
 only while the channel is held in soft reset, because the generators take new
 initial states only at their next reload.
 
+Chip spacing
+~~~~~~~~~~~~
+
+The strobes of each grid are at least four cycles apart, whatever slews and
+changes of δ the channel meets. At the code rates in use, far below a
+quarter chip per sample, the NCO's own steps never come closer. A slew,
+though, can move a chip number in the cycle after the grid's last strobe, or
+leave the grid a cycle short of its next chip. So every grid has a
+hold-off. A change of its chip number less than four cycles after its last
+strobe is held until the fourth cycle, and the strobe then starts the chip
+that the grid is on in that cycle. The chip before it gets four samples, and
+the new chip loses up to three samples at its start. Only the strobes wait.
+The NCO and ``trk_code_chip``, ``trk_code_frac`` and ``trk_code_epoch`` are
+never held.
+
+For example, a weak-search handoff slew of some whole chips and half a chip
+takes effect in cycle *a + 352*, and the strobes of the new chips come in
+cycle *a + 353*. If the half chip leaves the prompt fraction at 0.99 chip,
+the NCO carries again in the next cycle. That strobe is held from cycle
+*a + 354* to *a + 357*, so the chip that began in *a + 353* has four samples.
+
+We keep the spacing at the source rather than make every consumer take any
+spacing. The hold-off costs nine flip-flops, and one local property of it (a
+grid strobes only four or more cycles after its last strobe) holds for every
+slew, change of δ and reset, with no argument about the NCO, the sequencer
+or the searches. Taking any spacing at the consumers would need a boundary
+and mean update in every cycle in symbol sync, dump requests in the
+correlators that can meet a chip in the same or the next cycle, and a faster
+datapath in the N-segment search, each with a proof of its own.
+
+The slews the channel gets give the strobes below. The figures are for the
+nominal rate and the reset spacing of 13, and ``trk_chan`` (``make test``)
+prints the closest strobes of each grid around each kind. Every slew that
+the sequencer makes is sent 7 cycles after a prompt strobe, because the
+searches end and slew with the chip sample of that strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - slew
+     - takes effect
+     - strobes
+   * - none
+     -
+     - prompt strobes 26 or 27 cycles apart at code rates of 3.034 to
+       3.151 Mcps
+   * - sub-chip slew between N-segment passes, 0 chips and 1/K chip
+     - at once, 7 cycles after a prompt strobe
+     - the chip in progress ends 1/K chip early, 13 or 14 cycles long at
+       K = 2, with no strobe held
+   * - N-segment handoff, whole chips
+     - 359 cycles after a prompt strobe, about 13 cycles into a chip
+     - the prompt strobe of the slew comes 13 cycles after the one before
+       it, and an early or late strobe may be held
+   * - weak-search handoff, whole chips and half a chip
+     - 359 cycles after a prompt strobe, or at once with no whole chip
+     - the half chip can leave the prompt grid less than a cycle short of
+       its next chip, and that strobe is then held to four cycles, as in
+       the example above
+   * - 0 chips and fraction 0 after a reset or in the first cycle of an
+       abort
+     - 352 cycles after
+     - no chip number moves and no strobe comes
+   * - a change of δ (``reg_spacing``, ``reg_code_fcw`` or
+       ``seq_half_chip``)
+     - one or two cycles after
+     - early and late grids only, whose strobes may be held
+
+In CODE_SEARCH the only slews that move the NCO are the search's own
+sub-chip slews, and in WEAK_SEARCH there are none, because a handoff slew
+still pending when PULL_IN is left becomes one of 0 chips at the abort (see
+Slews). Every consumer of the strobes relies on the spacing below and no
+more:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - consumer
+     - strobes
+     - spacing it relies on
+   * - chip integrate-and-dump (``gb_ddc``)
+     - all grids
+     - any, one dump per strobe 4 cycles later
+   * - AGC
+     - all grids' dumps
+     - any, one code per dump a cycle later, and a window counts the prompt
+       dumps as they come
+   * - correlators (``gb_trk_chan``)
+     - all grids' codes
+     - 4 cycles. A symbol boundary comes two cycles after the prompt code
+       of the symbol's last chip and must come before the next one
+   * - symbol sync
+     - prompt
+     - 4 cycles. A boundary and its mean update take two cycles, and the
+       recovery pulse comes three cycles after a chip. A chip right after
+       the end of a search level is kept out of the search at any spacing
+   * - N-segment search
+     - prompt
+     - 26 cycles before every chip from chip 1 of a pass on, which
+       CODE_SEARCH gives. Chip 0 of a pass may come early after the sub-chip
+       slew and starts no correlation run
+   * - weak-search filter bank
+     - prompt and early
+     - 26 cycles between prompt strobes, which WEAK_SEARCH gives, and any
+       spacing of the early strobes
+   * - measurement latch
+     - none
+     - any, because it reads the code phase, which the hold-off never
+       delays
+
 Chip codes and despreading
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -494,7 +609,8 @@ The bound checkers also flag a Doppler word write from a unit that is not the
 owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
 request while the previous dump still waits for its late chip, a search code
 load that is broken off or starts late, a chip dump that does not follow its
-strobe by four cycles, a gain change inside an AGC window, a slew request
+strobe by four cycles, a strobe of a grid less than four cycles after the
+grid's last one, a gain change inside an AGC window, a slew request
 while a slew is pending (outside the time after a reset), a pending slew with
 the replay generator neither aligning nor loading, and a replay generator
 that is not at its index when its slew takes effect.
@@ -515,7 +631,8 @@ per cycle and reads four ahead, and a replay generator that steps up to four
 chips per cycle for the search's loads and the slews. The slew alignment
 reuses the replay generator's index and bit counter and adds the 19-bit
 pending slew and three flags, and the tracking generator keeps no index of
-its own, because it always sits one chip behind the NCO.
+its own, because it always sits one chip behind the NCO. The strobe hold-off
+adds three flip-flops a grid.
 
 
 Phase outputs and their latency
@@ -565,7 +682,8 @@ within the loop's tracking error. With ``reg_if_fcw`` constant since reset, the 
 Doppler word in every cycle and both start at 0.
 
 The chip codes come later. The strobe of a grid is high in the cycle of the
-first sample of a new chip, the dump of the chip before it appears on
+first sample of a new chip (up to three cycles late when the hold-off of
+Chip spacing holds it), the dump of the chip before it appears on
 ``ddc_<grid>_valid`` 4 cycles later, and its code appears on
 ``agc_<grid>_valid`` with ``agc_<grid>_i/q`` 5 cycles later. So a chip code
 seen in cycle *c* is the sum of the samples of one chip, the last of which
@@ -579,8 +697,8 @@ section.
 Upset protection
 ----------------
 
-An upset in the sample path, the NCO accumulators or a correlator sum passes
-with the data and is repaired by the loops. Three kinds of front-end state
+An upset in the sample path, the NCO accumulators, the strobe hold-off or a
+correlator sum passes with the data and is repaired by the loops. Three kinds of front-end state
 would keep an upset, so they are protected:
 
 * The code epoch count E and the whole cycles of the Doppler phase are held

@@ -76,7 +76,10 @@ compensation and the record gives the exact phase of sample *t*:
 The prompt code phase of the sample in the record is therefore
 ``1023 E + n + f / 256`` chips, with ``E``, ``n`` and ``f`` the epoch count,
 chip index and fraction fields, and software forms pseudo-range from it to
-1/256 chip.
+1/256 chip. The latch reads the code phase and none of the chip strobes, so
+the strobe spacing does not matter to it, and a strobe that the tracking
+channel holds after a slew (front-end specification, "Chip spacing") leaves
+the phase of every sample as it is.
 
 The return link shows in each cycle the phase of the DAC sample of the next
 cycle (return-link specification, "Code NCO"), so its fields belong to DAC

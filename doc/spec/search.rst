@@ -317,8 +317,15 @@ Datapath and schedule
 
 Chip samples of the served channel must be at least 26 cycles apart, as the
 code NCO makes them at 81.92 MHz and 3.069 Mcps, except that the first sample
-after a slew may come early. Every chip sample shifts into a 256-entry sample
-register and updates A by adding the new magnitude and dropping the oldest.
+after a slew may come early. The tracking channel gives this in CODE_SEARCH,
+where the only slews that move its NCO are the search's own (front-end
+specification, "Chip spacing"). The slew reaches the NCO one cycle after the
+strobe of chip h_d + 2 and ends chip h_d + 3, chip 0 of the next pass, 1/K
+chip early (13 or 14 cycles after chip h_d + 2 at K = 2). Chip 0 starts no
+run, so every chip that starts a run comes 26 cycles or more after the one
+before, and the bound checker flags one that does not. Every chip sample
+shifts into a 256-entry sample register and updates A by adding the new
+magnitude and dropping the oldest.
 Each chip from chip 1 of a pass onwards then gets one correlation run.
 
 Correlator

@@ -55,7 +55,8 @@ Ports
    * - ``trk_desp_valid``
      - in
      - 1
-     - one despread chip, at most one every 4 cycles (26 or 27 in use)
+     - one despread chip, at least 4 cycles after the one before (26 or 27
+       in use)
    * - ``trk_desp_i``, ``trk_desp_q``
      - in
      - 5
@@ -255,11 +256,17 @@ its result. At the chip rates in use, one chip every 26 or 27 cycles, the next
 chip comes in cycle ``c + 26`` or later, so the new edge takes effect from the
 next chip, as in the steps above. The histogram is emptied by the scan.
 
-The port allows a chip every 4 cycles, and then up to five chips (in cycles
-``c + 4`` to ``c + 20``) arrive during a decision. They are counted for the
-chip position, the symbol sum and the boundaries with the old edge and the old
-``sym_lock``, and the search ignores them. A level that waits for position
-``b`` starts with the first chip at ``b`` from cycle ``c + 21`` on. For
+The tracking channel keeps chips at least 4 cycles apart (front-end
+specification, "Chip spacing"), so up to five chips (in cycles ``c + 4`` to
+``c + 20``) arrive during a decision. They are counted for the chip
+position, the symbol sum and the boundaries with the old edge and the old
+``sym_lock``, and the search ignores them. The search also ignores a chip in
+cycle ``c + 1``, which no channel gives. In that cycle the decision has not
+started yet, and the chip would otherwise open a pass that the next level
+then takes over from a stale slot. So at any spacing no chip of cycles
+``c + 1`` to ``c + 20`` enters the search, and the bound checker flags chips
+closer than 4 cycles. A level that waits for position ``b`` starts with the
+first chip at ``b`` from cycle ``c + 21`` on. For
 example, at SF 12 with a chip every 4 cycles, a level 0 that is repeated
 because its winner was below ``H/8`` misses the pass that would start with the
 chip in cycle ``c + 4`` and begins one symbol later.
@@ -397,8 +404,9 @@ PULL_IN hold does (see Restart and chip position). The edge returns to 0, the
 level, the histogram and ``sym_lock`` are cleared, and the symbol in progress
 is not sent. The chip position, the symbol sum, the mean magnitude ``A`` and
 the boundaries go on, and the new level 0 waits for position 0. Chips are at
-least four cycles apart, so no chip arrives in the cycle of the pulse, and the
-first chip after it already meets the new search. In a chip-level model the
+least four cycles apart, so no chip arrives in the cycle of the pulse (three
+cycles after the chip that ended the symbol), and the first chip after it
+already meets the new search. In a chip-level model the
 recovery is one hold applied after the chip that ended the ``R * P``-th
 counted symbol and before the next chip.
 
@@ -1118,9 +1126,10 @@ pull-in bench of its folder from handoffs of ±0.5 chip and ±0.5 bin at
 spacing 13 run on seed 61.
 
 With the settings above, the target's runs gave the figures below. The whole
-target was not run with these settings. Every top-level run also reports the
-symbol sync port failure at the handoff slew that the known issues list, so
-the target fails on this release.
+target was not run with these settings. The runs came before the chip strobe
+hold-off (front-end specification, "Chip spacing"), when every top-level run
+also reported symbol sync's chip spacing assertion at the handoff slew, and
+the target has not been run since.
 
 .. list-table::
    :header-rows: 1

@@ -498,12 +498,17 @@ Resources
 
 The search has one 4,096 x 16 single-port SRAM and no transform of its own.
 The partial sums are two rings of 16 complex sums, time-shared at the chip
-rate. Each pair's 32 products are added by two adders over 16 cycles, one
-ring per grid, and at a partial sum boundary the rings rotate one after the
-other so that the 32 finished sums go to the FFT memory one per cycle. The
-power and the threshold share one 17 x 17 multiplier, used twice per bin, and
-the drift shift takes one adder per bin. The sub-band word, ``P*AID_RATIO``
-and the handoff products use one serial shift-and-add unit over nine cycles.
+rate. Each pair's 32 products are added by two adders over 16 cycles, one ring
+per grid, and at a partial sum boundary the rings rotate one after the other
+so that the 32 finished sums go to the FFT memory one per cycle. With room for
+one pair waiting, the rings rely on pairs 26 or 27 cycles apart, as the
+channel's prompt strobes are in WEAK_SEARCH, where no slew moves its NCO
+(front-end specification, "Chip spacing"). The bound checker flags a pair less
+than 26 cycles after the prompt strobe before it. The early strobes may come
+at any spacing, because a pair takes the last one. The power and the threshold
+share one 17 x 17 multiplier, used twice per bin, and the drift shift takes
+one adder per bin. The sub-band word, ``P*AID_RATIO`` and the handoff products
+use one serial shift-and-add unit over nine cycles.
 The rings hold 960 of the unit's roughly 2,400 flip-flops.
 
 Test plan
