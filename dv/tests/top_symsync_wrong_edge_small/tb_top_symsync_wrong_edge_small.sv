@@ -19,10 +19,13 @@ module tb_top_symsync_wrong_edge_small;
   int wrong_chips = 3;
   // A lock three or more chips off makes the loops lose lock within a few
   // frame periods, because they dump on the wrong boundaries, so the limit
-  // is short. At this SNR frame sync can need more than two periods from a
-  // true edge, so a true edge is sometimes dropped too, which costs only time.
-  int resync_a = 2;
-  int resync_b = 3;
+  // is one or two periods. With two or three, all ten wrong locks of 400
+  // restarts lost the loops first (218 to 947 symbols after the lock, with
+  // 320 symbols a period). At this SNR frame sync can need more than two
+  // periods from a true edge, so a true edge is sometimes dropped too, which
+  // costs only time.
+  int resync_a = 1;
+  int resync_b = 2;
   // RESYNC after the recovery from the wrong edge, the reset value
   int resync_after = 8;
   int resync_wrong;
