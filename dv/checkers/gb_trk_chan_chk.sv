@@ -4,7 +4,9 @@ module gb_trk_chan_chk (
     input logic rst_n,
     input logic reg_srst,
     input logic sym_boundary,
+    input logic agc_early_valid,
     input logic agc_prompt_valid,
+    input logic agc_late_valid,
     input logic srch_code_req,
     input logic trk_delta_over,
     input logic seq_half_chip,
@@ -70,10 +72,31 @@ module gb_trk_chan_chk (
     end
   end
 
+  // The correlators take the codes of those chips at the same spacing.
+  logic [2:0] codes;
+  int since_code[3];
+
+  assign codes = {agc_late_valid, agc_prompt_valid, agc_early_valid};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < 3; g++) since_code[g] <= STROBE_GAP;
+    end else begin
+      for (int g = 0; g < 3; g++)
+      if (reg_srst) since_code[g] <= STROBE_GAP;
+      else if (codes[g]) since_code[g] <= 1;
+      else if (since_code[g] < STROBE_GAP) since_code[g] <= since_code[g] + 1;
+    end
+  end
+
   for (genvar g = 0; g < 3; g++) begin : g_grid
+    code_spacing :
+    assert property (@(posedge clk) disable iff (!active) codes[g] |-> since_code[g] >= STROBE_GAP)
+    else $error("grid %0d chip code %0d cycles after the one before", g, $sampled(since_code[g]));
+
     strobe_spacing :
     assert property (@(posedge clk) disable iff (!active) strobes[g] |-> since_strobe[g] >= STROBE_GAP)
-    else $error("grid %0d strobe %0d cycles after the one before", g, since_strobe[g]);
+    else $error("grid %0d strobe %0d cycles after the one before", g, $sampled(since_strobe[g]));
 
     strobe_held :
     cover property (@(posedge clk) disable iff (!active) trk_stb_owed[g]);
@@ -197,7 +220,9 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .rst_n(rst_n),
     .reg_srst(reg_srst),
     .sym_boundary(sym_boundary),
+    .agc_early_valid(agc_early_valid),
     .agc_prompt_valid(agc_prompt_valid),
+    .agc_late_valid(agc_late_valid),
     .srch_code_req(srch_code_req),
     .trk_delta_over(u_code.trk_delta_over),
     .seq_half_chip(seq_half_chip),
