@@ -609,11 +609,11 @@ The bound checkers also flag a Doppler word write from a unit that is not the
 owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
 request while the previous dump still waits for its late chip, a search code
 load that is broken off or starts late, a chip dump that does not follow its
-strobe by four cycles, a strobe of a grid less than four cycles after the
-grid's last one, a gain change inside an AGC window, a slew request
+strobe by four cycles, a strobe or a chip code of a grid less than four cycles
+after the grid's last one, a gain change inside an AGC window, a slew request
 while a slew is pending (outside the time after a reset), a pending slew with
-the replay generator neither aligning nor loading, and a replay generator
-that is not at its index when its slew takes effect.
+the replay generator neither aligning nor loading, and a replay generator that
+is not at its index when its slew takes effect.
 
 Logic size
 ~~~~~~~~~~
