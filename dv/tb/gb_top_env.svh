@@ -302,6 +302,29 @@ function automatic int next_ring_burst(int ring);
   return -1;
 endfunction
 
+// the bursts of one record: the payload from 8 bytes into the record first, the two header words last
+function automatic void check_record_bursts(int ring, logic [31:0] offset, int bytes);
+  int count;
+  for (int part = 0; part < 2; part++) begin
+    if (part == 0)
+      count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'((offset + 8) % ring_size[ring]),
+                         bytes - 8);
+    else count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'(offset), 8);
+    for (int b = 0; b < count; b++) begin
+      int i = next_ring_burst(ring);
+      if (i < 0) begin
+        ring_burst_errors++;
+        fail($sformatf("ring %0d record %0d: burst %0d not seen", ring, ring_records[ring], b));
+      end else if (mem.log_addr[i] !== 32'(gbm_burst_addr(b)) || mem.log_beats[i] != gbm_burst_beats(b)) begin
+        ring_burst_errors++;
+        fail($sformatf("ring %0d record %0d: burst at 0x%08h of %0d beats, expected 0x%08h of %0d", ring,
+                       ring_records[ring], mem.log_addr[i], mem.log_beats[i], gbm_burst_addr(b),
+                       gbm_burst_beats(b)));
+      end
+    end
+  end
+endfunction
+
 // check one record against the model: header, status, payload and bursts
 function automatic void check_record(int ring, logic [31:0] offset, int chan);
   logic [31:0] word0 = ring_word(ring, offset);
@@ -309,7 +332,6 @@ function automatic void check_record(int ring, logic [31:0] offset, int chan);
   int len = int'(word0[15:0]);
   int bytes;
   int index;
-  int count;
 
   if (word0 !== 32'(gbm_rec_header(len, ring, ring_seq[ring])))
     fail($sformatf("ring %0d record %0d: header 0x%08h, expected length %0d ring %0d sequence %0d", ring,
@@ -331,25 +353,7 @@ function automatic void check_record(int ring, logic [31:0] offset, int chan);
     fail($sformatf("ring %0d record %0d: status 0x%08h does not match frame %0d", ring, ring_records[ring], status,
                    index));
 
-  // the payload from 8 bytes into the record comes first, the two header words last
-  for (int part = 0; part < 2; part++) begin
-    if (part == 0)
-      count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'((offset + 8) % ring_size[ring]),
-                         bytes - 8);
-    else count = gbm_bursts(int'(ring_base[ring]), int'(ring_size[ring]), int'(offset), 8);
-    for (int b = 0; b < count; b++) begin
-      int i = next_ring_burst(ring);
-      if (i < 0) begin
-        ring_burst_errors++;
-        fail($sformatf("ring %0d record %0d: burst %0d not seen", ring, ring_records[ring], b));
-      end else if (mem.log_addr[i] !== 32'(gbm_burst_addr(b)) || mem.log_beats[i] != gbm_burst_beats(b)) begin
-        ring_burst_errors++;
-        fail($sformatf("ring %0d record %0d: burst at 0x%08h of %0d beats, expected 0x%08h of %0d", ring,
-                       ring_records[ring], mem.log_addr[i], mem.log_beats[i], gbm_burst_addr(b),
-                       gbm_burst_beats(b)));
-      end
-    end
-  end
+  check_record_bursts(ring, offset, bytes);
   ring_seq[ring]++;
   ring_records[ring]++;
 endfunction
