@@ -46,6 +46,13 @@ package gb_tc_deliver_pkg;
   bit buffer_error_allowed[2];
   int flip_position[2] = '{-1, -1};
 
+  // how hard the two channels pressed on the decoder
+  int same_cycle_bits;
+  int same_cycle_b63;
+  int near_b63;
+  int longest_wait;
+  bit both_decoding;
+
   int errors = 0;
   int printed = 0;
 
@@ -71,6 +78,10 @@ package gb_tc_deliver_pkg;
       seen_offers[c] = 0;
       seen_faults[c] = 0;
       cltu_index[c] = -1;
+      same_cycle_bits = 0;
+      same_cycle_b63 = 0;
+      near_b63 = 0;
+      longest_wait = 0;
       for (int k = 0; k < COUNTERS; k++) expected_count[c][k] = 0;
     end
   endfunction
@@ -252,6 +263,8 @@ module gb_tc_deliver_chk #(
   // input registers and codeblock bits as the decoder holds them
   bit input_full[2];
   bit input_bit[2];
+  longint unsigned input_cycle[2];
+  longint unsigned b63_cycle[2];
   logic [63:0] held[2];
   int held_count[2];
   bit polarity[2];
@@ -297,6 +310,7 @@ module gb_tc_deliver_chk #(
       job_writes[c].delete();
       model_writes[c].delete();
       abort_before[c] = 1'b0;
+      b63_cycle[c] = 0;
     end
     job_chan = -1;
     clear_all();
@@ -421,6 +435,7 @@ module gb_tc_deliver_chk #(
   endfunction
 
   function automatic void take_bit(int c, bit value);
+    if (cycle_count - input_cycle[c] > longint'(longest_wait)) longest_wait = int'(cycle_count - input_cycle[c]);
     if (gbt_dec_decoding(c) == 0) begin
       if (gbt_dec_take_bit(c, value) == TC_BIT_START) begin
         polarity[c] = gbt_dec_inverted(c) != 0;
@@ -534,7 +549,17 @@ module gb_tc_deliver_chk #(
         else begin
           input_full[c] = 1'b1;
           input_bit[c] = sym_bit[c];
+          input_cycle[c] = cycle_count;
+          if (gbt_dec_decoding(c) != 0 && held_count[c] == 63) b63_cycle[c] = cycle_count;
         end
+      end
+      if (NCH > 1) begin
+        if (cause[0] == 0 && cause[1] == 0 && sym_valid[0] === 1'b1 && sym_valid[1] === 1'b1) same_cycle_bits++;
+        if (b63_cycle[0] == cycle_count && b63_cycle[1] == cycle_count) same_cycle_b63++;
+        if ((b63_cycle[0] == cycle_count && b63_cycle[1] + 3 >= cycle_count && b63_cycle[1] != 0) ||
+            (b63_cycle[1] == cycle_count && b63_cycle[0] + 3 >= cycle_count && b63_cycle[0] != 0))
+          near_b63++;
+        both_decoding = gbt_dec_decoding(0) != 0 && gbt_dec_decoding(1) != 0;
       end
 
       for (int c = 0; c < NCH; c++) begin

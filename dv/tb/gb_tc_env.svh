@@ -212,13 +212,14 @@ endtask
 // order, the pieces it must take, the corrected count, the last flag and
 // the cause. A CLTU cut short delivers the first `delivered` codeblocks.
 task automatic expect_cltu(int ch, int cltu, int first, int sent, int cause, int corrected = 0,
-                           int delivered = -1, bit last = 1'b1);
+                           int delivered = -1, bit last = 1'b1, int stream = -1);
   gb_tc_deliver_pkg::piece_t pieces[$];
   int octet = 0;
   int count = 0;
   int corr = 0;
   string what = $sformatf("channel %0d CLTU %0d", ch, cltu);
   if (delivered < 0) delivered = sent;
+  if (stream < 0) stream = uplink[ch].stream;
   void'(gb_tc_deliver_pkg::cltu_records(ch, cltu, pieces));
   if (pieces.size() != (delivered + TC_PIECE_CB_MAX - 1) / TC_PIECE_CB_MAX) begin
     fail($sformatf("%s: %0d records, %0d expected for %0d codeblocks", what, pieces.size(),
@@ -236,7 +237,7 @@ task automatic expect_cltu(int ch, int cltu, int first, int sent, int cause, int
     corr += int'(status[TC_STATUS_CORR_LSB+:8]);
     for (int k = 0; k < pieces[i].octets.size(); k++) begin
       int cb = first + octet / TC_CB_OCTETS;
-      int sent_octet = gbt_sent_octet(uplink[ch].stream, cb, octet % TC_CB_OCTETS);
+      int sent_octet = gbt_sent_octet(stream, cb, octet % TC_CB_OCTETS);
       if (int'(pieces[i].octets[k]) != sent_octet) begin
         fail($sformatf("%s: octet %0d is 0x%02h, 0x%02h was sent", what, octet, pieces[i].octets[k], sent_octet));
         return;
@@ -246,6 +247,21 @@ task automatic expect_cltu(int ch, int cltu, int first, int sent, int cause, int
   end
   if (count != delivered) fail($sformatf("%s: %0d codeblocks delivered, %0d expected", what, count, delivered));
   if (corr != corrected) fail($sformatf("%s: %0d corrected codeblocks, %0d expected", what, corr, corrected));
+endtask
+
+// end cause of a CLTU's last record
+function automatic int cltu_cause(int ch, int cltu);
+  gb_tc_deliver_pkg::piece_t pieces[$];
+  if (gb_tc_deliver_pkg::cltu_records(ch, cltu, pieces) == 0) return -1;
+  return int'(pieces[$].status[TC_STATUS_CAUSE_LSB+:3]);
+endfunction
+
+// until the decoder has accepted a number of codeblocks since the hard reset
+task automatic wait_accepted(int ch, int count, longint unsigned limit = 40000000);
+  longint unsigned stop = cycle + limit;
+  while (gb_tc_deliver_pkg::seen_cb_ok[ch] < count && cycle < stop) @(posedge clk);
+  if (gb_tc_deliver_pkg::seen_cb_ok[ch] < count)
+    fail($sformatf("channel %0d: %0d codeblocks accepted, %0d awaited", ch, gb_tc_deliver_pkg::seen_cb_ok[ch], count));
 endtask
 
 // polarity of a CLTU's records
@@ -276,8 +292,8 @@ task automatic expect_tc_counters(int ch, int cltu, int ok, int corr, int rej, i
     fail($sformatf("channel %0d: counters %p, expected %p", ch, counters, expected));
 endtask
 
-// the delivery check of every channel that ran the decoder, then the verdict
-task automatic tc_finish();
+// the delivery check of every channel that ran the decoder
+task automatic tc_check_now();
   for (int c = 0; c < NCH; c++) begin
     int counters[6];
     logic [31:0] drops;
@@ -287,6 +303,10 @@ task automatic tc_finish();
     apb.read(REG_RING_DROP0 + 12'(4 * c), drops);
     gb_tc_deliver_pkg::final_check(c, counters, int'(drops));
   end
+endtask
+
+task automatic tc_finish();
+  tc_check_now();
   test_errors += gb_tc_deliver_pkg::errors;
   finish_test();
 endtask
