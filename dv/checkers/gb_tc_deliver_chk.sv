@@ -136,6 +136,7 @@ package gb_tc_deliver_pkg;
       end
       delivered[chan].push_back(offered[chan][0]);
       delivered[chan][$].status = status;
+      delivered[chan][$].octets = octets;
       void'(offered[chan].pop_front());
     end
 
@@ -271,6 +272,7 @@ module gb_tc_deliver_chk #(
 
   // the job: its channel, the cycle of b63, and whether it ends in the decision
   int job_chan = -1;
+  int commit_chan = -1;
   longint unsigned job_t = 0;
   bit job_reject = 1'b0;
   logic [31:0] job_writes[2][int];
@@ -476,6 +478,7 @@ module gb_tc_deliver_chk #(
 
       for (int c = 0; c < NCH; c++) begin
         bit decoding;
+        gbt_dec_set_link(c, reg_tc_sec[c], reg_tc_derand[c], reg_tc_tol[c]);
         decoding = gbt_dec_decoding(c) != 0;
         if (tc_decode[c] !== decoding || tc_invert[c] !== (decoding && gbt_dec_inverted(c) != 0))
           error($sformatf("cycle %0d channel %0d: TC_DECODE %b TC_INVERT %b, model %b %b", cycle_count, c,
@@ -516,7 +519,7 @@ module gb_tc_deliver_chk #(
           end
         end else if (tc_evt_cb_ok[c] === 1'b1) begin
           gbt_dec_finish_job(c, tc_evt_abandon[c] !== 1'b1, fsy_slot_next[c]);
-          if (tc_evt_abandon[c] !== 1'b1) compare_writes(c);
+          if (tc_evt_abandon[c] !== 1'b1) commit_chan = c;
           job_chan = -1;
         end else if (tc_evt_cb_rej[c] === 1'b1 && check_reject_allowed[c]) begin
           gbt_dec_end_cltu(c, TC_END_REJECT);
@@ -565,6 +568,10 @@ module gb_tc_deliver_chk #(
       for (int c = 0; c < NCH; c++) begin
         collect_actions(c, e[c]);
         compare_events(c, e[c]);
+      end
+      if (commit_chan >= 0) begin
+        compare_writes(commit_chan);
+        commit_chan = -1;
       end
     end
   end
