@@ -186,8 +186,9 @@ package gb_tc_deliver_pkg;
     if (missing != open_codeblocks[chan] + dropped_codeblocks[chan])
       error($sformatf("channel %0d: %0d accepted codeblocks not in memory, %0d in the open piece and %0d dropped",
                       chan, missing, open_codeblocks[chan], dropped_codeblocks[chan]));
-    $display("tc delivery, channel %0d: %0d CLTUs, %0d codeblocks accepted, %0d records, counters %p", chan,
-             expected_count[chan][0], accepted[chan].size(), delivered[chan].size(), counters);
+    $display("tc delivery, channel %0d: %0d CLTUs, %0d codeblocks accepted, %0d records, counters %0d %0d %0d %0d %0d %0d",
+             chan, expected_count[chan][0], accepted[chan].size(), delivered[chan].size(), counters[0], counters[1],
+             counters[2], counters[3], counters[4], counters[5]);
   endfunction
 
   // records of one CLTU as memory showed them
@@ -390,24 +391,22 @@ module gb_tc_deliver_chk #(
     if (gbt_dec_faults(c) != 0) error($sformatf("channel %0d: the model reports misuse or a lost action", c));
   endfunction
 
-  function automatic void compare_events(int c, const ref events_t e);
-    logic [31:0] status = tc_piece_status[c*32+:32];
-    if ({tc_evt_cltu[c], tc_evt_cb_ok[c], tc_evt_cb_corr[c], tc_evt_cb_rej[c], tc_evt_abandon[c], tc_evt_empty[c],
-         tc_slot_take[c], tc_piece_valid[c]} !== {e.cltu, e.cb_ok, e.cb_corr, e.cb_rej, e.abandon, e.empty, e.take,
-                                                  e.offer})
+  // The decoder's side comes in as an argument, because the second
+  // simulator cannot read the bound ports from inside a function.
+  function automatic void compare_events(int c, events_t e, events_t seen, bit slot_free);
+    if ({seen.cltu, seen.cb_ok, seen.cb_corr, seen.cb_rej, seen.abandon, seen.empty, seen.take, seen.offer} !==
+        {e.cltu, e.cb_ok, e.cb_corr, e.cb_rej, e.abandon, e.empty, e.take, e.offer})
       error($sformatf(
             "cycle %0d channel %0d: events cltu ok corr rej abandon empty take offer %b%b%b%b%b%b%b%b, model %b%b%b%b%b%b%b%b",
-            cycle_count, c, tc_evt_cltu[c], tc_evt_cb_ok[c], tc_evt_cb_corr[c], tc_evt_cb_rej[c],
-            tc_evt_abandon[c], tc_evt_empty[c], tc_slot_take[c], tc_piece_valid[c], e.cltu, e.cb_ok, e.cb_corr,
-            e.cb_rej, e.abandon, e.empty, e.take, e.offer));
-    else if (e.offer && (status !== e.status || int'(tc_piece_bytes[c*11+:11]) != e.bytes ||
-                         tc_piece_crc[c*16+:16] !== e.crc || int'(tc_piece_slot[c]) != e.slot))
+            cycle_count, c, seen.cltu, seen.cb_ok, seen.cb_corr, seen.cb_rej, seen.abandon, seen.empty, seen.take,
+            seen.offer, e.cltu, e.cb_ok, e.cb_corr, e.cb_rej, e.abandon, e.empty, e.take, e.offer));
+    else if (e.offer && (seen.status !== e.status || seen.bytes != e.bytes || seen.crc !== e.crc ||
+                         seen.slot != e.slot))
       error($sformatf("cycle %0d channel %0d: offer slot %0d, %0d octets, status 0x%08h, CRC 0x%04h; model %0d, %0d, 0x%08h, 0x%04h",
-                      cycle_count, c, tc_piece_slot[c], tc_piece_bytes[c*11+:11], status, tc_piece_crc[c*16+:16],
-                      e.slot, e.bytes, e.status, e.crc));
-    if (e.take && fsy_slot_free[c] !== 1'b1)
-      error($sformatf("cycle %0d channel %0d: slot taken while not free", cycle_count, c));
-    if (e.abandon && fsy_slot_free[c] !== 1'b0)
+                      cycle_count, c, seen.slot, seen.bytes, seen.status, seen.crc, e.slot, e.bytes, e.status,
+                      e.crc));
+    if (e.take && !slot_free) error($sformatf("cycle %0d channel %0d: slot taken while not free", cycle_count, c));
+    if (e.abandon && slot_free)
       error($sformatf("cycle %0d channel %0d: CLTU abandoned with a free slot", cycle_count, c));
     expected_count[c][0] += e.cltu;
     expected_count[c][1] += e.cb_ok;
@@ -415,9 +414,9 @@ module gb_tc_deliver_chk #(
     expected_count[c][3] += e.cb_rej;
     expected_count[c][4] += e.abandon;
     expected_count[c][5] += e.empty;
-    seen_cltu[c] += tc_evt_cltu[c];
-    seen_cb_ok[c] += tc_evt_cb_ok[c];
-    seen_offers[c] += tc_piece_valid[c];
+    seen_cltu[c] += seen.cltu;
+    seen_cb_ok[c] += seen.cb_ok;
+    seen_offers[c] += seen.offer;
   endfunction
 
   // the job's words against the model's, at the commit
@@ -436,7 +435,7 @@ module gb_tc_deliver_chk #(
                       job_writes[c].size(), model_writes[c].size()));
   endfunction
 
-  function automatic void take_bit(int c, bit value);
+  function automatic void take_bit(int c, bit value, bit sec);
     if (cycle_count - input_cycle[c] > longint'(longest_wait)) longest_wait = int'(cycle_count - input_cycle[c]);
     if (gbt_dec_decoding(c) == 0) begin
       if (gbt_dec_take_bit(c, value) == TC_BIT_START) begin
@@ -458,7 +457,7 @@ module gb_tc_deliver_chk #(
     for (int i = 63; i >= 0; i--) void'(gbt_dec_take_bit(c, held[c][i]));
     begin
       logic [6:0] s = syndrome(held[c] ^ {64{polarity[c]}});
-      job_reject = !(s == 0 || (reg_tc_sec[c] && single_position[s] >= 0));
+      job_reject = !(s == 0 || (sec && single_position[s] >= 0));
     end
     job_chan = c;
     job_t = cycle_count;
@@ -480,7 +479,9 @@ module gb_tc_deliver_chk #(
         bit decoding;
         gbt_dec_set_link(c, reg_tc_sec[c], reg_tc_derand[c], reg_tc_tol[c]);
         decoding = gbt_dec_decoding(c) != 0;
-        if (tc_decode[c] !== decoding || tc_invert[c] !== (decoding && gbt_dec_inverted(c) != 0))
+        // the status follows an upset state in the cycle the upset is found
+        if (tc_fault[c] !== 1'b1 &&
+            (tc_decode[c] !== decoding || tc_invert[c] !== (decoding && gbt_dec_inverted(c) != 0)))
           error($sformatf("cycle %0d channel %0d: TC_DECODE %b TC_INVERT %b, model %b %b", cycle_count, c,
                           tc_decode[c], tc_invert[c], decoding, gbt_dec_inverted(c) != 0));
         if (tc_abort_ack[c] !== abort_before[c])
@@ -502,7 +503,12 @@ module gb_tc_deliver_chk #(
       // ends from outside, in every cycle
       for (int c = 0; c < NCH; c++) begin
         if (cause[c] == 0) continue;
-        if (gbt_dec_decoding(c) != 0) gbt_dec_end_cltu(c, cause[c]);
+        if (gbt_dec_decoding(c) != 0) begin
+          $display("cycle %0d channel %0d: CLTU %0d ends with cause %0d (abort %b, track %b, lock %b, commit %b, mode %b)",
+                   cycle_count, c, cltu_index[c], cause[c], seq_abort[c], seq_track[c], sym_lock[c],
+                   reg_commit_apply[c], reg_tc_mode[c]);
+          gbt_dec_end_cltu(c, cause[c]);
+        end
         if (job_chan == c) job_chan = -1;
         input_full[c] = 1'b0;
         held_count[c] = 0;
@@ -538,10 +544,10 @@ module gb_tc_deliver_chk #(
       if (!busy) begin
         if (input_full[0] && cause[0] == 0) begin
           input_full[0] = 1'b0;
-          take_bit(0, input_bit[0]);
+          take_bit(0, input_bit[0], reg_tc_sec[0]);
         end else if (NCH > 1 && input_full[1] && cause[1] == 0) begin
           input_full[1] = 1'b0;
-          take_bit(1, input_bit[1]);
+          take_bit(1, input_bit[1], reg_tc_sec[NCH-1]);
         end
       end
 
@@ -566,8 +572,21 @@ module gb_tc_deliver_chk #(
       end
 
       for (int c = 0; c < NCH; c++) begin
+        events_t seen;
+        seen.cltu = tc_evt_cltu[c] === 1'b1;
+        seen.cb_ok = tc_evt_cb_ok[c] === 1'b1;
+        seen.cb_corr = tc_evt_cb_corr[c] === 1'b1;
+        seen.cb_rej = tc_evt_cb_rej[c] === 1'b1;
+        seen.abandon = tc_evt_abandon[c] === 1'b1;
+        seen.empty = tc_evt_empty[c] === 1'b1;
+        seen.take = tc_slot_take[c] === 1'b1;
+        seen.offer = tc_piece_valid[c] === 1'b1;
+        seen.slot = int'(tc_piece_slot[c]);
+        seen.bytes = int'(tc_piece_bytes[c*11+:11]);
+        seen.status = tc_piece_status[c*32+:32];
+        seen.crc = tc_piece_crc[c*16+:16];
         collect_actions(c, e[c]);
-        compare_events(c, e[c]);
+        compare_events(c, e[c], seen, fsy_slot_free[c] === 1'b1);
       end
       if (commit_chan >= 0) begin
         compare_writes(commit_chan);

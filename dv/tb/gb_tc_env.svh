@@ -289,7 +289,9 @@ task automatic expect_tc_counters(int ch, int cltu, int ok, int corr, int rej, i
   int expected[6] = '{cltu, ok, corr, rej, abandon, empty};
   read_tc_counters(ch, counters);
   if (counters != expected)
-    fail($sformatf("channel %0d: counters %p, expected %p", ch, counters, expected));
+    fail($sformatf("channel %0d: counters CLTU %0d, OK %0d, CORR %0d, REJ %0d, ABANDON %0d, EMPTY %0d; expected %0d %0d %0d %0d %0d %0d",
+                   ch, counters[0], counters[1], counters[2], counters[3], counters[4], counters[5], cltu, ok, corr,
+                   rej, abandon, empty));
 endtask
 
 // the delivery check of every channel that ran the decoder
