@@ -119,18 +119,21 @@ module tb_top_tc_resets_small;
     expect_cltu(0, 0, first[0], 200, TC_END_ABORT, 0, 147);
     expect_tc_counters(0, 1, 147, 0, 0, 0, 0);
 
-    // A long AXI stall holds both slots with two CLTUs, and the three
-    // after them are abandoned at their first codeblock. The next record
-    // shows the jump of the CLTU sequence number.
+    // A long AXI stall: the DMA reads the first CLTU's slot into its own
+    // buffer and then waits, the next two CLTUs hold both slots, and the
+    // three after them are abandoned at their first codeblock. The next
+    // record shows the jump of the CLTU sequence number.
     wait_tc_lock(0, 8000000, reached);
     mem.aw_stall = 100;
     void'(extend_stream(0));
     first[1] = send_cltu(0, 14, 502, 1'b1);
     gbt_idle(stream, 40);
     first[2] = send_cltu(0, 14, 503, 1'b1);
+    gbt_idle(stream, 40);
+    first[3] = send_cltu(0, 7, 504, 1'b1);
     for (int k = 0; k < 3; k++) begin
       gbt_idle(stream, 40);
-      void'(send_cltu(0, 7, 504 + k, 1'b1));
+      void'(send_cltu(0, 7, 505 + k, 1'b1));
     end
     gbt_idle(stream, 40);
     apb.write(REG_IRQ_STATUS, 32'hFF_FFFF);
@@ -138,25 +141,26 @@ module tb_top_tc_resets_small;
     expect_wptr(ring_rptr[RING_CH0], "a long AXI stall");
     apb.read(REG_IRQ_STATUS, data);
     if (!data[IRQ_DROP]) fail("no DROP interrupt for the abandoned CLTUs");
-    expect_tc_counters(0, 6, 154, 0, 0, 3, 0);
+    expect_tc_counters(0, 7, 155, 0, 0, 3, 0);
     mem.aw_stall = 20;
     tc_run(100000);
     void'(extend_stream(0));
-    first[3] = send_cltu(0, 21, 507, 1'b1);
+    first[4] = send_cltu(0, 21, 508, 1'b1);
     gbt_idle(stream, 40);
     wait_sent(0);
     expect_cltu(0, 1, first[1], 2, TC_END_TAIL);
     expect_cltu(0, 2, first[2], 2, TC_END_TAIL);
-    expect_cltu(0, 6, first[3], 3, TC_END_TAIL);
-    if (gb_tc_deliver_pkg::cltu_records(0, 6, pieces) != 0 && pieces[0].status[TC_STATUS_CLTU_LSB+:4] != 4'd6)
-      fail($sformatf("record after the abandoned CLTUs has status 0x%08h, CLTU number 6 expected", pieces[0].status));
-    expect_tc_counters(0, 7, 157, 0, 0, 3, 0);
+    expect_cltu(0, 3, first[3], 1, TC_END_TAIL);
+    expect_cltu(0, 7, first[4], 3, TC_END_TAIL);
+    if (gb_tc_deliver_pkg::cltu_records(0, 7, pieces) != 0 && pieces[0].status[TC_STATUS_CLTU_LSB+:4] != 4'd7)
+      fail($sformatf("record after the abandoned CLTUs has status 0x%08h, CLTU number 7 expected", pieces[0].status));
+    expect_tc_counters(0, 8, 158, 0, 0, 3, 0);
 
     // hard reset with a piece open
     void'(extend_stream(0));
-    first[4] = send_cltu(0, 30 * 7, 508, 1'b1);
+    first[5] = send_cltu(0, 30 * 7, 509, 1'b1);
     gbt_idle(stream, 40);
-    wait_accepted(0, 167);
+    wait_accepted(0, 168);
     tc_check_now();
     @(negedge clk);
     rst_n = 1'b0;
@@ -170,17 +174,19 @@ module tb_top_tc_resets_small;
     expect_tc_counters(0, 0, 0, 0, 0, 0, 0);
     apb.expect_read(ch_reg(0, REG_CH_STATUS), 32'h0, 32'h0000_C007);
 
-    // the decoder starts again from CLTU 0
+    // the decoder starts again from CLTU 0, on a new uplink
+    stream = gbt_stream_new();
+    source[0] = make_tc_source(0, stream, 73, 5.0, -2200.0, 800.0, 12, 9);
     tc_ring_setup(RING_CH0, 32'h9000_0000, 32'h0000_2000);
     tc_config(0, 12, 1'b1, 1'b1, 1'b0);
     dma_start();
     channel_start(0);
-    wait_tc_lock(0, 6000000, reached);
+    wait_tc_lock(0, 8000000, reached);
     void'(extend_stream(0));
-    first[5] = send_cltu(0, 14, 509, 1'b1);
+    first[6] = send_cltu(0, 14, 510, 1'b1);
     gbt_idle(stream, 40);
     wait_sent(0);
-    expect_cltu(0, 0, first[5], 2, TC_END_TAIL);
+    expect_cltu(0, 0, first[6], 2, TC_END_TAIL);
     expect_tc_counters(0, 1, 2, 0, 0, 0, 0);
     tc_finish();
   end

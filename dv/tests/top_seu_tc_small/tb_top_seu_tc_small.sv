@@ -1,0 +1,75 @@
+// Top level, small build: an upset of the telecommand decoder's context state in mid-CLTU
+`timescale 1ns / 1ps
+`define GB_WATCHDOG 16000000
+`define GB_MEM_SEED 19
+module tb_top_seu_tc_small;
+  `include "gb_top_env.svh"
+  `include "gb_seu_env.svh"
+  `include "gb_tc_env.svh"
+
+  initial begin
+    int stream;
+    bit reached;
+    int first[3];
+    int state;
+    bit left_track;
+
+    stream = gbt_stream_new();
+    source[0] = make_tc_source(0, stream, 81, 5.0, -900.0, 512.5, 12, 8);
+    source_on[0] = 1'b1;
+    mem.aw_stall = 20;
+    mem.w_stall = 20;
+
+    hard_reset();
+    tc_ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_2000);
+    seu_ring_on[RING_CH0] = 1'b1;
+    tc_config(0, 12, 1'b1, 1'b1, 1'b0);
+    dma_start();
+    channel_start(0);
+    wait_tc_lock(0, 6000000, reached);
+    if (!reached) tc_finish();
+    void'(extend_stream(0));
+    first[0] = send_cltu(0, 28, 601, 1'b1);
+    gbt_idle(stream, 40);
+    wait_sent(0);
+    seu_expect_clean("before the upset");
+
+    // one bit of the context state, right after the 20th codeblock of a
+    // 60-codeblock CLTU joined its piece
+    void'(extend_stream(0));
+    first[1] = send_cltu(0, 60 * 7, 602, 1'b1);
+    gbt_idle(stream, 40);
+    wait_accepted(0, 4 + 20);
+    seu_allowed_units[SEU_UNIT_TC] = 1'b1;
+    gb_tc_deliver_pkg::upset_allowed[0] = 1'b1;
+    gb_tc_upset_pkg::state_bit = 0;
+    gb_tc_upset_pkg::state_request = 0;
+    wait (gb_tc_upset_pkg::done == 1);
+    left_track = 1'b0;
+    for (int k = 0; k < 30; k++) begin
+      tc_run(1000, 1000);
+      channel_state(0, state);
+      if (state != TC_STATE_TRACK) left_track = 1'b1;
+    end
+    gb_tc_deliver_pkg::upset_allowed[0] = 1'b0;
+    if (!left_track) fail("the channel stayed in TRACK after the decoder's fault");
+    if (gb_tc_deliver_pkg::seen_faults[0] != 1)
+      fail($sformatf("%0d cycles of tc_fault for one upset", gb_tc_deliver_pkg::seen_faults[0]));
+    seu_expect_illegal(SEU_UNIT_TC, 1, "context state upset");
+    expect_cltu(0, 1, first[1], 60, TC_END_UPSET, 0, 20);
+
+    // the channel acquires again and decodes
+    seu_clear_illegal("after the context upset");
+    wait_tc_lock(0, 8000000, reached);
+    void'(extend_stream(0));
+    first[2] = send_cltu(0, 21, 603, 1'b1);
+    gbt_flip(stream, codeblock_bit(0, first[2] + 1, 5));
+    gbt_idle(stream, 40);
+    wait_sent(0);
+    expect_cltu(0, 0, first[0], 4, TC_END_TAIL);
+    expect_cltu(0, 2, first[2], 3, TC_END_TAIL, 1);
+    expect_tc_counters(0, 3, 27, 1, 0, 0, 0);
+    seu_expect_clean("after the recovery", 1);
+    tc_finish();
+  end
+endmodule
