@@ -51,6 +51,7 @@ package gb_tc_deliver_pkg;
   int same_cycle_b63;
   int near_b63;
   int longest_wait;
+  int bit_offset;
   bit both_decoding;
 
   int errors = 0;
@@ -564,6 +565,7 @@ module gb_tc_deliver_chk #(
       end
       if (NCH > 1) begin
         if (cause[0] == 0 && cause[1] == 0 && sym_valid[0] === 1'b1 && sym_valid[1] === 1'b1) same_cycle_bits++;
+        if (cause[0] == 0 && cause[1] == 0 && sym_valid[1] === 1'b1) bit_offset = int'(cycle_count - input_cycle[0]);
         if (b63_cycle[0] == cycle_count && b63_cycle[1] == cycle_count) same_cycle_b63++;
         if ((b63_cycle[0] == cycle_count && b63_cycle[1] + 3 >= cycle_count && b63_cycle[1] != 0) ||
             (b63_cycle[1] == cycle_count && b63_cycle[0] + 3 >= cycle_count && b63_cycle[0] != 0))

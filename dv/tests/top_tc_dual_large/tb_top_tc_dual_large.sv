@@ -69,6 +69,7 @@ module tb_top_tc_dual_large;
              gb_tc_deliver_pkg::same_cycle_bits, gb_tc_deliver_pkg::same_cycle_b63, gb_tc_deliver_pkg::near_b63);
     $display("longest wait of a bit in its input register %0d cycles, %0d AXI beats while both channels decoded",
              gb_tc_deliver_pkg::longest_wait, writes_while_decoding);
+    $display("channel 1's last bit came %0d cycles after channel 0's", gb_tc_deliver_pkg::bit_offset);
     if (gb_tc_deliver_pkg::near_b63 == 0) fail("no two codeblocks of the channels ended within 3 cycles");
     if (gb_tc_deliver_pkg::longest_wait > 160)
       fail($sformatf("a bit waited %0d cycles in its input register", gb_tc_deliver_pkg::longest_wait));
@@ -93,6 +94,7 @@ module tb_top_tc_dual_large;
     gbt_idle(stream[0], 40);
     wait_sent(0);
     ring_read_on[0] = 1'b0;
+    void'(extend_stream(0));
     first[0][1] = send_cltu(0, 40 * 7, 306, 1'b1);
     gbt_idle(stream[0], 40);
     first[0][2] = send_cltu(0, 300 * 7, 307, 1'b1);
