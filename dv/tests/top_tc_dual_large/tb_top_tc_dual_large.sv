@@ -20,11 +20,13 @@ module tb_top_tc_dual_large;
     int frames_before;
     logic [31:0] data;
 
-    // Both uplinks have the same code phase, Doppler and first symbol, so
-    // their bits reach the decoder within a few cycles of each other.
+    // Both uplinks have the same code phase and Doppler. With the same first
+    // symbol, symbol sync put channel 1's bits one chip (26 cycles) ahead of
+    // channel 0's, so channel 1's symbols start one chip later to bring the
+    // bits of both channels into the same cycles.
     for (int c = 0; c < 2; c++) begin
       stream[c] = gbt_stream_new();
-      source[c] = make_tc_source(c, stream[c], 51 + c, 5.0, 1200.0, 300.0, 12, 4);
+      source[c] = make_tc_source(c, stream[c], 51 + c, 5.0, 1200.0, 300.0, 12, 4 + c);
       source_on[c] = 1'b1;
     end
     mem.aw_stall = 20;
