@@ -33,9 +33,7 @@ package gb_tc_deliver_pkg;
 
   // counts the decoder's events must reach, and what was seen at its ports
   int expected_count[2][COUNTERS];
-  int seen_cltu[2];
   int seen_cb_ok[2];
-  int seen_offers[2];
   int seen_faults[2];
   int cltu_index[2] = '{-1, -1};
   int cltu_first_codeblock[2][$];
@@ -74,9 +72,7 @@ package gb_tc_deliver_pkg;
       dropped_offers[c] = 0;
       dropped_codeblocks[c] = 0;
       open_codeblocks[c] = 0;
-      seen_cltu[c] = 0;
       seen_cb_ok[c] = 0;
-      seen_offers[c] = 0;
       seen_faults[c] = 0;
       cltu_index[c] = -1;
       same_cycle_bits = 0;
@@ -415,9 +411,7 @@ module gb_tc_deliver_chk #(
     expected_count[c][3] += e.cb_rej;
     expected_count[c][4] += e.abandon;
     expected_count[c][5] += e.empty;
-    seen_cltu[c] += seen.cltu;
     seen_cb_ok[c] += seen.cb_ok;
-    seen_offers[c] += seen.offer;
   endfunction
 
   // the job's words against the model's, at the commit

@@ -3,16 +3,9 @@
 import gb_tc_model_pkg::gbt_stream_new;
 import gb_tc_model_pkg::gbt_invert;
 import gb_tc_model_pkg::gbt_idle;
-import gb_tc_model_pkg::gbt_bits;
-import gb_tc_model_pkg::gbt_start;
-import gb_tc_model_pkg::gbt_info;
-import gb_tc_model_pkg::gbt_data;
 import gb_tc_model_pkg::gbt_cltu;
-import gb_tc_model_pkg::gbt_garbage;
-import gb_tc_model_pkg::gbt_tail;
 import gb_tc_model_pkg::gbt_flip;
 import gb_tc_model_pkg::gbt_length;
-import gb_tc_model_pkg::gbt_bit;
 import gb_tc_model_pkg::gbt_sent_codeblocks;
 import gb_tc_model_pkg::gbt_sent_octet;
 import gb_tc_model_pkg::gbt_sent_position;
@@ -22,7 +15,6 @@ import gb_tc_stim_pkg::gbt_stim_source;
 localparam real TC_SAMPLE_HZ = 81.92e6;
 localparam real TC_CHIP_HZ = 3.069e6;
 localparam real TC_RF_HZ = 2.2e9;
-localparam int TC_CB_BITS = 64;
 localparam int TC_CB_OCTETS = 7;
 localparam int TC_STATE_TRACK = 5;
 
