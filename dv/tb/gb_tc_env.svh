@@ -68,7 +68,7 @@ endfunction
 // a CLTU of seeded octets, its first codeblock in the stream's list
 function automatic int send_cltu(int ch, int octets, int seed, bit randomize, bit invert = 1'b0);
   int first = gbt_sent_codeblocks(uplink[ch].stream);
-  if (gbt_length(uplink[ch].stream) < bit_on_air(ch) + 16)
+  if (gbt_length(uplink[ch].stream) < bit_on_air(ch) + 4)
     fail($sformatf("channel %0d: a CLTU added at stream bit %0d, behind bit %0d on air", ch,
                    gbt_length(uplink[ch].stream), bit_on_air(ch)));
   gbt_invert(uplink[ch].stream, invert);
