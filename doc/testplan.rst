@@ -163,10 +163,20 @@ Features
      - ``frame_sync``, ``fsy_model``, ``top_chain_small``,
        ``top_chain_large``
      - ``cg_fsy_state``, ``cg_fsy_frame``, ``cg_fsy_polarity``
+   * - Slots shared with the telecommand decoder, piece offers in slot
+       order, the decoder's frame buffer writes
+     - ``tc_backend``, the ``frame_sync`` proof of ``make formal`` with a
+       decoder model
+     -
    * - DMA and rings
      - ``dma``, ``dma_model``, ``top_axi_small``, ``top_chain_large``,
        ``top_hard_reset_large``
      - ``cg_dma``, ``cg_dma_ring``
+   * - Telecommand records: header mark, piece CRC check, wait for ring
+       room
+     - ``dma`` (directed cases, including the telecommand specification's
+       example piece), ``tc_backend``
+     -
    * - Return-link modulator and turnaround
      - ``tx_smoke``, ``tx_frames_sf12``, ``tx_frames_sf2046``,
        ``tx_frames_sf30690``, ``tx_slave``, ``top_tx_turnaround_small``,
@@ -178,6 +188,7 @@ Features
        against the uplink carrier, entry in TRACK, hold, reacquisition,
        switch to channel 0 at 240/221, ratio of the records),
        ``top_coh_small`` (S band at 240/221 across both resets),
+       ``top_coh_commit_small`` (commit timing at the pins),
        ``top_seu_carrier_small``, ``top_seu_carrier_large``
      - ``cg_car_job``, ``cg_car_commit``, ``cg_car_follow``, ``cg_car_mode``,
        ``cg_car_drain``
@@ -337,6 +348,18 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
        acknowledged in a write cycle; the meeting itself is not counted
    * - A slot freed in the cycle of a frame start
      - none
+   * - A frame sync write, a decoder write and a DMA read of the frame
+       buffer
+     - ``tc_backend`` meets decoder writes with DMA reads, through the bound
+       checker's assertions on the port order; no test runs frame sync
+       writes beside decoder writes
+   * - A slot freed in the cycle in which a telecommand codeblock needs it
+     - the ``frame_sync`` proof, whose decoder model may take a slot in the
+       cycle of its return; no simulation forces the meeting
+   * - A telecommand piece waiting for ring room beside other traffic
+     - ``dma`` (frames of the other channel and measurement records pass
+       the piece), ``tc_backend`` (a CLTU abandoned while the piece
+       waits), the ``frame_sync`` proof (hand-backs at any take)
    * - Complete frames of both channels waiting for the DMA
      - none at unit level; ``top_chain_large`` runs both channels but does
        not force the meeting
@@ -375,7 +398,13 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
    * - A measurement trigger during a channel soft reset
      - ``top_meas_trig_large``
    * - A write to a ``TX_COH_*`` word while ``COH_PENDING`` is set
-     - ``regs``, ``top_regs_small``, ``top_coh_small``
+     - ``regs``, ``top_regs_small``, ``top_coh_small``,
+       ``top_coh_commit_small`` (in the load cycle of a commit job)
+   * - A ``COMMIT`` write in the load cycle of a carrier commit job, and a
+       ``COMMIT`` behind a running job
+     - ``top_coh_commit_small`` (the load cycle of a commit job, and 1, 26
+       and 53 cycles into the refresh job after a TX soft reset),
+       ``tx_carrier`` (behind compare and repayment jobs)
    * - A Doppler word change in the start cycle of a carrier commit job, and
        a TX soft reset in the cycle of a word change or mid-job
      - ``tx_carrier`` (word changes in every cycle around commits, soft
