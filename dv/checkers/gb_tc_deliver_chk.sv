@@ -319,7 +319,7 @@ module gb_tc_deliver_chk #(
   // the model's actions after this cycle's calls, as the events the decoder must show
   function automatic void collect_actions(int c, output events_t e);
     int kind, slot, word, data, bytes, status, crc, ref_index;
-    bit last_ok = 1'b0;
+    bit added = 1'b0;
     e = '{default: 0};
     while (gbt_dec_next_act(c, kind, slot, word, data, bytes, status, crc, ref_index) != 0) begin
       case (kind)
@@ -338,8 +338,7 @@ module gb_tc_deliver_chk #(
             cb.octets[k] = piece_words[c][(first+k)/4][8*((first+k)%4)+:8];
           accepted[c].push_back(cb);
           open_codeblocks[c]++;
-          last_ok = 1'b1;
-          continue;
+          added = 1'b1;
         end
         TC_ACT_CB_CORR: e.cb_corr = 1'b1;
         TC_ACT_CB_REJ: e.cb_rej = 1'b1;
@@ -348,9 +347,10 @@ module gb_tc_deliver_chk #(
           // never delivered, whether or not the model reports it as such.
           e.abandon = 1'b1;
           e.cb_ok = 1'b1;
-          if (last_ok) begin
+          if (added) begin
             void'(accepted[c].pop_back());
             open_codeblocks[c]--;
+            added = 1'b0;
           end
         end
         TC_ACT_EMPTY: e.empty = 1'b1;
@@ -383,7 +383,6 @@ module gb_tc_deliver_chk #(
         end
         default: ;
       endcase
-      last_ok = 1'b0;
     end
     if (gbt_dec_faults(c) != 0) error($sformatf("channel %0d: the model reports misuse or a lost action", c));
   endfunction
@@ -498,12 +497,11 @@ module gb_tc_deliver_chk #(
       // ends from outside, in every cycle
       for (int c = 0; c < NCH; c++) begin
         if (cause[c] == 0) continue;
-        if (gbt_dec_decoding(c) != 0) begin
+        if (gbt_dec_decoding(c) != 0)
           $display("cycle %0d channel %0d: CLTU %0d ends with cause %0d (abort %b, track %b, lock %b, commit %b, mode %b)",
                    cycle_count, c, cltu_index[c], cause[c], seq_abort[c], seq_track[c], sym_lock[c],
                    reg_commit_apply[c], reg_tc_mode[c]);
-          gbt_dec_end_cltu(c, cause[c]);
-        end
+        gbt_dec_end_cltu(c, cause[c]);
         if (job_chan == c) job_chan = -1;
         input_full[c] = 1'b0;
         held_count[c] = 0;

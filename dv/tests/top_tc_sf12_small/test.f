@@ -24,6 +24,7 @@
 ../../model/gb_back_sym.c
 ../../model/gb_back_loop.c
 ../../model/gb_tc_model.c
+../../model/gb_tc_cycle.c
 ../../model/gb_tc_selftest.c
 ../../model/gb_tc_dpi.c
 ../../model/gb_tc_stim.c
