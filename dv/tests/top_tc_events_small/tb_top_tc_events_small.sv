@@ -72,11 +72,15 @@ module tb_top_tc_events_small;
     expect_cltu(0, 3, first[3], 2, TC_END_TAIL);
     expect_tc_counters(0, 4, 35, 0, 0, 0, 0);
 
-    // loss of signal two bits into codeblock 150 of a CLTU: piece 0 is
-    // offered and the open piece holds codeblocks 146 to 149
+    // Loss of signal two bits into codeblock 150 of a CLTU, with the AXI
+    // slave stalled from codeblock 140: piece 0 waits in its slot and the
+    // open piece holds codeblocks 146 to 149 in the other.
     void'(extend_stream(0));
     first[4] = send_cltu(0, 160 * 7, 405, 1'b1);
     gbt_idle(stream[0], 40);
+    wait_accepted(0, 35 + 140);
+    tc_poll_once();
+    mem.aw_stall = 100;
     while (bit_on_air(0) < codeblock_bit(0, first[4] + 150, 2) - 100) tc_run(20000);
     while (bit_on_air(0) < codeblock_bit(0, first[4] + 150, 2)) @(posedge clk);
     quiet = gb_stim_new(62, 5.0, 0.0, 0.0, 0.0, 0.0, 12, 0, REG_CH_CODE_TAPS_RST, REG_CH_CODE_INIT_RST);
@@ -87,6 +91,7 @@ module tb_top_tc_events_small;
       channel_state(0, state);
     end while (state == TC_STATE_TRACK && bit_on_air(0) < gbt_length(stream[0]) + 400);
     if (state == TC_STATE_TRACK) fail("channel still in TRACK long after the signal went");
+    mem.aw_stall = 15;
     tc_run(100000);
     cause = cltu_cause(0, 4);
     if (cause != TC_END_TRACK_LOSS && cause != TC_END_SYM_LOSS)
