@@ -11,7 +11,6 @@ package gb_tc_deliver_pkg;
     int bytes;
     logic [15:0] crc;
     byte unsigned octets[$];
-    longint unsigned cycle;
   } piece_t;
 
   typedef struct {
@@ -38,11 +37,9 @@ package gb_tc_deliver_pkg;
   int cltu_index[2] = '{-1, -1};
   int cltu_first_codeblock[2][$];
 
-  // what a test injects: context upsets, a held bit flipped during a job, buffer errors
+  // what a test injects: context upsets and slot upsets that the DMA finds
   bit upset_allowed[2];
-  bit check_reject_allowed[2];
   bit buffer_error_allowed[2];
-  int flip_position[2] = '{-1, -1};
 
   // how hard the two channels pressed on the decoder
   int same_cycle_bits;
@@ -376,7 +373,6 @@ module gb_tc_deliver_chk #(
           p.status = e.status;
           p.bytes = bytes;
           p.crc = e.crc;
-          p.cycle = cycle_count;
           for (int k = 0; k < bytes; k++) p.octets.push_back(byte'(gbt_dec_offer_octet(c, ref_index, k)));
           offered[c].push_back(p);
           open_codeblocks[c] = 0;
@@ -439,15 +435,10 @@ module gb_tc_deliver_chk #(
       return;
     end
 
-    // Codeblock bits reach the model at b63, so that a held bit flipped
-    // by the test reaches the model too.
+    // codeblock bits reach the model at b63
     held[c] = {held[c][62:0], value};
     held_count[c]++;
     if (held_count[c] < 64) return;
-    if (flip_position[c] >= 0) begin
-      held[c][63-flip_position[c]] = ~held[c][63-flip_position[c]];
-      flip_position[c] = -1;
-    end
     for (int i = 63; i >= 0; i--) void'(gbt_dec_take_bit(c, held[c][i]));
     begin
       logic [6:0] s = syndrome(held[c] ^ {64{polarity[c]}});
@@ -519,11 +510,6 @@ module gb_tc_deliver_chk #(
         end else if (tc_evt_cb_ok[c] === 1'b1) begin
           gbt_dec_finish_job(c, tc_evt_abandon[c] !== 1'b1, fsy_slot_next[c]);
           if (tc_evt_abandon[c] !== 1'b1) commit_chan = c;
-          job_chan = -1;
-        end else if (tc_evt_cb_rej[c] === 1'b1 && check_reject_allowed[c]) begin
-          gbt_dec_end_cltu(c, TC_END_REJECT);
-          expected_count[c][3]++;
-          check_reject_allowed[c] = 1'b0;
           job_chan = -1;
         end else if (cycle_count > job_t + BUDGET) begin
           error($sformatf("cycle %0d channel %0d: codeblock end work not over %0d cycles after its last bit",

@@ -1,4 +1,4 @@
-// Top level, small build: an upset of the telecommand decoder's context state in mid-CLTU
+// Top level, small build: an upset of the telecommand decoder's context state in mid-CLTU, and a piece's slot upset before the DMA reads it
 `timescale 1ns / 1ps
 `define GB_WATCHDOG 16000000
 `define GB_MEM_SEED 19
@@ -7,10 +7,27 @@ module tb_top_seu_tc_small;
   `include "gb_seu_env.svh"
   `include "gb_tc_env.svh"
 
+  // the DMA's offers, to find the cycle a piece is handed over
+  logic offered_q = 1'b0;
+  always @(posedge clk) offered_q <= rst_n && dut.u_core.u_dma.fsy_frame_valid;
+
+  // one bit of the next offered slot, in the cycle it is offered
+  task automatic flip_offered_slot(int octet, int bit_index);
+    int word;
+    do @(posedge clk); while (!(dut.u_core.u_dma.fsy_frame_valid && !offered_q));
+    @(negedge clk);
+    word = (int'(dut.u_core.u_dma.fsy_frame_slot) << 8) | (octet / 4);
+    `SEU_FLIP(dut.u_core.u_frame_sync.u_frame_buffer.g_flops.ram_array[word], 8 * (octet % 4) + bit_index);
+    $display("cycle %0d: slot %0d octet %0d bit %0d flipped", cycle, dut.u_core.u_dma.fsy_frame_slot, octet,
+             bit_index);
+  endtask
+
   initial begin
     int stream;
     bit reached;
-    int first[3];
+    int first[4];
+    seu_status_t status;
+    gb_tc_deliver_pkg::piece_t pieces[$];
     int state;
     bit left_track;
 
@@ -68,8 +85,28 @@ module tb_top_seu_tc_small;
     wait_sent(0);
     expect_cltu(0, 0, first[0], 4, TC_END_TAIL);
     expect_cltu(0, 2, first[2], 3, TC_END_TAIL, 1);
-    expect_tc_counters(0, 3, 27, 1, 0, 0, 0);
     seu_expect_clean("after the recovery", 1);
+
+    // An octet of a piece upset in its slot after the decoder formed the
+    // CRC reaches memory with the buffer-error bit, never as good.
+    seu_buf_err_allowed = 1'b1;
+    gb_tc_deliver_pkg::buffer_error_allowed[0] = 1'b1;
+    void'(extend_stream(0));
+    first[3] = send_cltu(0, 21, 604, 1'b1);
+    gbt_idle(stream, 40);
+    flip_offered_slot(9, 3);
+    wait_sent(0);
+    seu_read(status);
+    if (status.buf_err_count !== 32'd1 || !status.irq_status[IRQ_BUF_ERROR] || status.illegal !== 32'h0 ||
+        status.parity !== 32'h0)
+      fail($sformatf("after the slot upset: %s, one buffer error expected", seu_text(status)));
+    if (gb_tc_deliver_pkg::cltu_records(0, 3, pieces) != 1 || !pieces[0].status[TC_STATUS_BUF_ERROR])
+      fail("the piece upset in its slot did not reach memory with the buffer-error bit");
+    else
+      for (int k = 0; k < 21; k++)
+        if (int'(pieces[0].octets[k]) != (gbt_sent_octet(stream, first[3] + k / 7, k % 7) ^ (k == 9 ? 8 : 0)))
+          fail($sformatf("octet %0d of the upset piece is 0x%02h", k, pieces[0].octets[k]));
+    expect_tc_counters(0, 4, 30, 1, 0, 0, 0);
     tc_finish();
   end
 endmodule
