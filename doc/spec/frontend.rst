@@ -478,9 +478,9 @@ searches end and slew with the chip sample of that strobe.
      - the chip in progress ends 1/K chip early, 13 or 14 cycles long at
        K = 2, with no strobe held
    * - N-segment handoff, whole chips
-     - 359 cycles after a prompt strobe, about 13 cycles into a chip
-     - the prompt strobe of the slew comes 13 cycles after the one before
-       it, and an early or late strobe may be held
+     - 359 cycles after a prompt strobe, 12 or 13 cycles into a chip
+     - the prompt strobe of the slew comes 12 or 13 cycles after the one
+       before it, and an early or late strobe may be held
    * - weak-search handoff, whole chips and half a chip
      - 359 cycles after a prompt strobe, or at once with no whole chip
      - the half chip can leave the prompt grid less than a cycle short of
