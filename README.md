@@ -4,7 +4,8 @@ Goatsbeard-TTC is a spread-spectrum TT&C transponder baseband in synthesizable
 Verilog-2005 for IHP SG13G2. It receives BPSK signals spread with 1,023-chip
 Gold codes at 3.069 Mcps from a 140 MHz IF sampled at 81.92 MHz, acquires them
 over ±800 kHz of Doppler, tracks code and carrier, decodes the CCSDS rate-1/2
-K=7 code, checks AOS frames and writes them to memory over AXI4. It transmits a
+K=7 code, checks AOS frames and writes them to memory over AXI4, or decodes
+telecommand CLTUs with BCH codeblocks on a channel set to telecommand. It transmits a
 spread return link slaved to a receive channel for turnaround ranging, on a
 carrier that can follow a receive channel's carrier by a programmable
 turnaround ratio for two-way Doppler, latches code and carrier phase
@@ -19,6 +20,7 @@ large build adds a weak-signal PMF-FFT search.
              └─ CIC/8 ─ half-band/2 ─► frequency acquisition (shared) ─► FFT engine (shared) ◄──────────┘
 
  soft symbols ─► Viterbi (shared) ─► frame sync + AOS check (shared) ─► frame buffer ─► DMA ─► AXI4
+ symbols of a channel in telecommand mode ─► CLTU decoder (shared) ─┘
  APB4 ─► registers, interrupts            loop processor (shared) ─► Doppler and code-rate words
  APB4 ─► TX frame FIFO ─► ASM, encoder, Gold spreading ─► carrier ─► DAC
           (code epoch slaved to a channel, carrier coherent with a channel's Doppler word by M/N)
@@ -86,6 +88,20 @@ large build adds a weak-signal PMF-FFT search.
   cycle without moving the phase. Measurement records carry the carrier
   phase, residue and followed word, so the ratio can be checked from
   records alone.
+- Telecommand decoder, shared by the channels: a channel set to telecommand
+  mode by its link words (applied by the channel commit) sends its symbols as
+  uncoded bits to a bit-serial CLTU decoder instead of the Viterbi decoder. It
+  searches for the start sequence or its complement with 0 or 1 bit error,
+  checks BCH (63,56) codeblocks in error detection or single-error
+  correction (the position from a 128-entry constant table), derandomizes
+  them, and writes each CLTU through the channel's frame slots and ring as
+  records of at most 146 codeblocks with a status word, a last-piece flag and
+  the end cause (tail, rejected codeblock, loss of symbol lock or TRACK,
+  abort, commit or upset). A piece that finds its ring full waits for room
+  without holding up the other rings, and a CLTU that finds no free slot is
+  abandoned and counted. Per-channel counters give CLTUs started, codeblocks
+  accepted, corrected and rejected, CLTUs abandoned and CLTUs without a
+  codeblock.
 - Measurement latch: periodic, external and register triggers latch the
   sample count and every channel's code phase to 1/256 chip, Doppler phase,
   Doppler word and lock state, and the return link's code and carrier phase,
@@ -96,10 +112,12 @@ large build adds a weak-signal PMF-FFT search.
   DMA pointers and counts, the time and epoch counters, the Doppler cycles and
   the measurement latch's sequence number, drop count and queue pointers, all
   in one voted-register module whose copies load one next value, the voted
-  held word of the return-link carrier, legal-value
-  checks on every state machine and FIFO count with recovery
-  through the channel's abort path, a draining DMA recovery, and a CRC check
-  of each frame slot on the DMA's one read of it.
+  held word of the return-link carrier and the telecommand derandomizer,
+  legal-value checks on every state machine, FIFO count and telecommand
+  context with recovery through the channel's abort path, a draining DMA
+  recovery, a second syndrome of each telecommand codeblock while its octets
+  are made, and a CRC check of each frame slot and telecommand piece on the
+  DMA's one read of it.
 - RAMs over 4,096 bits map to IHP SG13G2 single-port SRAM macros.
 
 ## Repository
