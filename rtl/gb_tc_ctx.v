@@ -10,6 +10,7 @@ module gb_tc_ctx #(
     input wire reg_tc_mode,
     input wire reg_tc_tol,
     input wire reg_commit_apply,
+    input wire reg_srst,
     input wire seq_abort,
     input wire seq_track,
     input wire sym_lock,
@@ -99,14 +100,20 @@ module gb_tc_ctx #(
                    (corr > cb);
 
   // end causes, highest first
+  //
+  // The sequencer raises seq_abort in the cycle it leaves TRACK, whether for
+  // a soft reset or a loss of lock. We take the soft reset bit as the mark of
+  // a reset and let a falling seq_track rank above seq_abort.
   wire upset = ctx_bad || job_bad;
-  wire any_cause = seq_abort || upset || !seq_track || !sym_lock || reg_commit_apply || !reg_tc_mode;
+  wire any_cause = reg_srst || seq_abort || upset || !seq_track || !sym_lock ||
+                   reg_commit_apply || !reg_tc_mode;
   reg [2:0] cause;
 
   always @(*) begin
-    if (seq_abort) cause = TC_END_ABORT;
+    if (reg_srst) cause = TC_END_ABORT;
     else if (upset) cause = TC_END_UPSET;
     else if (!seq_track) cause = TC_END_TRACK_LOSS;
+    else if (seq_abort) cause = TC_END_ABORT;
     else if (!sym_lock) cause = TC_END_SYM_LOSS;
     else cause = TC_END_COMMIT;
   end

@@ -722,6 +722,7 @@ module gb_ttc_core #(
   wire [NCH*15-1:0] core_loop_sf;
   wire [NCH*10-1:0] core_loop_dump_len;
   wire [NCH-1:0] core_tc_mode;
+  wire [NCH-1:0] core_tc_srst;
   wire [NCH-1:0] core_tc_sec;
   wire [NCH-1:0] core_tc_derand;
   wire [NCH-1:0] core_tc_tol;
@@ -762,6 +763,7 @@ module gb_ttc_core #(
       assign core_tc_sec[ch] = reg_ch_sf[ch*32+SF_TC_SEC];
       assign core_tc_derand[ch] = reg_ch_sf[ch*32+SF_TC_DERAND];
       assign core_tc_tol[ch] = reg_ch_sf[ch*32+SF_TC_START_TOL];
+      assign core_tc_srst[ch] = reg_ch_ctrl[ch*8+CH_CTRL_SRST];
 
       // In telecommand mode the symbols go to the CLTU decoder only.
       assign core_vit_sym_valid[ch] = sym_valid[ch] & ~core_tc_mode[ch];
@@ -1087,6 +1089,7 @@ module gb_ttc_core #(
       .reg_tc_derand(core_tc_derand),
       .reg_tc_tol(core_tc_tol),
       .reg_commit_apply(reg_commit_apply),
+      .reg_srst(core_tc_srst),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .sym_lock(sym_lock),
