@@ -4,7 +4,9 @@ module gb_tc_dec_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NCH-1:0] reg_srst,
     input logic [NCH-1:0] seq_abort,
+    input logic [NCH-1:0] seq_track,
     input logic [NCH-1:0] sym_valid,
     input logic [NCH-1:0] fsy_slot_free,
     input logic [NCH-1:0] fsy_slot_next,
@@ -161,6 +163,10 @@ module gb_tc_dec_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) seq_abort[c] |=> !tc_decode[c] && !ctx_has_slot[c])
     else $error("channel %0d still in a CLTU after an abort", c);
 
+    a_srst_ends :
+    assert property (@(posedge clk) disable iff (!rst_n) reg_srst[c] |=> !tc_decode[c] && !ctx_has_slot[c])
+    else $error("channel %0d still in a CLTU after a soft reset", c);
+
     a_ok_in_job :
     assert property (@(posedge clk) disable iff (!rst_n) tc_evt_cb_ok[c] |-> !job_idle && job_entry == c)
     else $error("channel %0d codeblock accepted outside its job", c);
@@ -259,10 +265,23 @@ module gb_tc_dec_chk #(
         int'(status[TC_STATUS_CLTU_LSB+:TC_STATUS_CLTU_W]) == cltu_number % 16)
     else $error("channel %0d piece out of order, status %08x", c, status);
 
-    a_abort_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) tc_piece_valid[c] && seq_abort[c] |->
+    // end causes in their order
+    a_srst_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) tc_piece_valid[c] && reg_srst[c] |->
         last && cause == TC_END_ABORT)
-    else $error("channel %0d piece closed by an abort with cause %0d", c, cause);
+    else $error("channel %0d piece closed by a soft reset with cause %0d", c, $sampled(cause));
+
+    a_track_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_piece_valid[c] && !reg_srst[c] && !tc_fault[c] && !seq_track[c] |->
+        last && cause == TC_END_TRACK_LOSS)
+    else $error("channel %0d piece closed by a loss of TRACK with cause %0d", c, $sampled(cause));
+
+    a_abort_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_piece_valid[c] && !reg_srst[c] && !tc_fault[c] && seq_track[c] && seq_abort[c] |->
+        last && cause == TC_END_ABORT)
+    else $error("channel %0d piece closed by an abort with cause %0d", c, $sampled(cause));
 
     a_end_search :
     assert property (@(posedge clk) disable iff (!rst_n) (tc_piece_valid[c] && last) || tc_evt_empty[c] ||

@@ -21,6 +21,7 @@ module tb_tc_backend;
   logic [NCH-1:0] reg_tc_derand = '0;
   logic [NCH-1:0] reg_tc_tol = '0;
   logic [NCH-1:0] reg_commit_apply = '0;
+  logic [NCH-1:0] reg_srst = '0;
   logic [NCH-1:0] seq_abort = '0;
   logic [NCH-1:0] seq_track = '0;
   logic [NCH-1:0] sym_lock = '0;
@@ -125,6 +126,7 @@ module tb_tc_backend;
       .reg_tc_derand(reg_tc_derand),
       .reg_tc_tol(reg_tc_tol),
       .reg_commit_apply(reg_commit_apply),
+      .reg_srst(reg_srst),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .sym_lock(sym_lock),
