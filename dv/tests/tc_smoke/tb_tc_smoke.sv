@@ -15,6 +15,7 @@ module tb_tc_smoke;
   logic [NCH-1:0] reg_tc_derand = '0;
   logic [NCH-1:0] reg_tc_tol = '0;
   logic [NCH-1:0] reg_commit_apply = '0;
+  logic [NCH-1:0] reg_srst = '0;
   logic [NCH-1:0] seq_abort = '0;
   logic [NCH-1:0] seq_track = '0;
   logic [NCH-1:0] sym_lock = '0;
@@ -54,6 +55,7 @@ module tb_tc_smoke;
       .reg_tc_derand(reg_tc_derand),
       .reg_tc_tol(reg_tc_tol),
       .reg_commit_apply(reg_commit_apply),
+      .reg_srst(reg_srst),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .sym_lock(sym_lock),
@@ -279,11 +281,16 @@ module tb_tc_smoke;
     repeat (300) @(posedge clk);
   endtask
 
-  // an end from outside: 1 abort, 2 track loss, 3 symbol loss, 4 commit
+  // an end from outside: 1 abort, 2 track loss, 3 symbol loss, 4 commit,
+  // 7 a lock loss as the sequencer shows it, 8 a soft reset in TRACK
   task automatic end_event(int c, int kind);
     case (kind)
-      1: begin
+      1, 7, 8: begin
+        // The sequencer drops seq_track in the cycle it raises seq_abort, so
+        // kinds 7 and 8 differ only in the soft reset bit.
         seq_abort[c] <= 1'b1;
+        if (kind != 1) seq_track[c] <= 1'b0;
+        if (kind == 8) reg_srst[c] <= 1'b1;
         @(posedge clk);
         if (tc_abort_ack[c]) begin
           $error("abort acknowledged in its first cycle");
@@ -294,7 +301,9 @@ module tb_tc_smoke;
           $error("abort not acknowledged the cycle after, or the context still decodes");
           errors++;
         end
-        repeat (20) @(posedge clk);
+        repeat (10) @(posedge clk);
+        reg_srst[c] <= 1'b0;
+        repeat (10) @(posedge clk);
         seq_abort[c] <= 1'b0;
         @(posedge clk);
         @(posedge clk);
@@ -302,6 +311,8 @@ module tb_tc_smoke;
           $error("abort acknowledgement held after the abort fell");
           errors++;
         end
+        repeat (10) @(posedge clk);
+        seq_track[c] <= 1'b1;
       end
       2: begin
         seq_track[c] <= 1'b0;
@@ -381,6 +392,10 @@ module tb_tc_smoke;
     send_stream(14, 0);
     phase_shared = 0;
     send_stream(15, 0);
+
+    // a lock loss and a soft reset, each meeting seq_abort in one cycle
+    send_stream(16, 0);
+    send_stream(17, 0);
     repeat (200) @(posedge clk);
 
     for (int c = 0; c < NCH; c++) begin
