@@ -17,8 +17,8 @@ codeblock gives 7 information octets, which go to the channel's frame buffer
 slot. A CLTU is delivered as one or more pieces of at most 146 codeblocks,
 each offered to the DMA as a record (interface document, "Telecommand
 record"). The first rejected codeblock, normally the tail sequence, ends the
-CLTU. A channel abort, the loss of TRACK or symbol lock, a commit and an upset
-also end it, and each of them closes the open piece in the slot that the
+CLTU. A soft reset, a channel abort, the loss of TRACK or symbol lock, a
+commit and an upset also end it, and each of them closes the open piece in the slot that the
 decoder already holds.
 
 Ports
@@ -47,10 +47,15 @@ wider one.
      - in
      - NCH
      - pulse, a rate-switch commit of the channel applied
+   * - ``reg_srst``
+     - in
+     - NCH
+     - level, ``CH_CTRL.SRST`` as the register block holds it
    * - ``seq_abort``
      - in
      - NCH
-     - level, channel abort or soft reset
+     - level, channel abort, also raised by a soft reset and when the channel
+       leaves TRACK
    * - ``seq_track``
      - in
      - NCH
@@ -116,8 +121,8 @@ Channel bits
 ------------
 
 A channel is enabled in a cycle when ``reg_tc_mode``, ``seq_track`` and
-``sym_lock`` are high, ``seq_abort`` and ``reg_commit_apply`` are low, and its
-context passes the upset check. A ``sym_valid`` pulse of an enabled channel
+``sym_lock`` are high, ``reg_srst``, ``seq_abort`` and ``reg_commit_apply``
+are low, and its context passes the upset check. A ``sym_valid`` pulse of an enabled channel
 loads ``sym_bit`` into the channel's one-bit input register, and the bit can
 be taken from the next cycle on. In a cycle in which the channel is not
 enabled the register is cleared and ``sym_valid`` is ignored. A pulse that
@@ -332,7 +337,7 @@ the slot. Both channels can offer in the same cycle, one piece each at most.
 End causes
 ----------
 
-The first five causes below are checked in every cycle for every channel,
+The first six causes below are checked in every cycle for every channel,
 whatever the job does. When several hold in one cycle, the first in the table
 wins.
 
@@ -345,7 +350,7 @@ wins.
      - condition in the cycle
    * - 5
      - ``ABORT``
-     - ``seq_abort[c]`` is high
+     - ``reg_srst[c]`` is high
    * - 7
      - ``UPSET``
      - the channel's context, or the job while it serves the channel, fails
@@ -353,6 +358,10 @@ wins.
    * - 4
      - ``TRACK_LOSS``
      - ``seq_track[c]`` is low
+   * - 5
+     - ``ABORT``
+     - ``seq_abort[c]`` is high while the channel is in TRACK (for example
+       after a fault of another unit's channel context)
    * - 3
      - ``SYM_LOSS``
      - ``sym_lock[c]`` is low
@@ -367,8 +376,19 @@ wins.
      - the job rejects any other codeblock
 
 ``reg_tc_mode`` can only fall with a commit, apart from an upset of the active
-``CH_SF``, so ``COMMIT`` covers both. A cause of the first five in a cycle in
-which the channel's context is in DECODE ends the CLTU in that cycle. The
+``CH_SF``, so ``COMMIT`` covers both.
+
+The sequencer raises ``seq_abort`` in the cycle in which it leaves TRACK,
+whether it leaves for a soft reset or for a loss of lock, so the two ports
+alone cannot tell these apart. We therefore take the soft reset bit as the
+mark of a reset and rank a falling ``seq_track`` above ``seq_abort``. For
+example, when the signal is lost in mid-CLTU the last piece is offered with
+``TRACK_LOSS`` (or ``SYM_LOSS`` if symbol lock went first), and a write of
+``CH_CTRL.SRST`` in mid-CLTU gives ``ABORT`` in the first cycle in which the
+register holds the bit, one cycle before the sequencer's abort.
+
+A cause of the first six in a cycle in which the channel's context is in
+DECODE ends the CLTU in that cycle. The
 piece is offered or ``tc_evt_empty`` raised in that cycle, a job of the
 channel is dropped, its write request is withdrawn in that cycle and nothing
 of its codeblock is counted, the input register is cleared, and the context
@@ -377,7 +397,7 @@ same causes only clear the input register and the search count. The causes
 are levels, so SEARCH holds while they last.
 
 ``TAIL`` and ``REJECT`` come from the job of the channel and end the CLTU in
-the job's decision or check cycle, unless one of the first five causes holds
+the job's decision or check cycle, unless one of the first six causes holds
 for the channel in that cycle. That cause then wins and the rejected
 codeblock is not counted. The CLTU sequence number is not changed by an
 end.
@@ -496,7 +516,7 @@ Collisions
    * - ``b63`` waiting in the input register in the first cycle of
        ``seq_abort[c]``
      - the bit is not taken, the codeblock is incomplete, and the CLTU ends
-       with ``ABORT`` in that cycle
+       in that cycle, with ``ABORT`` in TRACK and ``TRACK_LOSS`` otherwise
    * - abort during the job, the commit cycle included
      - the job is dropped, its request withdrawn in that cycle, and the
        piece offered with ``ABORT`` and without the codeblock. Words written
