@@ -12,12 +12,17 @@ void gbm_tc_unit_reset(gbm_tc_unit_t *u, int nch)
         gbm_tc_dec_reset(&u->ctx[c], c);
 }
 
+/* A soft reset outranks a loss of TRACK, but the sequencer's own abort does
+   not, because it rises in the cycle in which seq_track falls on a loss of
+   lock. The unit model has no upsets, so UPSET never comes from here. */
 static int cause_of(const gbm_tc_port_in_t *in)
 {
-    if (in->abort)
+    if (in->srst)
         return GBM_TC_END_ABORT;
     if (!in->track)
         return GBM_TC_END_TRACK_LOSS;
+    if (in->abort)
+        return GBM_TC_END_ABORT;
     if (!in->lock)
         return GBM_TC_END_SYM_LOSS;
     if (in->commit || !in->mode)

@@ -493,7 +493,7 @@ void gbt_unit_reset(int nch)
 }
 
 /* bits: 0 mode, 1 sec, 2 derand, 3 tol, 4 commit, 5 abort, 6 track, 7 lock,
-   8 valid, 9 bit, 10 slot free, 11 slot next */
+   8 valid, 9 bit, 10 slot free, 11 slot next, 12 soft reset */
 void gbt_unit_input(int chan, int word)
 {
     gbm_tc_port_in_t *in;
@@ -512,6 +512,7 @@ void gbt_unit_input(int chan, int word)
     in->bit = (word >> 9) & 1;
     in->slot_free = (word >> 10) & 1;
     in->slot_next = (word >> 11) & 1;
+    in->srst = (word >> 12) & 1;
 }
 
 void gbt_unit_cycle(int ack)

@@ -186,6 +186,7 @@ typedef struct {
     int derand;
     int tol;
     int commit;
+    int srst;
     int abort;
     int track;
     int lock;

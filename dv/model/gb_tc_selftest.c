@@ -454,6 +454,60 @@ static void check_timing(int waits)
     free(u);
 }
 
+/* The cause that a CLTU ends with when the given inputs meet in one cycle,
+   after one codeblock has joined the piece so that the end is offered. */
+static int end_cause(int srst, int abort, int track, int lock, int commit, int mode)
+{
+    static const uint8_t info[GBM_TC_CB_OCTETS] = {0x10, 0x32, 0x54, 0x76, 0x98, 0xBA, 0xDC};
+    gbm_tc_unit_t *u = (gbm_tc_unit_t *)calloc(1, sizeof(gbm_tc_unit_t));
+    gbm_tc_port_in_t in[2];
+    gbm_tc_port_out_t out[2];
+    gbm_tc_stream_t s;
+    int64_t sent = 0, cycle;
+    int req, addr, cause = -1;
+    uint32_t wdata;
+
+    gbm_tc_stream_init(&s);
+    gbm_tc_put_start(&s);
+    gbm_tc_put_codeblock(&s, info, 0);
+    gbm_tc_put_bits(&s, 0x5, 3);
+    gbm_tc_unit_reset(u, 1);
+    memset(in, 0, sizeof(in));
+    in[0].mode = in[0].track = in[0].lock = in[0].slot_free = 1;
+    for (cycle = 0; cycle < 200 * s.count; cycle++) {
+        in[0].valid = cycle % 200 == 0;
+        in[0].bit = s.bits[sent];
+        sent += in[0].valid;
+        gbm_tc_unit_cycle(u, in, 1, out, &req, &addr, &wdata);
+    }
+    expect(u->ctx[0].decode && u->ctx[0].have_slot, "cause order: no codeblock in the piece");
+
+    in[0].valid = 0;
+    in[0].srst = srst;
+    in[0].abort = abort;
+    in[0].track = track;
+    in[0].lock = lock;
+    in[0].commit = commit;
+    in[0].mode = mode;
+    gbm_tc_unit_cycle(u, in, 1, out, &req, &addr, &wdata);
+    if (out[0].piece_valid)
+        cause = (int)((out[0].piece_status >> 12) & 7u);
+    gbm_tc_stream_free(&s);
+    free(u);
+    return cause;
+}
+
+static void check_cause_order(void)
+{
+    expect(end_cause(1, 1, 0, 0, 1, 0) == GBM_TC_END_ABORT, "cause order: soft reset with everything else");
+    expect(end_cause(1, 0, 1, 1, 0, 1) == GBM_TC_END_ABORT, "cause order: soft reset alone");
+    expect(end_cause(0, 1, 0, 0, 1, 1) == GBM_TC_END_TRACK_LOSS, "cause order: abort as TRACK falls");
+    expect(end_cause(0, 1, 1, 0, 1, 1) == GBM_TC_END_ABORT, "cause order: abort in TRACK");
+    expect(end_cause(0, 0, 1, 0, 1, 0) == GBM_TC_END_SYM_LOSS, "cause order: symbol lock lost");
+    expect(end_cause(0, 0, 1, 1, 1, 1) == GBM_TC_END_COMMIT, "cause order: commit");
+    expect(end_cause(0, 0, 1, 1, 0, 0) == GBM_TC_END_COMMIT, "cause order: mode off");
+}
+
 int gbm_tc_selftest(int verbose)
 {
     failures = 0;
@@ -469,6 +523,7 @@ int gbm_tc_selftest(int verbose)
     check_example();
     check_timing(0);
     check_timing(2);
+    check_cause_order();
     if (verbose)
         printf("tc model self-test: %d failures\n", failures);
     return failures;
