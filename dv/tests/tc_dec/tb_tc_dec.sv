@@ -36,7 +36,10 @@ module tb_tc_dec;
   localparam int END_TRACK = 1;
   localparam int END_LOCK = 2;
   localparam int END_COMMIT = 3;
-  localparam int END_KINDS = 4;
+  localparam int END_SRST = 4;
+  localparam int END_LOSS = 5;
+  localparam int END_LOSS_SRST = 6;
+  localparam int END_KINDS = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -45,6 +48,7 @@ module tb_tc_dec;
   logic [NCH-1:0] reg_tc_derand = '0;
   logic [NCH-1:0] reg_tc_tol = '0;
   logic [NCH-1:0] reg_commit_apply = '0;
+  logic [NCH-1:0] reg_srst = '0;
   logic [NCH-1:0] seq_abort = '0;
   logic [NCH-1:0] seq_track = '0;
   logic [NCH-1:0] sym_lock = '0;
@@ -88,6 +92,7 @@ module tb_tc_dec;
       .reg_tc_derand(reg_tc_derand),
       .reg_tc_tol(reg_tc_tol),
       .reg_commit_apply(reg_commit_apply),
+      .reg_srst(reg_srst),
       .seq_abort(seq_abort),
       .seq_track(seq_track),
       .sym_lock(sym_lock),
@@ -165,6 +170,7 @@ module tb_tc_dec;
   int period[NCH];
   longint next_bit[NCH];
   longint abort_until[NCH];
+  longint srst_until[NCH];
   longint track_until[NCH];
   longint lock_until[NCH];
   longint aos_until[NCH];
@@ -220,6 +226,9 @@ module tb_tc_dec;
   int pieces_read[NCH];
   int offers_seen[NCH];
   int aborts_seen[NCH];
+
+  // pieces closed by seq_abort and a falling seq_track, without and with a soft reset
+  int meetings[2];
 
   // one item of a channel's uplink: idle, then a CLTU of tagged codeblocks
   // with errors and an end
@@ -328,6 +337,12 @@ module tb_tc_dec;
         int crc;
         int offer;
         void'(gbt_unit_piece(c, bytes, status, crc, offer));
+        if (seq_abort[c] && !seq_track[c] && status[11]) begin
+          meetings[reg_srst[c]]++;
+          if (int'(status[14:12]) != (reg_srst[c] ? TC_END_ABORT : TC_END_TRACK_LOSS))
+            fail($sformatf("channel %0d: model cause %0d with abort and TRACK falling, soft reset %b", c,
+                           status[14:12], reg_srst[c]));
+        end
         if (tc_piece_bytes[c*11+:11] !== 11'(bytes) || tc_piece_status[c*32+:32] !== 32'(status) ||
             tc_piece_crc[c*16+:16] !== 16'(crc)) begin
           mismatches++;
@@ -441,6 +456,27 @@ module tb_tc_dec;
       end
       END_TRACK: track_until[c] = cycle + length;
       END_LOCK: lock_until[c] = cycle + length;
+
+      // a soft reset, alone or joined in its first cycle by the
+      // sequencer's abort, a loss of TRACK or both
+      END_SRST: begin
+        srst_until[c] = cycle + length;
+        if (rnd() % 2 == 0) begin
+          abort_until[c] = cycle + length + longint'(rnd() % 3);
+          aborts_seen[c]++;
+        end
+        if (rnd() % 2 == 0) track_until[c] = cycle + length + longint'(rnd() % 3);
+      end
+
+      // The sequencer leaving TRACK on a loss of lock raises seq_abort in
+      // the cycle in which seq_track falls, and symbol lock often goes too.
+      END_LOSS, END_LOSS_SRST: begin
+        abort_until[c] = cycle + 1 + longint'(rnd() % 3);
+        aborts_seen[c]++;
+        track_until[c] = cycle + length;
+        if (rnd() % 2 == 0) lock_until[c] = cycle + length;
+        if (kind == END_LOSS_SRST) srst_until[c] = cycle + length;
+      end
       default: begin
         link_sec[c] = rnd() % 2 == 0;
         link_derand[c] = rnd() % 2 == 0;
@@ -514,7 +550,8 @@ module tb_tc_dec;
       while (starts[c].size() > 0 && starts[c][0] < position[c] - 1) void'(starts[c].pop_front());
 
       // random and aimed ends
-      ending = cycle < abort_until[c] || cycle < track_until[c] || cycle < lock_until[c] || cycle < aos_until[c];
+      ending = cycle < abort_until[c] || cycle < srst_until[c] || cycle < track_until[c] || cycle < lock_until[c] ||
+          cycle < aos_until[c];
       if (!ending && sending[c]) begin
         if (aiming && aim == AIM_START_CUT) begin
           // an end over the first bit of a start sequence only, so that the
@@ -539,6 +576,7 @@ module tb_tc_dec;
         end
       end
       seq_abort[c] <= cycle < abort_until[c];
+      reg_srst[c] <= cycle < srst_until[c];
       seq_track[c] <= !(cycle < track_until[c]);
       sym_lock[c] <= !(cycle < lock_until[c]);
 
@@ -594,8 +632,9 @@ module tb_tc_dec;
     if (rst_n) begin
       int in[NCH];
       for (int c = 0; c < NCH; c++)
-        in[c] = {20'd0, next_slot[c], fsy_slot_free[c], sym_bit[c], sym_valid[c], sym_lock[c], seq_track[c],
-                 seq_abort[c], reg_commit_apply[c], reg_tc_tol[c], reg_tc_derand[c], reg_tc_sec[c], reg_tc_mode[c]};
+        in[c] = {19'd0, reg_srst[c], next_slot[c], fsy_slot_free[c], sym_bit[c], sym_valid[c], sym_lock[c],
+                 seq_track[c], seq_abort[c], reg_commit_apply[c], reg_tc_tol[c], reg_tc_derand[c], reg_tc_sec[c],
+                 reg_tc_mode[c]};
       gbt_unit_step(in[0], in[1], int'(fsy_tc_fb_ack), model_out[0], model_out[1], model_req, model_addr,
                     model_data);
       compare();
@@ -656,6 +695,7 @@ module tb_tc_dec;
       starts[c].delete();
       bound[c] = new("tc_dec", c, stream[c]);
       abort_until[c] = 0;
+      srst_until[c] = 0;
       track_until[c] = 0;
       lock_until[c] = 0;
       aos_until[c] = 0;
@@ -804,12 +844,16 @@ module tb_tc_dec;
                total_events[c][3], total_events[c][4], total_events[c][5], pieces_read[c], aborts_seen[c]);
     end
     if (model_faults != 0) fail($sformatf("%0d model faults", model_faults));
+    $display("%0d pieces closed by an abort as TRACK fell, %0d of them in a soft reset", meetings[0] + meetings[1],
+             meetings[1]);
+    if (meetings[0] == 0 || meetings[1] == 0) fail("an abort as TRACK fell did not close a piece with and without a soft reset");
     $display("longest job %0d cycles, %0d write waits, %0d slots freed in a check cycle, %0d pieces read with one kept back, %0d abandons with a full piece",
              longest_job, write_waits, edge_frees, kept_back, abandons_full);
     $display("%0d aimed states not reached within 300,000 cycles and left", aims_given_up);
     for (int a = 1; a < AIMS; a++)
-      $display("aimed state %0d: %0d aborts, %0d track losses, %0d lock losses, %0d commits", a, aimed[a][0],
-               aimed[a][1], aimed[a][2], aimed[a][3]);
+      $display("aimed state %0d: %0d aborts, %0d track losses, %0d lock losses, %0d commits, %0d soft resets, %0d losses of lock, %0d losses of lock in a soft reset",
+               a, aimed[a][END_ABORT], aimed[a][END_TRACK], aimed[a][END_LOCK], aimed[a][END_COMMIT],
+               aimed[a][END_SRST], aimed[a][END_LOSS], aimed[a][END_LOSS_SRST]);
     errors += mismatches;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, %0d of them mismatches with the model", errors, mismatches);
