@@ -37,9 +37,17 @@ package gb_tc_deliver_pkg;
   int cltu_index[2] = '{-1, -1};
   int cltu_first_codeblock[2][$];
 
-  // what a test injects: context upsets and slot upsets that the DMA finds
+  // what a test injects: context upsets, slot upsets that the DMA finds,
+  // and held codeblock bits flipped before b63 or during the job
   bit upset_allowed[2];
   bit buffer_error_allowed[2];
+  int held_flip[2] = '{-1, -1};
+  int held_flip_count[2];
+  bit check_reject_allowed[2];
+  int check_rejects[2];
+
+  // end cause of each CLTU as the model gave it
+  int model_cause[2][int];
 
   // how hard the two channels pressed on the decoder
   int same_cycle_bits;
@@ -72,6 +80,10 @@ package gb_tc_deliver_pkg;
       seen_cb_ok[c] = 0;
       seen_faults[c] = 0;
       cltu_index[c] = -1;
+      model_cause[c].delete();
+      held_flip[c] = -1;
+      check_reject_allowed[c] = 1'b0;
+      check_rejects[c] = 0;
       same_cycle_bits = 0;
       same_cycle_b63 = 0;
       near_b63 = 0;
@@ -192,6 +204,10 @@ package gb_tc_deliver_pkg;
       if (delivered[chan][i].cltu == cltu) pieces.push_back(delivered[chan][i]);
     return pieces.size();
   endfunction
+
+  function automatic int cltu_model_cause(int chan, int cltu);
+    return model_cause[chan].exists(cltu) ? model_cause[chan][cltu] : -1;
+  endfunction
 endpackage
 
 module gb_tc_deliver_chk #(
@@ -204,6 +220,7 @@ module gb_tc_deliver_chk #(
     input logic [NCH-1:0] reg_tc_derand,
     input logic [NCH-1:0] reg_tc_tol,
     input logic [NCH-1:0] reg_commit_apply,
+    input logic [NCH-1:0] reg_srst,
     input logic [NCH-1:0] seq_abort,
     input logic [NCH-1:0] seq_track,
     input logic [NCH-1:0] sym_lock,
@@ -376,6 +393,7 @@ module gb_tc_deliver_chk #(
           for (int k = 0; k < bytes; k++) p.octets.push_back(byte'(gbt_dec_offer_octet(c, ref_index, k)));
           offered[c].push_back(p);
           open_codeblocks[c] = 0;
+          if (e.status[11]) model_cause[c][cltu_index[c]] = int'(e.status[14:12]);
         end
         default: ;
       endcase
@@ -457,8 +475,20 @@ module gb_tc_deliver_chk #(
     end else begin
       int cause[2];
       bit busy;
+      bit rejected_in_check[2];
       events_t e[2];
       cycle_count++;
+      rejected_in_check = '{0, 0};
+
+      // a held bit flipped by the test at the last falling edge
+      for (int c = 0; c < NCH; c++) begin
+        if (held_flip[c] < 0) continue;
+        if (gbt_dec_decoding(c) == 0 || held_count[c] != held_flip_count[c] || held_flip[c] >= held_count[c])
+          error($sformatf("cycle %0d channel %0d: held bit %0d flipped with %0d codeblock bits in the mirror, %0d in the decoder",
+                          cycle_count, c, held_flip[c], held_count[c], held_flip_count[c]));
+        else held[c][held_flip[c]] = ~held[c][held_flip[c]];
+        held_flip[c] = -1;
+      end
 
       for (int c = 0; c < NCH; c++) begin
         bit decoding;
@@ -477,8 +507,9 @@ module gb_tc_deliver_chk #(
           seen_faults[c]++;
           if (!upset_allowed[c]) error($sformatf("cycle %0d channel %0d: tc_fault without an upset", cycle_count, c));
         end
-        cause[c] = seq_abort[c] ? TC_END_ABORT : tc_fault[c] ? TC_END_UPSET : !seq_track[c] ? TC_END_TRACK_LOSS :
-            !sym_lock[c] ? TC_END_SYM_LOSS : (reg_commit_apply[c] || !reg_tc_mode[c]) ? TC_END_COMMIT : 0;
+        cause[c] = reg_srst[c] ? TC_END_ABORT : tc_fault[c] ? TC_END_UPSET : !seq_track[c] ? TC_END_TRACK_LOSS :
+            seq_abort[c] ? TC_END_ABORT : !sym_lock[c] ? TC_END_SYM_LOSS :
+            (reg_commit_apply[c] || !reg_tc_mode[c]) ? TC_END_COMMIT : 0;
       end
       busy = job_chan >= 0 && job_t < cycle_count;
 
@@ -488,10 +519,12 @@ module gb_tc_deliver_chk #(
       // ends from outside, in every cycle
       for (int c = 0; c < NCH; c++) begin
         if (cause[c] == 0) continue;
-        if (gbt_dec_decoding(c) != 0)
-          $display("cycle %0d channel %0d: CLTU %0d ends with cause %0d (abort %b, track %b, lock %b, commit %b, mode %b)",
-                   cycle_count, c, cltu_index[c], cause[c], seq_abort[c], seq_track[c], sym_lock[c],
+        if (gbt_dec_decoding(c) != 0) begin
+          $display("cycle %0d channel %0d: CLTU %0d ends with cause %0d (soft reset %b, abort %b, track %b, lock %b, commit %b, mode %b)",
+                   cycle_count, c, cltu_index[c], cause[c], reg_srst[c], seq_abort[c], seq_track[c], sym_lock[c],
                    reg_commit_apply[c], reg_tc_mode[c]);
+          model_cause[c][cltu_index[c]] = cause[c];
+        end
         gbt_dec_end_cltu(c, cause[c]);
         if (job_chan == c) job_chan = -1;
         input_full[c] = 1'b0;
@@ -507,6 +540,17 @@ module gb_tc_deliver_chk #(
             gbt_dec_finish_job(c, 0, 0);
             job_chan = -1;
           end
+        end else if (tc_evt_cb_rej[c] === 1'b1 && check_reject_allowed[c]) begin
+          // A held bit flipped during the job: the check finds the two
+          // syndromes apart and rejects a codeblock that the mirror accepted.
+          $display("cycle %0d channel %0d: codeblock rejected in the check, %0d cycles after its b63", cycle_count, c,
+                   cycle_count - job_t);
+          gbt_dec_end_cltu(c, TC_END_REJECT);
+          model_cause[c][cltu_index[c]] = TC_END_REJECT;
+          rejected_in_check[c] = 1'b1;
+          check_reject_allowed[c] = 1'b0;
+          check_rejects[c]++;
+          job_chan = -1;
         end else if (tc_evt_cb_ok[c] === 1'b1) begin
           gbt_dec_finish_job(c, tc_evt_abandon[c] !== 1'b1, fsy_slot_next[c]);
           if (tc_evt_abandon[c] !== 1'b1) commit_chan = c;
@@ -566,6 +610,7 @@ module gb_tc_deliver_chk #(
         seen.status = tc_piece_status[c*32+:32];
         seen.crc = tc_piece_crc[c*16+:16];
         collect_actions(c, e[c]);
+        if (rejected_in_check[c]) e[c].cb_rej = 1'b1;
         compare_events(c, e[c], seen, fsy_slot_free[c] === 1'b1);
       end
       if (commit_chan >= 0) begin
@@ -586,6 +631,7 @@ bind gb_tc_dec gb_tc_deliver_chk #(
     .reg_tc_derand(reg_tc_derand),
     .reg_tc_tol(reg_tc_tol),
     .reg_commit_apply(reg_commit_apply),
+    .reg_srst(reg_srst),
     .seq_abort(seq_abort),
     .seq_track(seq_track),
     .sym_lock(sym_lock),
