@@ -96,6 +96,9 @@ module tb_top_tc_events_small;
     cause = cltu_cause(0, 4);
     if (cause != TC_END_TRACK_LOSS && cause != TC_END_SYM_LOSS)
       fail($sformatf("CLTU 4 ended with cause %0d after the loss of signal, TRACK_LOSS or SYM_LOSS expected", cause));
+    if (cause != gb_tc_deliver_pkg::cltu_model_cause(0, 4))
+      fail($sformatf("CLTU 4 ended with cause %0d, the model gives %0d from the decoder's ports", cause,
+                     gb_tc_deliver_pkg::cltu_model_cause(0, 4)));
     expect_cltu(0, 4, first[4], 160, cause, 0, 150);
     expect_tc_counters(0, 5, 185, 0, 0, 0, 0);
 

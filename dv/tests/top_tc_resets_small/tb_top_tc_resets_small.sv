@@ -117,6 +117,9 @@ module tb_top_tc_resets_small;
     if (slverr || waits != 0)
       fail($sformatf("CH_STATUS read in the first cycle after the soft reset: PSLVERR %0b, %0d waits", slverr, waits));
     expect_cltu(0, 0, first[0], 200, TC_END_ABORT, 0, 147);
+    if (gb_tc_deliver_pkg::cltu_model_cause(0, 0) != TC_END_ABORT)
+      fail($sformatf("the model ends CLTU 0 with cause %0d in the soft reset, ABORT expected",
+                     gb_tc_deliver_pkg::cltu_model_cause(0, 0)));
     expect_tc_counters(0, 1, 147, 0, 0, 0, 0);
 
     // A long AXI stall: the DMA reads the first CLTU's slot into its own
