@@ -1,6 +1,6 @@
-// Top level, small build: an upset of the telecommand decoder's context state in mid-CLTU, and a piece's slot upset before the DMA reads it
+// Top level, small build: telecommand decoder upsets of the context state, the derandomizer copies, held codeblock bits and a piece in its slot
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 16000000
+`define GB_WATCHDOG 18000000
 `define GB_MEM_SEED 19
 module tb_top_seu_tc_small;
   `include "gb_top_env.svh"
@@ -22,10 +22,37 @@ module tb_top_seu_tc_small;
              bit_index);
   endtask
 
+  // one datapath upset of the decoder, made in the first cycle that suits it
+  task automatic datapath_upset(int kind, int copy = 0, int bit_index = 0);
+    int before = gb_tc_upset_pkg::datapath_done;
+    gb_tc_upset_pkg::derand_copy = copy;
+    gb_tc_upset_pkg::derand_bit = bit_index;
+    gb_tc_upset_pkg::datapath_request = kind;
+    wait (gb_tc_upset_pkg::datapath_done != before);
+    case (kind)
+      gb_tc_upset_pkg::HELD_BEFORE_B63:
+        $display("cycle %0d: held bit flipped with %0d bits of the codeblock taken", cycle,
+                 gb_tc_upset_pkg::flip_count);
+      gb_tc_upset_pkg::HELD_IN_JOB:
+        $display("cycle %0d: held bit flipped at step %0d of the second pass", cycle, gb_tc_upset_pkg::flip_step);
+      default:
+        $display("cycle %0d: derandomizer copy %0d bit %0d flipped at step %0d of the second pass", cycle, copy,
+                 bit_index, gb_tc_upset_pkg::flip_step);
+    endcase
+  endtask
+
+  // the upset status left by the slot upset, and nothing new
+  task automatic expect_one_buffer_error(string when);
+    seu_status_t status;
+    seu_read(status);
+    if (status.buf_err_count !== 32'd1 || status.illegal !== 32'h0 || status.parity !== 32'h0)
+      fail($sformatf("%s: %s, only the earlier buffer error expected", when, seu_text(status)));
+  endtask
+
   initial begin
     int stream;
     bit reached;
-    int first[4];
+    int first[7];
     seu_status_t status;
     gb_tc_deliver_pkg::piece_t pieces[$];
     int state;
@@ -107,6 +134,52 @@ module tb_top_seu_tc_small;
         if (int'(pieces[0].octets[k]) != (gbt_sent_octet(stream, first[3] + k / 7, k % 7) ^ (k == 9 ? 8 : 0)))
           fail($sformatf("octet %0d of the upset piece is 0x%02h", k, pieces[0].octets[k]));
     expect_tc_counters(0, 4, 30, 1, 0, 0, 0);
+    seu_buf_err_allowed = 1'b0;
+    gb_tc_deliver_pkg::buffer_error_allowed[0] = 1'b0;
+
+    // One bit of each derandomizer copy, in the second passes of codeblocks
+    // 1, 3 and 5 of a CLTU. The vote hides each of them.
+    void'(extend_stream(0));
+    first[4] = send_cltu(0, 9 * 7, 605, 1'b1);
+    gbt_idle(stream, 40);
+    for (int copy = 0; copy < 3; copy++) begin
+      wait_accepted(0, 30 + 2 * copy + 1);
+      datapath_upset(gb_tc_upset_pkg::DERAND_COPY, copy, 3 * copy + 1);
+    end
+    wait_sent(0);
+    if (gb_tc_upset_pkg::copies_left_apart != 0)
+      fail($sformatf("derandomizer copies still apart one edge after %0d of the upsets",
+                     gb_tc_upset_pkg::copies_left_apart));
+    expect_cltu(0, 4, first[4], 9, TC_END_TAIL);
+    expect_tc_counters(0, 5, 39, 1, 0, 0, 0);
+    expect_one_buffer_error("after the derandomizer upsets");
+
+    // A held bit flipped before the codeblock's last bit is a channel
+    // error, which SEC mode corrects.
+    void'(extend_stream(0));
+    first[5] = send_cltu(0, 6 * 7, 606, 1'b1);
+    gbt_idle(stream, 40);
+    wait_accepted(0, 39 + 2);
+    datapath_upset(gb_tc_upset_pkg::HELD_BEFORE_B63);
+    wait_sent(0);
+    expect_cltu(0, 5, first[5], 6, TC_END_TAIL, 1);
+    expect_tc_counters(0, 6, 45, 2, 0, 0, 0);
+    expect_one_buffer_error("after the held bit upset before b63");
+
+    // A held bit flipped in the second pass makes the two syndromes differ,
+    // so the check rejects codeblock 2 and ends the CLTU.
+    void'(extend_stream(0));
+    first[6] = send_cltu(0, 6 * 7, 607, 1'b1);
+    gbt_idle(stream, 40);
+    wait_accepted(0, 45 + 2);
+    datapath_upset(gb_tc_upset_pkg::HELD_IN_JOB);
+    wait_sent(0);
+    if (gb_tc_deliver_pkg::check_rejects[0] != 1)
+      fail($sformatf("%0d codeblocks rejected in the check after the held bit upset in the job",
+                     gb_tc_deliver_pkg::check_rejects[0]));
+    expect_cltu(0, 6, first[6], 6, TC_END_REJECT, 0, 2);
+    expect_tc_counters(0, 7, 47, 2, 1, 0, 0);
+    expect_one_buffer_error("after the held bit upset in the job");
     tc_finish();
   end
 endmodule
