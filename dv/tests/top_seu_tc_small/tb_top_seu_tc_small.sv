@@ -24,11 +24,11 @@ module tb_top_seu_tc_small;
 
   // one datapath upset of the decoder, made in the first cycle that suits it
   task automatic datapath_upset(int kind, int copy = 0, int bit_index = 0);
-    int before = gb_tc_upset_pkg::datapath_done;
+    int previous = gb_tc_upset_pkg::datapath_done;
     gb_tc_upset_pkg::derand_copy = copy;
     gb_tc_upset_pkg::derand_bit = bit_index;
     gb_tc_upset_pkg::datapath_request = kind;
-    wait (gb_tc_upset_pkg::datapath_done != before);
+    wait (gb_tc_upset_pkg::datapath_done != previous);
     case (kind)
       gb_tc_upset_pkg::HELD_BEFORE_B63:
         $display("cycle %0d: held bit flipped with %0d bits of the codeblock taken", cycle,
