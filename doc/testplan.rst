@@ -255,7 +255,10 @@ Features
        ``top_seu_buf_err_small``, ``top_seu_seq_large``,
        ``top_seu_units_large``, ``top_seu_sf_small``, ``top_seu_tx_small``,
        ``top_seu_fft_large``, ``tx_hold_vote``, ``rx_upset``,
-       ``top_seu_carrier_small``, ``top_seu_carrier_large``
+       ``top_seu_carrier_small``, ``top_seu_carrier_large``,
+       ``top_seu_tc_small`` (the decoder's context state, each derandomizer
+       copy, a held codeblock bit before ``b63`` and during the job, and a
+       piece in its slot)
      - ``cg_upset_parity``, ``cg_upset_illegal``, ``cg_upset_buffer``,
        ``cg_upset_range``, ``cg_upset_vote``
 
@@ -414,10 +417,15 @@ A case that no test forces says so and is listed in ``dv/known_issues.txt``.
        cycle of its return, and ``tc_dec``, whose stand-in for frame sync
        frees slots in the check cycles that need them; no simulation forces
        the meeting with frame sync itself
-   * - A commit, an abort, a loss of TRACK or of symbol lock in each state
-       of a telecommand channel and its job, the decision, check and commit
-       cycles included
+   * - A commit, an abort, a soft reset, a loss of TRACK or of symbol lock
+       in each state of a telecommand channel and its job, the decision,
+       check and commit cycles included
      - ``tc_dec`` (ends aimed at each state, against the cycle model)
+   * - ``seq_abort`` rising in the cycle in which ``seq_track`` falls, with
+       and without ``reg_srst``
+     - ``tc_dec`` (aimed at each state, and it fails unless both meetings
+       close a piece), ``tc_smoke``, ``top_tc_events_small`` (loss of
+       signal in mid-CLTU), ``top_tc_resets_small`` (soft reset in mid-CLTU)
    * - A telecommand codeblock's last bit waiting in the first cycle of an
        abort
      - ``tc_dec``
