@@ -1,6 +1,6 @@
 // Top level, large build: both channels in telecommand mode at SF 12, then one in telecommand beside one delivering frames
 `timescale 1ns / 1ps
-`define GB_WATCHDOG 30000000
+`define GB_WATCHDOG 45000000
 `define GB_MEM_SEED 16
 module tb_top_tc_dual_large;
   `include "gb_top_env.svh"
@@ -11,38 +11,82 @@ module tb_top_tc_dual_large;
   always @(posedge clk)
     if (wvalid && wready && gb_tc_deliver_pkg::both_decoding) writes_while_decoding++;
 
+  localparam int ALIGN_TRIES = 4;
+  localparam real CHIP_CYCLES = TC_SAMPLE_HZ / TC_CHIP_HZ;
+  localparam real BIT_CYCLES = 12.0 * CHIP_CYCLES;
+
+  // TRACK with symbol lock, without failing when it is not reached
+  task automatic try_tc_lock(int ch, longint unsigned limit, output bit reached);
+    longint unsigned stop = cycle + limit;
+    logic [31:0] status;
+    reached = 1'b0;
+    while (cycle < stop && !reached) begin
+      tc_run(5000, 5000);
+      apb.read(ch_reg(ch, REG_CH_STATUS), status);
+      reached = int'(status[2:0]) == TC_STATE_TRACK && status[CH_STATUS_SYM_LOCK];
+    end
+  endtask
+
   initial begin
     int stream[2];
     int link;
-    bit reached;
+    bit locked[2];
     int first[2][4];
     int length;
     int frames_before;
     logic [31:0] data;
+    int m0[2];
+    int chips;
+    int same_before;
+    real offset;
 
-    // Both uplinks have the same code phase and Doppler. With the same first
-    // symbol, symbol sync put channel 1's bits one chip (26 cycles) ahead of
-    // channel 0's, so channel 1's symbols start one chip later to bring the
-    // bits of both channels into the same cycles.
-    for (int c = 0; c < 2; c++) begin
-      stream[c] = gbt_stream_new();
-      source[c] = make_tc_source(c, stream[c], 51 + c, 5.0, 1200.0, 300.0, 12, 4 + c);
-      source_on[c] = 1'b1;
+    // Both uplinks have the same code phase and Doppler, so the prompt chips
+    // of the two channels fall in the same cycles. Where symbol sync puts the
+    // bits differs between the channels by whole chips and moves with changes
+    // of the edge search, so we measure the bit offset once both are locked.
+    // If it is a chip or more, channel 1's symbols are moved by that many
+    // chips and both channels start again on new sources, which are created
+    // together to keep their chips in step. Channel 1's symbols start one chip
+    // before channel 0's, which put the bits in the same cycles on this RTL.
+    m0 = '{4, 3};
+    for (int attempt = 0;; attempt++) begin
+      for (int c = 0; c < 2; c++) begin
+        stream[c] = gbt_stream_new();
+        source[c] = make_tc_source(c, stream[c], 51 + c, 5.0, 1200.0, 300.0, 12, m0[c]);
+        source_on[c] = 1'b1;
+      end
+      if (attempt == 0) begin
+        mem.aw_stall = 20;
+        mem.w_stall = 20;
+        mem.b_delay_max = 6;
+        hard_reset();
+        tc_ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0500);
+        tc_ring_setup(RING_CH1, 32'h8000_1000, 32'h0000_0800);
+        tc_config(0, 12, 1'b1, 1'b1, 1'b0);
+        tc_config(1, 12, 1'b1, 1'b1, 1'b0);
+        dma_start();
+      end
+      channel_start(0);
+      channel_start(1);
+      try_tc_lock(0, 6000000, locked[0]);
+      try_tc_lock(1, 3000000, locked[1]);
+      tc_run(20000);
+
+      offset = real'(gb_tc_deliver_pkg::bit_offset);
+      if (offset > BIT_CYCLES / 2.0) offset -= BIT_CYCLES;
+      chips = int'($floor(offset / CHIP_CYCLES + 0.5));
+      $display("attempt %0d: symbols of channel 1 from chip %0d, its bits %0.0f cycles after channel 0's", attempt,
+               m0[1], offset);
+      if ((locked[0] && locked[1] && chips == 0) || attempt == ALIGN_TRIES - 1) break;
+
+      for (int c = 0; c < 2; c++) apb.write(ch_reg(c, REG_CH_CTRL), 32'h0);
+      tc_run(20000);
+      if (locked[0] && locked[1]) m0[1] -= chips;
     end
-    mem.aw_stall = 20;
-    mem.w_stall = 20;
-    mem.b_delay_max = 6;
-
-    hard_reset();
-    tc_ring_setup(RING_CH0, 32'h8000_0000, 32'h0000_0500);
-    tc_ring_setup(RING_CH1, 32'h8000_1000, 32'h0000_0800);
-    tc_config(0, 12, 1'b1, 1'b1, 1'b0);
-    tc_config(1, 12, 1'b1, 1'b1, 1'b0);
-    dma_start();
-    channel_start(0);
-    channel_start(1);
-    wait_tc_lock(0, 6000000, reached);
-    wait_tc_lock(1, 3000000, reached);
+    if (!locked[0] || !locked[1]) fail("the channels did not both reach TRACK with symbol lock");
+    if (chips != 0) fail($sformatf("channel 1's bits still %0d chips from channel 0's after %0d attempts", chips,
+                                   ALIGN_TRIES));
+    same_before = gb_tc_deliver_pkg::same_cycle_bits;
 
     // both channels at 255.75 kbit/s: a CLTU of two pieces, then short
     // CLTUs back to back, with a corrected codeblock on channel 1
@@ -72,6 +116,7 @@ module tb_top_tc_dual_large;
     $display("longest wait of a bit in its input register %0d cycles, %0d AXI beats while both channels decoded",
              gb_tc_deliver_pkg::longest_wait, writes_while_decoding);
     $display("channel 1's last bit came %0d cycles after channel 0's", gb_tc_deliver_pkg::bit_offset);
+    if (gb_tc_deliver_pkg::same_cycle_bits == same_before) fail("no bits of both channels came in the same cycle");
     if (gb_tc_deliver_pkg::near_b63 == 0) fail("no two codeblocks of the channels ended within 3 cycles");
     if (gb_tc_deliver_pkg::longest_wait > 160)
       fail($sformatf("a bit waited %0d cycles in its input register", gb_tc_deliver_pkg::longest_wait));
