@@ -722,3 +722,107 @@ while the carrier's job sequence was specified.
      - ``tx_carrier`` (a word that changes every cycle, and every 14 and 80
        cycles), the carrier checker's bound on S, ``make formal``
        (``tx_carrier_engine``, the bound on S by k-induction).
+
+Review of the telecommand decoder
+---------------------------------
+
+The plan for the telecommand decoder was read once more, with only the
+requirements and the plan, before the decoder was written. DR-60 to DR-64
+came out of that reading and were fixed in the plan. The same reading found
+that the tail sequence is rejected in both modes even with one bit in error,
+that a 180 degree phase slip ends a CLTU, and that no 16-bit window across an
+idle sequence and a start sequence comes within 3 bits of the start sequence
+or its complement, which ``tc_model`` checks. DR-65 was found by a top-level
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-60
+     - A 200-codeblock CLTU has piece 0 offered and 40 codeblocks in slot 1
+       when the channel leaves TRACK. Under the abort rule of the shared
+       units the 40 codeblocks vanish and no record carries the end. Under the
+       end-cause rule, an abort just after piece 0 filled needs a new slot for
+       its end record, and with both slots held by a stalled AXI slave the
+       acknowledgement never comes, so the soft reset hangs.
+     - High
+     - Every end cause closes the open piece in the slot that the decoder
+       already holds, with the last-piece flag and the cause. No slot is
+       taken only to report an end, and an abort is acknowledged at once.
+     - ``top_tc_resets_small`` (soft reset just after piece 0 of a
+       200-codeblock CLTU is offered, AXI stalled, both slots held),
+       ``top_tc_events_small`` (loss of signal with a piece open and the AXI
+       stalled), ``tc_dec`` (ends aimed at 14 states of a channel and its
+       job), ``tc_smoke``.
+   * - DR-61
+     - A 300-codeblock CLTU meets a ring with room for one record. Piece 0 is
+       written, piece 1 is dropped by the frame rule, software frees space,
+       and piece 2 arrives with the last flag and the tail cause, so memory
+       holds a CLTU 1,022 octets short that looks whole.
+     - Medium
+     - The DMA never drops a telecommand piece for lack of ring room. The
+       piece waits in its slot without holding up the other rings, and the
+       no-free-slot rule abandons the CLTU.
+     - ``top_tc_dual_large`` (ring 0 left full, a 300-codeblock CLTU
+       abandoned with no middle piece lost while channel 1 delivers frames),
+       ``tc_backend``, ``dma`` (directed hand-back cases).
+   * - DR-62
+     - A 146-codeblock CLTU is offered when its slot fills, so its end needs a
+       second, empty record and is counted as abandoned when the other slot
+       is busy. During a 2 ms AXI stall three minimal CLTUs are abandoned,
+       each owed an end record that a two-state context cannot hold.
+     - Medium
+     - A full piece is offered only once the next codeblock's result is
+       known. There is no end record of its own. An abandoned CLTU is shown
+       by the abandon counter and the next record's CLTU sequence number.
+     - ``top_tc_sf12_small`` (CLTUs of exactly 146 and of 147 codeblocks),
+       ``top_tc_resets_small`` (three CLTUs abandoned in one long AXI stall,
+       and the sequence-number jump), ``tc_dec``.
+   * - DR-63
+     - One upset of the derandomizer state in codeblock 2 of a 147-codeblock
+       CLTU spoils about 1,000 octets, and the piece CRC, computed over the
+       spoiled octets, passes the DMA check. A flip of a held bit after a
+       serial syndrome is written unchecked, or miscorrected in SEC mode.
+     - Medium
+     - The syndrome is formed from the held bits at the end of the
+       codeblock, and formed again while the octets are made, so a changed
+       bit rejects the codeblock. The derandomizer state is in three voted
+       copies. The piece CRC is computed from the octets as they are
+       written.
+     - ``top_seu_tc_small`` (one bit of each derandomizer copy in the job,
+       voted away with the records equal to the model's; a held bit before
+       the last bit of a codeblock, corrected as a channel error; a held bit
+       in the job, rejected by the second syndrome), ``tc_smoke``, the
+       ``tc_dec`` proof
+   * - DR-64
+     - 81.92 MHz / 255.75 kbit/s gives 320 cycles per bit per channel, so
+       two channels at that rate leave 160 cycles per bit, not over 300.
+       Both channels can give a bit in one cycle, and the end-of-codeblock
+       work (table lookup, 56 derandomizer steps, seven octet writes to a
+       single-port frame buffer that the DMA also reads) must fit.
+     - Low
+     - 160 cycles per bit are stated, each channel has a one-bit input
+       register with an overflow assertion, and the end work is bounded at
+       133 cycles, frame buffer waits included.
+     - ``top_tc_dual_large`` (both channels at 255.75 kbit/s, codeblock
+       ends in the same cycle, the DMA reading the frame buffer, longest
+       wait 133 cycles, no overflow), ``tc_dec``, the decoder checker's
+       budget and overflow assertions.
+   * - DR-65
+     - A loss of signal in mid-CLTU: the sequencer raises its abort in the
+       cycle in which it leaves TRACK, and the abort had the highest
+       priority, so every loss of lock was reported as ``ABORT`` and no
+       record ever showed ``TRACK_LOSS``.
+     - Low
+     - The decoder takes the channel's soft reset bit, which alone gives
+       ``ABORT`` ahead of the other causes. A fall of TRACK comes next, and
+       an abort while the channel stays in TRACK after it.
+     - ``top_tc_events_small``, ``top_tc_resets_small``, ``tc_dec`` and
+       ``tc_smoke`` (an abort and a fall of TRACK in one cycle, with and
+       without the soft reset).
