@@ -826,3 +826,52 @@ test.
      - ``top_tc_events_small``, ``top_tc_resets_small``, ``tc_dec`` and
        ``tc_smoke`` (an abort and a fall of TRACK in one cycle, with and
        without the soft reset).
+
+Review of release 1.1
+---------------------
+
+Release 1.1 was read again after it was out, with its known issues and
+results. The findings below were fixed after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-66
+     - The weak-search handoff slew made the tracking channel give a chip
+       strobe 1 to 3 cycles after the previous one, while symbol sync and the
+       correlators take one chip in 4 cycles at most. A chip in the cycle
+       after a level's last chip also opened a stale pass of symbol sync's
+       edge search.
+     - Medium
+     - Each grid's strobe is held until four cycles after that grid's last
+       strobe, whatever the slew (front-end specification, "Chip spacing"),
+       and symbol sync keeps a chip out of the edge search in the cycle a
+       level ends.
+     - ``trk_chan`` (every kind of slew, spacing checked), ``symsync``
+       (chips four cycles apart and one in the cycle after each level's last
+       chip), ``top_weak_track_large``, the spacing assertions at each
+       consumer.
+   * - DR-67
+     - From a random four-state start, every poll after TRACK read unknown
+       bits in ``IRQ_STATUS``, because the upset bit of the return-link
+       carrier was left undriven on the tree of that run.
+     - Medium
+     - The bit is driven, and every readable word reads known from the hard
+       reset on (interface document, "Interrupts").
+     - ``top_weak_large`` (every register unknown at the start, every
+       address read after reset and in TRACK), ``make target-weak-track``
+   * - DR-68
+     - A ``COMMIT`` of the carrier words in the load cycle of a commit job,
+       and one behind a running job, were reached by no test, and the
+       carrier checker was not bound in the carrier upset tests.
+     - Low
+     - No design change.
+     - ``top_coh_commit_small`` (commit in the load cycle, and 1, 26 and 53
+       cycles into a refresh job), ``top_seu_carrier_small`` and
+       ``top_seu_carrier_large`` with the checker bound.
