@@ -186,7 +186,7 @@ jobs and vary two-fold from run to run.
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925, false alarm 2.45 × 10⁻⁶ (the noise seeds of the −18 dB run) | `make target-pd` |
 | Frequency lock | inside ±156 Hz within 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | 96 of 96 trials (±800 kHz, half-bin offsets near the extremes and at random, uniform draws) inside ±156 Hz, the latest by update 7 | `make target-fll` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,690,068 µm² / 1,804,223 µm² = 1.491, with the weak-signal search in the large build and the return-link carrier in both; the target fails if the ratio reaches 1.6 | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,781,160 µm² / 1,851,807 µm² = 1.502, with the weak-signal search in the large build and the return-link carrier and the telecommand decoder in both; the target fails if the ratio reaches 1.6 | `make synth` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
 | Correlator aggregate | equal to the direct N-segment sum bit for bit | proved at every N at L = 256: segment sums by k-induction at N = 1 to 32 and bounded (one run) at N = 64, quarter squares, and the chain recursion by k-induction at every N; the `srch` test compares R_N with the model at every N | `make formal`, `make test` |
 | FFT accuracy | within a stated bound of double precision | every transform of the NumPy check inside the bound of the FFT specification (97 cases), and the engine bit for bit against the model | `make test` |
@@ -253,37 +253,39 @@ are in µm² at the slow corner, with the SRAM macros apart. "Core" is the
 logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
 the top level. Channel 1's units exist in the large build only. Synthesis
 aims at 80 % of the clock period, so that paths meet the clock before the
-layout sizes their cells. Against the table of the previous version
-(2,572,464 µm² and 1,689,639 µm²) the growth is the return-link carrier
-(about 82,000 µm² in each build), the registers of its shadowed and active
-words (about 17,000 µm² in both builds), and the measurement latch, whose two
-queue slots and snapshot grew by three words (about 10,000 µm²).
+layout sizes their cells. Against release 1.1 (1,804,223 µm² small and
+2,690,068 µm² large) the growth is the telecommand decoder (22,571 µm² and
+34,944 µm²), its six counters per channel in the registers (about
+17,500 µm² and 38,600 µm²), the slot sharing of frame sync (about
+4,300 µm² and 7,600 µm²) and the core's routing of symbols, events and
+aborts (about 8,100 µm² and 12,600 µm²).
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
-| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 133,839 | 133,972 and 134,028 | | |
-| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,723 | 27,832 and 28,129 | | |
-| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 103,566 | 105,001 and 104,176 | | |
-| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 50,351 | 48,971 and 49,906 | | |
-| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,688 | 15,098 and 15,200 | | |
-| Receive channel glue | `g_ch[c].u_rx` | 2,509 | 1,400 and 1,395 | | |
-| Loop | `u_loop` | 192,532 | 250,274 |  |  |
-| FFT engine | `u_fft` | 172,314 | 174,822 | 1,966,534 | 1,966,534 |
-| Frequency acquisition | `u_freq_acq` | 103,455 | 104,662 |  |  |
-| Code search | `u_code_search` | 306,016 | 306,698 | 100,978 | 100,978 |
-| Weak search | `g_weak.u_weak_search` |  | 231,424 |  | 257,608 |
-| Decoder | `u_viterbi` | 104,662 | 157,693 | 93,180 | 150,102 |
-| Frame sync | `u_frame_sync` | 25,105 | 47,174 | 79,720 | 140,183 |
-| DMA | `u_dma` | 177,947 | 205,254 |  |  |
-| Registers | `u_regs` | 170,075 | 297,156 |  |  |
-| Interrupts | `u_irq` | 1,154 | 1,764 |  |  |
-| Measurement latch | `u_meas` | 73,843 | 94,181 |  |  |
-| Return link | `u_tx_mod` | 47,857 | 49,082 | 79,720 | 79,720 |
-| Return-link carrier | `u_tx_carrier` | 81,450 | 82,024 |  |  |
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 134,275 | 134,109 and 134,062 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,684 | 27,982 and 27,967 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 104,628 | 105,311 and 105,784 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 48,984 | 49,478 and 49,411 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,767 | 15,132 and 15,170 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,326 | 1,395 and 1,413 | | |
+| Loop | `u_loop` | 192,133 | 248,711 |  |  |
+| FFT engine | `u_fft` | 170,452 | 177,602 | 1,966,534 | 1,966,534 |
+| Frequency acquisition | `u_freq_acq` | 103,224 | 105,023 |  |  |
+| Code search | `u_code_search` | 305,211 | 307,185 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` |  | 229,377 |  | 257,608 |
+| Viterbi decoder | `u_viterbi` | 105,111 | 157,916 | 93,180 | 150,102 |
+| Frame sync | `u_frame_sync` | 29,375 | 54,729 | 79,720 | 140,183 |
+| Telecommand decoder | `u_tc_dec` | 22,571 | 34,944 |  |  |
+| DMA | `u_dma` | 174,474 | 199,685 |  |  |
+| Registers | `u_regs` | 187,588 | 335,718 |  |  |
+| Interrupts | `u_irq` | 1,199 | 1,754 |  |  |
+| Measurement latch | `u_meas` | 74,381 | 94,504 |  |  |
+| Return link | `u_tx_mod` | 48,704 | 49,125 | 79,720 | 79,720 |
+| Return-link carrier | `u_tx_carrier` | 81,374 | 82,132 |  |  |
 | Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
-| Core | `u_core` | 11,783 | 19,302 | | |
-| Other | top level | 3,157 | 3,255 | | |
-| Total | | 1,804,223 | 2,690,068 | 2,320,133 | 2,695,126 |
+| Core | `u_core` | 19,898 | 31,873 | | |
+| Other | top level | 3,251 | 3,471 | | |
+| Total | | 1,851,807 | 2,781,160 | 2,320,133 | 2,695,126 |
 
 ### Formal proofs
 
