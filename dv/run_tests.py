@@ -23,6 +23,31 @@ def known_failures(path):
     return names
 
 
+def read_times(path):
+    times = {}
+    if not os.path.exists(path):
+        return times
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                times[fields[1]] = float(fields[0])
+    return times
+
+
+def write_times(path, times):
+    with open(path, "w") as handle:
+        for name in sorted(times):
+            handle.write("%d %s\n" % (times[name], name))
+
+
+def longest_first(tests, times):
+    """Tests without a time go first, because one of them may be the longest."""
+    unknown = [name for name in tests if name not in times]
+    known = sorted((name for name in tests if name in times), key=lambda name: -times[name])
+    return unknown + known
+
+
 def run_test(name, args):
     folder = os.path.join("dv", "tests", name)
     listing = os.path.join(folder, "test.f")
@@ -76,6 +101,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--check", action="append", default=[])
+    parser.add_argument("--times", default="dv/test_times.txt",
+                        help="seconds of each test in an earlier run, for the order")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -84,9 +111,24 @@ def main():
                                  if os.path.isdir(os.path.join(ROOT, "dv", "tests", name)))
     known = known_failures(os.path.join(ROOT, args.known))
 
+    # The longest tests start first, so that they do not set the length of the run
+    # alone at its end. Times of this tree's last run come before the committed ones.
+    times = read_times(os.path.join(ROOT, args.times))
+    last_path = os.path.join(ROOT, args.out, "test_times.txt")
+    last = read_times(last_path)
+    times.update(last)
+    order = longest_first(tests, times)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda name: run_test(name, args), tests))
-        results += list(pool.map(lambda path: run_check(path, args), args.check))
+        test_futures = {name: pool.submit(run_test, name, args) for name in order}
+        check_futures = [pool.submit(run_check, path, args) for path in args.check]
+        results = [test_futures[name].result() for name in tests]
+        results += [future.result() for future in check_futures]
+
+    for name, result, seconds in results[:len(tests)]:
+        if result == "PASS":
+            last[name] = seconds
+    write_times(last_path, last)
 
     status = 0
     counts = {}
