@@ -238,6 +238,21 @@ def run_test(work, row, args):
     return "survived" if passed else "killed"
 
 
+def test_times(paths):
+    """Seconds of each test in earlier runs of make test; later files win."""
+    times = {}
+    for path in paths:
+        path = os.path.join(ROOT, path)
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    times[fields[1]] = float(fields[0])
+    return times
+
+
 def cmd_run(args):
     rows = read_table()
     if not rows:
@@ -259,15 +274,24 @@ def cmd_run(args):
     test_map = load_test_map()
     active = [row for row in rows
               if not args.units or unit_of(row["file"], test_map) in args.units]
-    # every test must pass on the RTL as it is before its faults mean anything
+    # Every test must pass on the RTL as it is before its faults mean anything.
+    # Its faults run beside that clean run, longest tests first, and count only
+    # if the clean run passes.
     tests = sorted({row["test"] for row in active})
-    cleans = [{"id": "clean_" + test, "file": "", "line": "0", "old": "", "new": "",
-               "test": test} for test in tests]
+    cleans = {test: {"id": "clean_" + test, "file": "", "line": "0", "old": "", "new": "",
+                     "test": test} for test in tests}
+    times = test_times(args.times)
+    tests.sort(key=lambda test: -times.get(test, float("inf")))
+    order = []
+    for test in tests:
+        order.append(cleans[test])
+        order += [row for row in active if row["test"] == test]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda row: run_one(row, args), cleans)))
-        runnable = [row for row in active if baseline[row["test"]] == "survived"]
-        outcome = dict(zip([row["id"] for row in runnable],
-                           pool.map(lambda row: run_one(row, args), runnable)))
+        futures = [(row, pool.submit(run_one, row, args)) for row in order]
+        results = {row["id"]: future.result() for row, future in futures}
+    baseline = {test: results[cleans[test]["id"]] for test in tests}
+    outcome = {row["id"]: results[row["id"]] for row in active
+               if baseline[row["test"]] == "survived"}
     failures = 0
     print("%-5s %-28s %-8s %-14s %s" % ("id", "file", "kind", "result", "test"))
     for row in active:
@@ -341,6 +365,8 @@ def main():
     run.add_argument("--sim-cmd", required=True)
     run.add_argument("--timeout", type=int, default=600)
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run.add_argument("--times", nargs="*", default=["dv/test_times.txt", "build/make/test_times.txt"],
+                     help="files of test times, for the order")
     run.add_argument("units", nargs="*")
     prove = sub.add_parser("prove")
     prove.add_argument("--prove-cmd", required=True)
