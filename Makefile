@@ -63,8 +63,9 @@ test-verilator:
 
 # Line, branch and cover point figures of both builds in the second
 # simulator, over the runs listed in dv/coverage/tests.txt. Builds (two
-# threads each) and runs share JOBS cores, and a test's runs start as soon as
-# its build is done. COV_RUN_JOBS, if set, caps the runs at once.
+# threads each) and runs share JOBS cores, the tests that run longest in make
+# test first, and a test's runs start as soon as its build is done.
+# COV_RUN_JOBS, if set, caps the runs at once.
 COV_OUT ?= build/coverage
 COV_RUN_JOBS ?= 0
 

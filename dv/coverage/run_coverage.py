@@ -2,8 +2,6 @@
 """Build and run the coverage tests in the second simulator, then merge their data."""
 
 import argparse
-import concurrent.futures
-import contextlib
 import os
 import shlex
 import subprocess
@@ -14,24 +12,65 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 
-class Slots:
-    """A count of free cores, taken and given back in any amount."""
+class Scheduler:
+    """Runs tasks of (urgency, cores, kind, function) on a count of cores.
 
-    def __init__(self, count):
-        self.free = count
+    The most urgent ready task starts as soon as a core is free, even where it
+    takes more than one, so that no core waits for a second to come free. A
+    function may return further tasks, which are then ready. Runs beyond the
+    run limit wait.
+    """
+
+    def __init__(self, cores, run_limit):
+        self.free = cores
+        self.run_limit = run_limit
+        self.runs = 0
+        self.active = 0
+        self.ready = []
+        self.count = 0
         self.condition = threading.Condition()
 
-    @contextlib.contextmanager
-    def take(self, count):
-        with self.condition:
-            self.condition.wait_for(lambda: self.free >= count)
-            self.free -= count
+    def push(self, tasks):
+        for urgency, cores, kind, function in tasks:
+            self.count += 1
+            self.ready.append((-urgency, self.count, cores, kind, function))
+        self.ready.sort(key=lambda task: task[:2])
+
+    def next_task(self):
+        for task in self.ready:
+            if task[3] == "run" and self.runs >= self.run_limit:
+                continue
+            return task if self.free > 0 else None
+        return None
+
+    def work(self, task):
+        _, _, cores, kind, function = task
+        more = []
         try:
-            yield
+            more = function() or []
         finally:
             with self.condition:
-                self.free += count
+                self.free += cores
+                self.active -= 1
+                if kind == "run":
+                    self.runs -= 1
+                self.push(more)
                 self.condition.notify_all()
+
+    def run_all(self, tasks):
+        with self.condition:
+            self.push(tasks)
+            while self.ready or self.active:
+                task = self.next_task()
+                if task is None:
+                    self.condition.wait()
+                    continue
+                self.ready.remove(task)
+                self.free -= task[2]
+                self.active += 1
+                if task[3] == "run":
+                    self.runs += 1
+                threading.Thread(target=self.work, args=(task,)).start()
 
 
 def read_list(path):
@@ -110,6 +149,21 @@ def run(name, test, plusargs, args):
     return name, passed, has_data, seconds
 
 
+def test_times(paths):
+    """Seconds of each test in earlier runs of make test; later files win."""
+    times = {}
+    for path in paths:
+        path = os.path.join(ROOT, path)
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    times[fields[1]] = float(fields[0])
+    return times
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-cmd", required=True)
@@ -124,6 +178,8 @@ def main():
     parser.add_argument("--verbose", action="store_true")
     parser.add_argument("--reuse", action="store_true", help="keep a build that is already there")
     parser.add_argument("--build-only", action="store_true")
+    parser.add_argument("--times", nargs="*", default=["dv/test_times.txt", "build/make/test_times.txt"],
+                        help="files of test times, for the order")
     parser.add_argument("only", nargs="*", help="run names to keep, all if empty")
     args = parser.parse_args()
 
@@ -142,36 +198,32 @@ def main():
     rows = []
 
     # Builds and runs share JOBS cores: a build takes build_threads of them and
-    # a run one, and at most run_jobs runs go at once. A build's runs start as
-    # soon as it is done, while later builds go on.
-    slots = Slots(max(args.jobs, args.build_threads))
-    run_gate = threading.Semaphore(max(1, args.run_jobs or args.jobs))
+    # a run one, and at most run_jobs runs go at once. The tests that ran longest
+    # in make test build first, and a build's runs are ready as soon as it is
+    # done, ahead of the builds of shorter tests.
+    times = test_times(args.times)
     built = {}
     results = []
     lock = threading.Lock()
 
     def run_task(name, test, plusargs):
-        with run_gate:
-            with slots.take(1):
-                result = run(name, test, plusargs, args)
+        result = run(name, test, plusargs, args)
         with lock:
             results.append(result)
 
     def build_task(test):
-        with slots.take(args.build_threads):
-            done = build(test, args)
+        done = build(test, args)
         built[test] = done[1]
         with lock:
             rows.append(("build", test, "PASS" if done[1] else "FAILED", done[2]))
-        if done[1] and not args.build_only:
-            return [pool.submit(run_task, name, test, plusargs) for name, test_, plusargs in runs if test_ == test]
-        return []
+        if not done[1] or args.build_only:
+            return []
+        return [(times.get(test, 0), 1, "run", lambda run_=run_: run_task(*run_))
+                for run_ in runs if run_[1] == test]
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests) + len(runs) + 1) as pool:
-        pending = [pool.submit(build_task, test) for test in tests]
-        for future in pending:
-            for inner in future.result():
-                inner.result()
+    scheduler = Scheduler(max(args.jobs, args.build_threads), max(1, args.run_jobs or args.jobs))
+    scheduler.run_all([(times.get(test, 0), args.build_threads, "build", lambda test=test: build_task(test))
+                       for test in tests])
     status = 1 if any(not ok for ok in built.values()) else 0
 
     data = []
