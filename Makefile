@@ -146,17 +146,18 @@ synth:
 # Formal proofs under dv/formal, each a proof file and task, FORMAL_JOBS at a
 # time, the longest first. Each prints its result, engine, depth or induction
 # and run time; a failure, an undecided proof, a time-out or a run that cannot
-# start fails the target.
-FORMAL_PROOFS := srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:engine tx_carrier/tx_carrier.sby:parts_m7n5_neg \
-  tx_carrier/tx_carrier.sby:parts_m5n7 tx_carrier/tx_carrier.sby:parts_m3n1 tx_carrier/tx_carrier.sby:parts_m0n3_neg dma/dma.sby:ring_place dma/dma.sby:record srch/srch.sby:n64 \
-  dma/dma.sby:ring_order tx_fifo/tx_fifo.sby: meas/meas.sby: dma/dma.sby:axi dma/dma.sby:drain \
-  dma/dma.sby:drain_cover \
-  vote/vote.sby:vote_reg vote/vote.sby:meas vote/vote.sby:tx_code vote/vote.sby:trk_code \
-  vote/vote.sby:ddc fft_arb/fft_arb.sby:safety fft_arb/fft_arb.sby:bound frame_sync/frame_sync.sby: \
-  srch/srch.sby:n1 srch/srch.sby:n2 srch/srch.sby:n4 srch/srch.sby:n8 srch/srch.sby:n16 srch/srch.sby:n32 \
-  srch/srch.sby:square srch/srch_chain.sby:n1 srch/srch_chain.sby:n2 srch/srch_chain.sby:n4 \
-  srch/srch_chain.sby:n8 srch/srch_chain.sby:n16 srch/srch_chain.sby:n32 tx_carrier/tx_carrier.sby:bounds
-FORMAL_JOBS ?= 2
+# start fails the target. A k-induction proof runs its base case and its
+# induction step side by side, so half as many proofs as cores run at once.
+FORMAL_PROOFS := tx_carrier/tx_carrier.sby:engine srch/srch_chain.sby:n64 tx_carrier/tx_carrier.sby:parts_m5n7 \
+  tx_carrier/tx_carrier.sby:parts_m7n5_neg srch/srch.sby:n1 dma/dma.sby:ring_place srch/srch.sby:n2 \
+  dma/dma.sby:record srch/srch.sby:n4 dma/dma.sby:ring_order tx_carrier/tx_carrier.sby:parts_m3n1 \
+  meas/meas.sby: srch/srch.sby:n8 srch/srch_chain.sby:n32 fft_arb/fft_arb.sby:bound srch/srch_chain.sby:n16 \
+  srch/srch.sby:n64 srch/srch_chain.sby:n2 tx_fifo/tx_fifo.sby: dma/dma.sby:drain srch/srch_chain.sby:n4 \
+  srch/srch.sby:n32 dma/dma.sby:axi tx_carrier/tx_carrier.sby:bounds dma/dma.sby:drain_cover \
+  tx_carrier/tx_carrier.sby:parts_m0n3_neg srch/srch.sby:n16 srch/srch_chain.sby:n8 srch/srch_chain.sby:n1 \
+  vote/vote.sby:meas srch/srch.sby:square frame_sync/frame_sync.sby: fft_arb/fft_arb.sby:safety \
+  vote/vote.sby:tx_code vote/vote.sby:trk_code vote/vote.sby:ddc vote/vote.sby:vote_reg
+FORMAL_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
 FORMAL_OUT := $(abspath build/formal)
 
 formal:
