@@ -108,7 +108,7 @@ def main():
 
     os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
     tests = args.tests or sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "tests"))
-                                 if os.path.isdir(os.path.join(ROOT, "dv", "tests", name)))
+                                 if os.path.isfile(os.path.join(ROOT, "dv", "tests", name, "test.f")))
     known = known_failures(os.path.join(ROOT, args.known))
 
     # The longest tests start first, so that they do not set the length of the run

@@ -8,7 +8,7 @@ repository root: python3 dv/tests/tc_backend/tc_backend_cases.py
 
 import random
 
-OUT = "tests/cases/tc_backend/tc_backend_cases.svh"
+OUT = "dv/tests/cases/tc_backend/tc_backend_cases.svh"
 START = 0xEB90
 TAIL = [0xC5] * 7 + [0x79]
 PIECE_MAX = 146

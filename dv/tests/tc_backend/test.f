@@ -1,5 +1,5 @@
 +incdir+../../../rtl/include
-+incdir+../../../tests/cases/tc_backend
++incdir+../cases/tc_backend
 ../../../rtl/gb_ram_sp.v
 ../../../rtl/gb_fsy_slots.v
 ../../../rtl/gb_frame_sync.v

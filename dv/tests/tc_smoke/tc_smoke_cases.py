@@ -9,7 +9,7 @@ python3 dv/tests/tc_smoke/tc_smoke_cases.py
 import os
 import random
 
-OUT = "tests/cases/tc_smoke/tc_smoke_cases.svh"
+OUT = "dv/tests/cases/tc_smoke/tc_smoke_cases.svh"
 START = 0xEB90
 TAIL = [0xC5] * 7 + [0x79]
 PIECE_MAX = 146

@@ -1,5 +1,5 @@
 +incdir+../../../rtl/include
-+incdir+../../../tests/cases/tc_smoke
++incdir+../cases/tc_smoke
 ../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_tc_ctx.v
 ../../../rtl/gb_tc_job.v
