@@ -1127,11 +1127,43 @@ pull-in bench of its folder from handoffs of ±0.5 chip and ±0.5 bin at
 -35 dB. ``top_weak_track_large`` in ``make test`` is its SF 2,046, -40 dB,
 spacing 13 run on seed 61.
 
-With the settings above, the target's runs gave the figures below. The whole
-target was not run with these settings. The runs came before the chip strobe
-hold-off (front-end specification, "Chip spacing"), when every top-level run
-also reported symbol sync's chip spacing assertion at the handoff slew, and
-the target has not been run since.
+With the chip strobe hold-off (front-end specification, "Chip spacing") the
+target was started with every register unknown at the start and stopped after
+12 of its 192 runs, the twelve that it schedules first. The other 180 runs,
+among them every SF 2,046 run and every pull-in, were not run on this RTL.
+The twelve gave the figures below, with no chip spacing assertion, no unknown
+word in any of the 157 readable words at TRACK or after, and no lock loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - seeds
+     - TRACK reached
+     - time to TRACK after PULL_IN
+     - at the end of the hold
+   * - top level, SF 30,690, -40 dB, spacing 13
+     - 62 to 68
+     - 7 of 7, held 733 ms each
+     - 99 to 290 ms
+     - code within 0.115 chip, Doppler within 10.5 Hz
+   * - top level, SF 30,690, -40 dB, spacing 26
+     - 62
+     - 1 of 1, held 733 ms
+     - 53 ms
+     - code 0.416 chip, Doppler 6.3 Hz
+   * - top level frame runs, SF 30,690, -40 and -35 dB, both spacings
+     - 61
+     - 4 of 4
+     - 254 and 420 ms at -40 dB, 43 and 46 ms at -35 dB
+     - stopped before the frame, which comes about a billion cycles after
+       TRACK
+
+The weak search handed these channels over between -0.171 and 0.337 chip and
+between -0.440 and 0.340 bin from the stimulus.
+
+The runs below came before the hold-off, when every top-level run also
+reported symbol sync's chip spacing assertion at the handoff slew.
 
 .. list-table::
    :header-rows: 1
