@@ -172,11 +172,18 @@ limits of its tests and figures.
 
 ## Results
 
-This is release 1.1. Every figure below was measured on this version of the
-tree by the make target named beside it, except the detection, false-alarm
-and frequency-lock rows, which were measured on release 1.0: the RTL of every
-unit those targets run (DDC, AGC, tracking channel, code search, frequency
-acquisition and FFT engine) is unchanged since. The targets are the
+This tree holds release 1.1 and the work since: the telecommand decoder, the
+chip strobe hold-off of the tracking channel with symbol sync's fix at a
+level's end, the removal of the modulator's unused DAC pair, new tests of the
+carrier's commit rules, and faster CI runs. The version register still reads
+1.1. The synthesis, test, coverage, formal, mutant and CI rows were measured
+on this tree by the make target named beside them. The detection,
+false-alarm and frequency-lock rows were measured on release 1.0, because the
+RTL of every unit those targets run (DDC, AGC, tracking channel, code search,
+frequency acquisition and FFT engine) was unchanged until release 1.1; the
+hold-off since then changes the chip strobes of the tracking channel only
+after a slew, and the targets were not run again. The layout rows are those
+of release 1.1 and were not run on this tree. The targets are the
 requirements' own figures. Run times come from a machine shared with other
 jobs and vary two-fold from run to run.
 
@@ -193,14 +200,15 @@ jobs and vary two-fold from run to run.
 | Phase continuity | code and carrier phase without gaps across rate switches and reacquisition | `top_rate_switch_small`, `top_meas_rate_small`, `top_los_reacq_small` and `top_los_relock_small` pass; the return-link carrier keeps its phase across commits and the move from holding to following (`top_coh_xband_large`) | `make test` |
 | Turnaround ratio | the return-link carrier follows the chosen channel's carrier by M/N (coherent mode) | `N·P + r + σ·M·S − σ·M·ΣD_src − (N·C + K)·t` constant in every one of 11.7 million cycles of `tx_carrier` against the model, over every CCSDS ratio, N = 0 and 1, M = 0, M = N = 4,095, both signs and Doppler steps to ±2^31; 180 pairs of measurement records at 880/749 and 240/221 satisfy the ratio exactly (`top_coh_xband_large`); the engine's quotient, remainder and error-sum invariants and the 108-cycle bounds proved at reduced widths (the relation itself is not proved, see the known issues) | `make test`, `make formal` |
 | Coherence against the uplink | DAC carrier phase minus σ·M/N times the uplink phase within the bound that the return-link specification derives from the receive loop's jitter, no cycle slip | X band at 880/749, +790 kHz with 1 kHz/s: largest 1,024-sample block 0.0026 cycle against 0.0053; after reacquisition at −640 kHz 0.0018 against 0.0053; after a switch to channel 0 at 240/221 0.0023 against 0.0049; S band in the small build 0.0019 against 0.0049; no slip | `make test` (`top_coh_xband_large`, `top_coh_small`) |
-| Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | bench of one channel and the loop: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip reached TRACK and held it (−35 dB at SF 2,046, −40 dB at SF 2,046 and 30,690, both spacings, 4 to 6 seeds each, slowest 1.45 s); top level at SF 2,046 and −40 dB: 4 of 4 runs (seeds 61 and 62, both spacings) reached TRACK 181 to 428 ms after PULL_IN, held it and delivered frames; the whole eight-seed target was not run on this release, and its top-level runs report a symbol sync port assertion at the handoff (known issues) | `make target-weak-track` (partial), `trk_weak_lock` bench |
+| Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | on this tree the target was stopped after 12 of its 192 runs: SF 30,690 at −40 dB, 8 of 8 top-level runs (seeds 61 to 68 at spacing 13, 61 and 62 at spacing 26) reached TRACK 53 to 420 ms after PULL_IN with no lock loss, and the two −35 dB runs of seed 61 in 43 and 46 ms; the SF 2,046 runs and the pull-ins were not run on this tree (before the chip strobe hold-off, 4 of 4 SF 2,046 runs at −40 dB and 16 of 16 pull-ins at −35 dB reached TRACK); bench of one channel and the loop, on release 1.1: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip | `make target-weak-track` (partial), `trk_weak_lock` bench |
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
+| Telecommand delivery | every accepted codeblock reaches memory at most once and in order, exactly once unless a counter says so | the decoder's slot and piece accounting proved by k-induction at depth 4 (`tc_dec`) and frame sync's slot order with the decoder beside frames at depth 8 (`frame_sync`); the delivery checker compares every record, counter and codeblock in memory with the model in the six telecommand top-level tests, and `tc_dec` compares the unit with the model in every cycle | `make formal`, `make test` |
 | Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
-| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.262 ns (large) and 1.579 ns (small), hold slack 0.501 ns and 0.244 ns | `make pnr` |
-| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.644 ns (large) and 1.984 ns (small), hold slack 0.103 ns and 0.107 ns | `make pnr` |
-| Routing | every net routed, no router DRC violation | both builds: every net routed (219,058 and 147,332 nets), 0 router DRC violations, no power rail without vias | `make pnr-check` |
-| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26) | `make pnr-equiv` |
-| Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values | `make pnr-gates` |
+| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.262 ns (large) and 1.579 ns (small), hold slack 0.501 ns and 0.244 ns; release 1.1, not run on this tree | `make pnr` |
+| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.644 ns (large) and 1.984 ns (small), hold slack 0.103 ns and 0.107 ns; release 1.1, not run on this tree | `make pnr` |
+| Routing | every net routed, no router DRC violation | both builds: every net routed (219,058 and 147,332 nets), 0 router DRC violations, no power rail without vias; release 1.1, not run on this tree | `make pnr-check` |
+| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26); release 1.1, not run on this tree | `make pnr-equiv` |
+| Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values; release 1.1, not run on this tree | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
 | Tests | every test passes | 99 test folders: 98 pass, and `top_weak_track_large` fails on the symbol sync port assertion at the weak-search handoff slew and is listed as failing in the known issues; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,647 of 3,701 (98.54 %), branches 1,698 of 1,746 (97.25 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 160 of 160 cover bins in 46 cover points hit | `make coverage` |
@@ -216,7 +224,9 @@ cycles.
 
 ### Layout
 
-Both builds are laid out whole by the stock OpenROAD flow from
+The figures below are those of release 1.1, whose RTL has no telecommand
+decoder. The layout has not been run on this tree. Both builds are laid out
+whole by the stock OpenROAD flow from
 `syn/pnr/config_large.mk` and `config_small.mk` and the one SDC file
 `syn/gb_ttc.sdc`, with the SRAM macros placed by the flow's macro placer
 inside 20 µm halos. `syn/pnr/README.rst` describes the floorplan, the power
