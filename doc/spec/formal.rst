@@ -26,7 +26,8 @@ The partial results of the divide engine are stated in the proof only. The
 DMA checker holds the drain bound at the longest stall that the slave of
 the test actually makes, while its proof fixes that stall at two cycles.
 
-``make formal`` runs every proof, two at a time, and prints one line per
+``make formal`` runs every proof, longest first and half as many at a time
+as the machine has cores (at least two), and prints one line per
 proof with its result, engine, depth or induction result and run time. A
 proof that fails, stays undecided, times out or cannot run fails the target.
 

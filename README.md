@@ -217,10 +217,7 @@ jobs and vary two-fold from run to run.
 | CI | about half an hour | 59 minutes on a clean clone with an empty HOME, on a machine that ran the layout and other jobs at the same time (lint 8 s, elab 1 s, test 790 s, test-verilator 24 s, mutants 277 s, formal 636 s, coverage 1,779 s); the previous release took 22 minutes on a quiet machine, and this version was not timed on one (known issues) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
-each with its reason. One test is listed as failing, `top_weak_track_large`,
-whose run reaches TRACK and delivers its frame at −40 dB but trips the symbol
-sync checker where the weak-search handoff slew puts two chips within four
-cycles.
+each with its reason. No test is listed as failing.
 
 ### Layout
 
