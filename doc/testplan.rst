@@ -34,24 +34,17 @@ leaves out no point. The same file lists each cover bin that cannot be hit,
 with its reason (kind ``cover``). Code that a test could reach is never
 excluded.
 
-The set holds 12 top-level tests (8 of the small build and 4 of the large
+The set holds 15 top-level tests (10 of the small build and 5 of the large
 one) and 20 unit tests, chosen so that the top-level runs reach the upset
-classes, the return-link commits and the measurement triggers, and the unit
-tests reach the units that the top-level runs exercise poorly. Every test is
-its own testbench top, so each is built once.
+classes, the return-link commits, the measurement triggers and the
+telecommand decoder, and the unit tests reach the units that the top-level
+runs exercise poorly. Every test is its own testbench top, so each is built
+once.
 
-On this version ``make coverage`` measured 3,647 of 3,701 RTL lines
-(98.54 %) and 1,698 of 1,746 branches (97.25 %) over both builds, with four
-lines excluded, and hit all 160 cover bins of its 46 cover points. It took
-1,779 s with eight jobs on a machine running other jobs (30 builds and 30
-runs).
-
-That run came before the telecommand decoder's covergroups and the
-``tc_dec`` run were added, and ``make coverage`` has not been run since.
-Coverage builds of ``tc_backend`` and ``tc_dec`` alone hit every bin of the
-decoder's covergroups except the ``upset`` cause of ``cg_tc_end``, which
-needs a run of the set that upsets the decoder. ``tc_dec`` hits all the
-others and ``tc_backend`` part of them.
+On this tree ``make coverage`` measured 3,772 of 3,823 RTL lines (98.67 %) and 1,783
+of 1,832 branches (97.33 %) over both builds, with four lines excluded, and hit
+182 of 182 cover bins in 58 cover points. It took 997 s with eight jobs and
+no other job on the machine (35 runs).
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.

@@ -210,11 +210,11 @@ jobs and vary two-fold from run to run.
 | Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26); release 1.1, not run on this tree | `make pnr-equiv` |
 | Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values; release 1.1, not run on this tree | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
-| Tests | every test passes | 99 test folders: 98 pass, and `top_weak_track_large` fails on the symbol sync port assertion at the weak-search handoff slew and is listed as failing in the known issues; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
-| Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,647 of 3,701 (98.54 %), branches 1,698 of 1,746 (97.25 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 160 of 160 cover bins in 46 cover points hit | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 36 proofs and 1 cover run pass, 29 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 117 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
-| Mutants | 30 drawn one-line faults, at most two waived | 52 drawn faults, 6 of them in the return-link carrier: 47 killed by their tests, 3 proved equivalent (`make mutant-proofs`) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
-| CI | about half an hour | 59 minutes on a clean clone with an empty HOME, on a machine that ran the layout and other jobs at the same time (lint 8 s, elab 1 s, test 790 s, test-verilator 24 s, mutants 277 s, formal 636 s, coverage 1,779 s); the previous release took 22 minutes on a quiet machine, and this version was not timed on one (known issues) | `.ci/run` |
+| Tests | every test passes | 110 test folders, all pass, none listed as failing; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
+| Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,772 of 3,823 (98.67 %), branches 1,783 of 1,832 (97.33 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 182 of 182 cover bins in 58 cover points hit | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 119 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
+| Mutants | 30 drawn one-line faults, at most two waived | 60 drawn faults, 8 of them in the telecommand decoder: 55 killed by their tests, 3 proved equivalent (`make mutant-proofs`, on release 1.1) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
+| CI | about half an hour | 37 minutes on a clean clone with an empty HOME, 8 cores with no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s); the aim is missed, see the known issues | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
 each with its reason. No test is listed as failing.
@@ -296,49 +296,50 @@ aborts (about 8,100 µm² and 12,600 µm²).
 
 ### Formal proofs
 
-One run of `make formal` in the CI run of this version (`FORMAL_JOBS=2`,
-636 s in all, on a machine running other jobs). Each proof has a limit of
+One run of `make formal` in the CI run of this tree (four proofs at a time on
+8 cores, 344 s in all). Each proof has a limit of
 420 s.
 
 | Proof | Engine | Result | Time |
 |---|---|---|---|
-| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 117 s |
-| `tx_carrier_engine` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 111 s |
-| `tx_carrier_parts_m7n5_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 52 s |
-| `tx_carrier_parts_m5n7` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 61 s |
-| `tx_carrier_parts_m3n1` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 42 s |
-| `tx_carrier_parts_m0n3_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 15 s |
+| `tx_carrier_engine` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 119 s |
+| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 119 s |
+| `tx_carrier_parts_m5n7` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 57 s |
+| `tx_carrier_parts_m7n5_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 46 s |
+| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 60 s |
 | `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 111 s |
-| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 94 s |
-| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 38 s |
-| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 66 s |
-| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 24 s |
-| `meas` | smtbmc yices | bounded, depth 30 | 28 s |
-| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 11 s |
-| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 15 s |
-| `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 10 s |
-| `vote_vote_reg` | abc pdr | unbounded, PDR | 0 s |
-| `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 52 s |
+| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 97 s |
+| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 42 s |
+| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 77 s |
+| `tx_carrier_parts_m3n1` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 45 s |
+| `meas` | smtbmc yices | bounded, depth 30 | 35 s |
+| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 35 s |
+| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 47 s |
+| `fft_arb_bound` | abc pdr | unbounded, PDR | 20 s |
+| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 26 s |
+| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 44 s |
+| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 28 s |
+| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 26 s |
+| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 25 s |
+| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 30 s |
+| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 33 s |
+| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 13 s |
+| `tx_carrier_bounds` | abc pdr | unbounded, PDR | 23 s |
+| `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 14 s |
+| `tx_carrier_parts_m0n3_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 19 s |
+| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 19 s |
+| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 18 s |
+| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 7 s |
+| `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 1 s |
+| `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 3 s |
+| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 8 | 2 s |
+| `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
 | `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
 | `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
-| `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
-| `fft_arb_bound` | abc pdr | unbounded, PDR | 14 s |
-| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 8 | 1 s |
-| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 58 s |
-| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 54 s |
-| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 43 s |
-| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 32 s |
-| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 18 s |
-| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 27 s |
-| `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 2 s |
-| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 5 s |
-| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 29 s |
-| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 28 s |
-| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 19 s |
-| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 27 s |
-| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 43 s |
-| `tx_carrier_bounds` | abc pdr | unbounded, PDR | 15 s |
+| `vote_vote_reg` | abc pdr | unbounded, PDR | 0 s |
+| `tc_dec` | smtbmc yices | unbounded, k-induction at depth 4 | 2 s |
 
 The DMA's ring and record properties are three bounded proofs at depth 20.
 `make formal-deep`, outside CI, runs ring placement and order and the record
