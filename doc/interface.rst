@@ -390,7 +390,9 @@ Offset Name               Access Reset      Mask       Notes
 0x50   ``CH_SRCH_RESULT`` RO     --         --         Last search result
 0x54   ``CH_DOP_CENTRE``  RW     0x00000000 0xFFFFFFFF Doppler centre word
 0x58   ``CH_AGC_GAIN``    RO     --         --         AGC gain
-0x60   ``CNT_FRAMES``     RO     0x00000000 --         Frames delivered
+0x60   ``CNT_FRAMES``     RO     0x00000000 --         Frames that passed both
+                                                       checks, delivered or
+                                                       dropped
 0x64   ``CNT_CRC_FAIL``   RO     0x00000000 --         Frames with a CRC error
 0x68   ``CNT_HDR_FAIL``   RO     0x00000000 --         Frames with a header error
 0x6C   ``CNT_DROP_SLOT``  RO     0x00000000 --         Frames dropped, no slot
