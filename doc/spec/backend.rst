@@ -430,10 +430,12 @@ Rings
 
 Each ring has a base address ``reg_ring_base``, a size ``reg_ring_size`` in
 bytes, the hardware write pointer ``dma_ring_wptr`` and the software read
-pointer ``reg_ring_rptr``. Pointers are byte offsets from the base, and the
-two low bits of base, size and pointers are taken as 0. Software must keep the
-read pointer below the size. The ring is empty when the pointers are equal,
-and one word is always kept free, so the room for a new record is
+pointer ``reg_ring_rptr``. Pointers are byte offsets from the base. The two
+low bits of base, size and read pointer are taken as 0 by the DMA, and the
+registers store them and read them back. The write pointer's two low bits are
+always 0. Software must keep the read pointer below the size. The ring is
+empty when the pointers are equal, and one word is always kept free, so the
+room for a new record is
 
 ``free = (rptr - iptr - 4) mod size``
 
