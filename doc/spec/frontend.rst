@@ -9,11 +9,14 @@ where chips begin and correlates the chip codes with the local code. The
 units talk over the per-chip handshakes below, all in the one clock domain.
 
 We count samples from reset. Sample 0 is the ``adc_data`` value present at
-the first rising clock edge at which ``rst_n`` is high and ``reg_srst`` is
-low, and sample *s* is the one *s* cycles later. Cycle *s* is the clock
-cycle that ends with that edge. A hard reset or a soft reset (``reg_srst``,
-a synchronous clear held for at least one cycle) returns every register of
-these units to its reset value, so counting starts again from 0.
+the first rising clock edge at which ``rst_n`` is high and the channel clear
+``seq_chan_clear`` is low, and sample *s* is the one *s* cycles later. Cycle
+*s* is the clock cycle that ends with that edge. The channel clear is the
+sequencer's soft reset of the channel, which drives the ``reg_srst`` port of
+each unit and falls with ``SRST_ACK`` (tracking specification, "Soft
+reset"). A hard reset or the channel clear, held for at least one cycle,
+returns every register of these units to its reset value, so counting starts
+again from 0.
 
 Notation: ``floor`` rounds toward minus infinity, ``>>>`` is an arithmetic
 shift, ``sat_n(x)`` clamps *x* to the n-bit two's complement range, and
@@ -249,9 +252,11 @@ cycle after it is still quantized with the old gain.
 
 With ``reg_agc_freeze`` set, windows still run but G stays. With
 ``reg_agc_manual`` set, G follows ``reg_agc_gain`` one cycle later and is not
-clamped, and manual has priority over freeze. Leaving manual keeps the last
-G, and the window in progress ends as usual. ``agc_gain`` is 256 (0x100)
-after reset, the reset value of the register field.
+clamped, and manual has priority over freeze. At a window's end both bits are
+read in the cycle after the window's last prompt dump reaches the AGC, the
+cycle at whose end G changes. Leaving manual keeps the last G, and the
+window in progress ends as usual. ``agc_gain`` is 256 (0x100) after reset,
+the reset value of the register field.
 
 
 Tracking channel
