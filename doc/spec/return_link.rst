@@ -246,12 +246,12 @@ Start, stop and frame boundaries
 --------------------------------
 
 The transmitter starts when ``TX_CTRL.ENABLE`` is 1 outside reset. The first
-frame then begins with the next transmit code epoch, so its first chip is
-chip 0 of the code. It stops at the end of a frame if ``ENABLE`` is 0 in the
-frame's last cycle, so clearing ``ENABLE`` never cuts a frame. Frames written
-while the transmitter is stopped wait in the FIFO. The code NCO runs whether
-or not frames are sent, so the code phase stays continuous and slaved across
-a pause.
+frame then begins with the next transmit code epoch whose preceding cycle sees
+``ENABLE`` set, so its first chip is chip 0 of the code. It stops at the end
+of a frame if ``ENABLE`` is 0 in the frame's last cycle, so clearing
+``ENABLE`` never cuts a frame. Frames written while the transmitter is stopped
+wait in the FIFO. The code NCO runs whether or not frames are sent, so the
+code phase stays continuous and slaved across a pause.
 
 The next frame starts with the chip after the last chip of a frame's last
 symbol. ``tx_frame_boundary`` is high in the first cycle of every frame (the
@@ -271,7 +271,7 @@ Frame events
 When a frame's last symbol ends, one pulse is given in the following cycle
 (the first cycle of the next frame, or the first cycle after the stop):
 ``tx_evt_idle`` for an idle frame, and ``tx_evt_frame`` together with
-``tx_evt_slot_free`` for a data frame, whose slot is then free.
+``tx_evt_slot_free`` for a data frame, whose slot is free from that cycle.
 ``tx_evt_frame`` and ``tx_evt_idle`` are counted in ``TX_CNT_FRAMES`` and
 ``TX_CNT_IDLE``, and ``tx_evt_slot_free`` raises the ``TX_SLOT_FREE``
 interrupt. A frame ended by a reset or by an upset gives no
