@@ -139,6 +139,21 @@ request. The unit then counts the channel's prompt strobes
 the visit, which leaves the Doppler word and the code rate aiding time to
 settle and the local code time to load.
 
+The first visit of a search begins 4,121 cycles after ``seq_weak_req[c]``
+rises. The unit takes 3 cycles to take up the request, runs the clear pass of
+the accumulator (4,096 cycles) and then needs 22 cycles to latch the visit's
+settings and form its Doppler word and aiding product on the serial
+multiplier. The sequencer raises the request 16 cycles after the abort
+handshake that enters WEAK_SEARCH (tracking specification, "Weak search and
+handoff"), and the handshake takes 4 cycles when every shared unit
+acknowledges in the cycle after the abort rises, as on entry from FREQ_ACQ.
+So ``T0`` of the first visit is 4,141 cycles after the first cycle in which
+``CH_STATUS`` shows WEAK_SEARCH, or 4,137 cycles on entry from HOLDOFF, which
+runs no handshake. It comes later when the Viterbi decoder holds its
+acknowledgement to finish a step or traceback of the channel (on entry from
+PULL_IN or TRACK), and when the unit is still serving the other channel,
+whose search it finishes first.
+
 Pair u is formed in the cycle of the prompt strobe of pair u. It holds the
 prompt chip sample ``yP(u)`` of that strobe and the early chip sample
 ``yE(u)`` of the last early strobe (``agc_early_valid[c]``) in or before that
