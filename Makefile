@@ -63,15 +63,22 @@ test-verilator:
 
 # Line, branch and cover point figures of both builds in the second
 # simulator, over the runs listed in dv/coverage/tests.txt. Builds (two
-# threads each) and runs share JOBS cores, the tests that run longest in make
-# test first, and a test's runs start as soon as its build is done.
+# threads each) and runs share JOBS cores, the longest build and run first
+# by the times of the last run or else those of make test, and a test's runs
+# start as soon as its build is done. The run of COV_LONG sets the length of
+# the step, so its build is optimized for run time, and the runs of COV_SHORT
+# take seconds, so their builds are made fast (tools/coverage.mk).
 # COV_RUN_JOBS, if set, caps the runs at once.
 COV_OUT ?= build/coverage
 COV_RUN_JOBS ?= 0
+COV_LONG ?= top_tc_dual_large
+COV_SHORT ?= regs chan_seq trk_srst frame_sync meas_smoke tx_smoke
 
 coverage:
 	@python3 dv/coverage/run_coverage.py --jobs $(JOBS) --run-jobs $(COV_RUN_JOBS) --out $(COV_OUT) --build-cmd "$(VL_COV_BUILD)" \
-	  --run-cmd "$(VL_COV_RUN)" --merge-cmd "$(VL_COV_MERGE)"; status=$$?; \
+	  --run-cmd "$(VL_COV_RUN)" --merge-cmd "$(VL_COV_MERGE)" --options "$(VL_COV_OPTIONS)" \
+	  --long $(COV_LONG) --long-options "$(VL_COV_LONG)" --short $(COV_SHORT) --short-options "$(VL_COV_SHORT)"; \
+	  status=$$?; \
 	python3 dv/coverage/cov_report.py $(COV_OUT)/merged.dat --covers dv/coverage/covers.txt \
 	  --missed $(COV_OUT)/missed.txt || status=1; \
 	exit $$status

@@ -4,6 +4,7 @@
 import argparse
 import os
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -98,17 +99,32 @@ def known_failures(path):
 
 
 def shell(command, log_path, timeout):
+    """Exit code, wall seconds and CPU seconds (user and system, children included) of a command."""
     start = time.time()
     with open(log_path, "w") as log:
         log.write(command + "\n")
         log.flush()
-        try:
-            code = subprocess.run(command, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except OSError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        code = process.returncode
+        if expired.is_set():
             log.write("\nwall-clock time-out after %d s\n" % timeout)
             code = -1
-    return code, time.time() - start
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def build(test, args):
@@ -116,15 +132,21 @@ def build(test, args):
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
     listing = os.path.join("dv", "tests", test, "test.f")
     if not os.path.exists(os.path.join(ROOT, listing)):
-        return test, False, 0.0
+        return test, False, 0.0, 0.0
     if args.reuse and os.path.exists(os.path.join(ROOT, obj, "sim")):
-        return test, True, 0.0
-    command = args.build_cmd.format(list=listing, top="tb_" + test, obj=obj, threads=args.build_threads)
-    code, seconds = shell(command, os.path.join(ROOT, obj, "build.log"), args.timeout)
+        return test, True, 0.0, 0.0
+    options = args.options
+    if test in args.long:
+        options = args.long_options
+    elif test in args.short:
+        options = args.short_options
+    command = args.build_cmd.format(list=listing, top="tb_" + test, obj=obj, threads=args.build_threads,
+                                    options=options)
+    code, seconds, cpu = shell(command, os.path.join(ROOT, obj, "build.log"), args.timeout)
     ok = code == 0 and os.path.exists(os.path.join(ROOT, obj, "sim"))
     if args.verbose:
         print("built %s in %.0f s%s" % (test, seconds, "" if ok else ", FAILED"), flush=True)
-    return test, ok, seconds
+    return test, ok, seconds, cpu
 
 
 def run(name, test, plusargs, args):
@@ -140,13 +162,13 @@ def run(name, test, plusargs, args):
         seed = open(seed_file).read().strip()
     command = args.run_cmd.format(obj=obj, seed=seed, data=data, plusargs=plusargs)
     log_path = os.path.join(ROOT, folder, "run.log")
-    code, seconds = shell(command, log_path, args.timeout)
+    code, seconds, cpu = shell(command, log_path, args.timeout)
     with open(log_path, errors="replace") as log:
         passed = code == 0 and any(line.strip() == "TEST PASSED" for line in log)
     has_data = os.path.exists(os.path.join(ROOT, data))
     if args.verbose:
         print("ran %s in %.0f s, %s" % (name, seconds, "passed" if passed else "FAILED"), flush=True)
-    return name, passed, has_data, seconds
+    return name, passed, has_data, seconds, cpu
 
 
 def test_times(paths):
@@ -162,6 +184,27 @@ def test_times(paths):
                 if len(fields) == 2:
                     times[fields[1]] = float(fields[0])
     return times
+
+
+def coverage_times(paths):
+    """Seconds of each build and run in earlier runs of make coverage, keyed by (KIND, NAME); later files win."""
+    times = {}
+    for path in paths:
+        path = os.path.join(ROOT, path)
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 3 and fields[1] in ("build", "run"):
+                    times[(fields[1], fields[2])] = float(fields[0])
+    return times
+
+
+def write_coverage_times(path, times):
+    with open(os.path.join(ROOT, path), "w") as handle:
+        for kind, name in sorted(times, key=lambda key: (key[0], key[1])):
+            handle.write("%d %s %s\n" % (times[(kind, name)], kind, name))
 
 
 def main():
@@ -180,6 +223,13 @@ def main():
     parser.add_argument("--build-only", action="store_true")
     parser.add_argument("--times", nargs="*", default=["dv/test_times.txt", "build/make/test_times.txt"],
                         help="files of test times, for the order")
+    parser.add_argument("--coverage-times", nargs="*", default=[],
+                        help="more files of build and run times of make coverage, for the order")
+    parser.add_argument("--options", default="", help="build options of a test in neither list below")
+    parser.add_argument("--long", nargs="*", default=[], help="tests whose runs are long")
+    parser.add_argument("--long-options", default="", help="build options of the long tests")
+    parser.add_argument("--short", nargs="*", default=[], help="tests whose runs take seconds")
+    parser.add_argument("--short-options", default="", help="build options of the short tests")
     parser.add_argument("only", nargs="*", help="run names to keep, all if empty")
     args = parser.parse_args()
 
@@ -198,10 +248,21 @@ def main():
     rows = []
 
     # Builds and runs share JOBS cores: a build takes build_threads of them and
-    # a run one, and at most run_jobs runs go at once. The tests that ran longest
-    # in make test build first, and a build's runs are ready as soon as it is
-    # done, ahead of the builds of shorter tests.
+    # a run one, and at most run_jobs runs go at once. The test with the
+    # longest build and run goes first, and a build's runs are ready as soon
+    # as it is done, ahead of the builds of shorter tests. The times come from
+    # this step's last run, in OUT/times.txt, and those of make test stand in
+    # for a test that it does not hold.
     times = test_times(args.times)
+    last_path = os.path.join(args.out, "times.txt")
+    cov_times = coverage_times(args.coverage_times + [last_path])
+
+    def urgency(test):
+        longest = max((cov_times.get(("run", name), -1) for name, test_, _ in runs if test_ == test), default=-1)
+        if longest < 0 or ("build", test) not in cov_times:
+            return times.get(test, 0)
+        return cov_times[("build", test)] + longest
+
     built = {}
     results = []
     lock = threading.Lock()
@@ -215,20 +276,25 @@ def main():
         done = build(test, args)
         built[test] = done[1]
         with lock:
-            rows.append(("build", test, "PASS" if done[1] else "FAILED", done[2]))
+            rows.append(("build", test, "PASS" if done[1] else "FAILED", done[2], done[3]))
+            if done[1] and done[2] > 0:
+                cov_times[("build", test)] = done[2]
         if not done[1] or args.build_only:
             return []
-        return [(times.get(test, 0), 1, "run", lambda run_=run_: run_task(*run_))
-                for run_ in runs if run_[1] == test]
+        return [(cov_times.get(("run", run_[0]), times.get(test, 0)), 1, "run",
+                 lambda run_=run_: run_task(*run_)) for run_ in runs if run_[1] == test]
 
+    os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
     scheduler = Scheduler(max(args.jobs, args.build_threads), max(1, args.run_jobs or args.jobs))
-    scheduler.run_all([(times.get(test, 0), args.build_threads, "build", lambda test=test: build_task(test))
+    scheduler.run_all([(urgency(test), args.build_threads, "build", lambda test=test: build_task(test))
                        for test in tests])
     status = 1 if any(not ok for ok in built.values()) else 0
 
     data = []
-    for name, passed, has_data, seconds in results:
+    for name, passed, has_data, seconds, cpu in results:
         result = "PASS" if passed else "FAILED"
+        if passed:
+            cov_times[("run", name)] = seconds
         if not has_data:
             result += ", no coverage data"
             status = 1
@@ -239,13 +305,17 @@ def main():
                 result += " (known)"
             else:
                 status = 1
-        rows.append(("run", name, result, seconds))
+        rows.append(("run", name, result, seconds, cpu))
     for name, test, _ in runs:
         if not built.get(test):
-            rows.append(("run", name, "not built", 0.0))
+            rows.append(("run", name, "not built", 0.0, 0.0))
+    write_coverage_times(last_path, cov_times)
 
-    for kind, name, result, seconds in rows:
-        print("%-5s %-30s %-28s %6.0f s" % (kind, name, result, seconds))
+    print("%-5s %-30s %-28s %8s %8s" % ("", "", "", "wall", "CPU"))
+    for kind, name, result, seconds, cpu in rows:
+        print("%-5s %-30s %-28s %6.0f s %6.0f s" % (kind, name, result, seconds, cpu))
+    print("CPU time of the builds %.0f s, of the runs %.0f s" %
+          (sum(row[4] for row in rows if row[0] == "build"), sum(row[4] for row in rows if row[0] == "run")))
 
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(os.path.join(ROOT, merged)):
@@ -254,7 +324,7 @@ def main():
         print("no coverage data to merge")
         return 1
     command = args.merge_cmd.format(out=merged, inputs=" ".join(shlex.quote(path) for path in data))
-    code, _ = shell(command, os.path.join(ROOT, args.out, "merge.log"), args.timeout)
+    code, _, _ = shell(command, os.path.join(ROOT, args.out, "merge.log"), args.timeout)
     if code != 0 or not os.path.exists(os.path.join(ROOT, merged)):
         print("merge of the coverage data failed, see %s" % os.path.join(args.out, "merge.log"))
         return 1
