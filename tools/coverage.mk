@@ -7,8 +7,12 @@
 VL_COV_SPLIT = --output-split 5000 --output-split-cfuncs 1000 --output-groups 4
 
 # -O1 builds about a fifth faster than the default -Os, and its runs are
-# about 7 % slower, which suits the many short coverage runs.
-VL_COV_OPT = -O1
+# about 7 % slower, which suits most coverage runs. The build of COV_LONG is
+# compiled at -O2, and those of COV_SHORT, whose runs take seconds, at -O0 (see
+# README.rst).
+VL_COV_OPTIONS = -MAKEFLAGS OPT_FAST=-O1
+VL_COV_LONG = -MAKEFLAGS OPT_FAST=-O2
+VL_COV_SHORT = -MAKEFLAGS OPT_FAST=-O0
 
 # compiler cache for the run-time library, which every build compiles alike
 CCACHE ?= $(shell command -v ccache 2> /dev/null)
@@ -17,11 +21,11 @@ VL_CACHE = $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 VL_CACHE_ENV = $(if $(CCACHE),CCACHE_DIR=$(CCACHE_DIR))
 
 # build of one test with line, branch and user coverage and the assertions on,
-# {list}, {top}, {obj} and {threads} filled in by dv/coverage/run_coverage.py
+# {list}, {top}, {obj}, {threads} and {options} (one of the three above)
+# filled in by dv/coverage/run_coverage.py
 VERILATOR_COVERAGE ?= verilator_coverage
 VL_COV_BUILD = $(VL_CACHE_ENV) $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-  $(VL_COV_SPLIT) -MAKEFLAGS OPT_FAST=$(VL_COV_OPT) $(VL_CACHE) \
-  -j {threads} -F {list} -F dv/coverage/cover.f --top-module {top} -Mdir {obj} -o sim
+  $(VL_COV_SPLIT) {options} $(VL_CACHE) -j {threads} -F {list} -F dv/coverage/cover.f --top-module {top} -Mdir {obj} -o sim
 
 # run of a build on its seed, writing its coverage data to {data}
 VL_COV_RUN = {obj}/sim +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}

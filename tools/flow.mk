@@ -4,8 +4,10 @@
 SIM ?= poppy
 SIM_TEST = $(SIM) sim -F $$list --top $$top --seed $$seed -initreg random:$$seed
 
-# the same as a template for the test runner, which fills in {list}, {top} and {seed}
-SIM_TEST_CMD = $(SIM) sim -F {list} --top {top} --seed {seed} {random}
+# the same as a template for the test runner, which fills in {list}, {top} and
+# {seed}. The runner keeps every core busy with tests, so each simulates on one
+# thread, which saved 5 to 11 % of the CPU time of a run.
+SIM_TEST_CMD = $(SIM) sim -F {list} --top {top} --seed {seed} --threads 1 {random}
 
 # random start state of every register below {module}, for tests that name one
 SIM_RANDOM_START = --two-state=random:{seed} --two-state-module {module}
@@ -31,7 +33,7 @@ SYNTH_RUN = tools/synth.sh
 
 # mutant runs: build check and run of one test, {dir} and {test} filled in by the script
 MUTANT_BUILD = $(SIM) sim -F {dir}/test.f --top tb_{test} --lint-only
-MUTANT_SIM = $(SIM) sim -F {dir}/test.f --top tb_{test} --seed 1 -initreg random:1
+MUTANT_SIM = $(SIM) sim -F {dir}/test.f --top tb_{test} --seed 1 -initreg random:1 --threads 1
 
 # elaborated operator statistics of one module (open synthesis), with shell
 # variables files and top set by the caller
