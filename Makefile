@@ -66,9 +66,9 @@ test-verilator:
 # threads each) and runs share JOBS cores, the longest build and run first
 # by the times of the last run or else those of make test, and a test's runs
 # start as soon as its build is done. The run of COV_LONG sets the length of
-# the step, so its build is optimized for run time, and the runs of COV_SHORT
-# take seconds, so their builds are made fast (tools/coverage.mk).
-# COV_RUN_JOBS, if set, caps the runs at once.
+# the step, so it is built first, on half the jobs, and optimized for run
+# time, and the runs of COV_SHORT take seconds, so their builds are made fast
+# (tools/coverage.mk). COV_RUN_JOBS, if set, caps the runs at once.
 COV_OUT ?= build/coverage
 COV_RUN_JOBS ?= 0
 COV_LONG ?= top_tc_dual_large

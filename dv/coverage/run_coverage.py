@@ -140,13 +140,20 @@ def build(test, args):
         options = args.long_options
     elif test in args.short:
         options = args.short_options
-    command = args.build_cmd.format(list=listing, top="tb_" + test, obj=obj, threads=args.build_threads,
+    command = args.build_cmd.format(list=listing, top="tb_" + test, obj=obj, threads=build_threads(test, args),
                                     options=options)
     code, seconds, cpu = shell(command, os.path.join(ROOT, obj, "build.log"), args.timeout)
     ok = code == 0 and os.path.exists(os.path.join(ROOT, obj, "sim"))
     if args.verbose:
         print("built %s in %.0f s%s" % (test, seconds, "" if ok else ", FAILED"), flush=True)
     return test, ok, seconds, cpu
+
+
+def build_threads(test, args):
+    """Half the jobs for a long test, whose build starts first and leads to the longest run, else two."""
+    if test in args.long:
+        return max(args.build_threads, args.jobs // 2)
+    return args.build_threads
 
 
 def run(name, test, plusargs, args):
@@ -242,26 +249,29 @@ def main():
     for _, test, _ in runs:
         if test not in tests:
             tests.append(test)
-    # Each build uses two threads, so half as many builds as jobs run at once.
+    # Each build uses two threads, so half as many builds as jobs run at once,
+    # and a long test's build half the jobs.
     args.build_threads = 2 if args.jobs >= 2 else 1
     status = 0
     rows = []
 
     # Builds and runs share JOBS cores: a build takes build_threads of them and
-    # a run one, and at most run_jobs runs go at once. The test with the
-    # longest build and run goes first, and a build's runs are ready as soon
-    # as it is done, ahead of the builds of shorter tests. The times come from
-    # this step's last run, in OUT/times.txt, and those of make test stand in
-    # for a test that it does not hold.
+    # a run one, and at most run_jobs runs go at once. The long tests go
+    # first, then the others by the length of their build and longest run,
+    # and a build's runs are ready as soon as it is done, ahead of the builds
+    # of shorter tests. The times come from this step's last run, in
+    # OUT/times.txt, and those of make test stand in for a test that it does
+    # not hold.
     times = test_times(args.times)
     last_path = os.path.join(args.out, "times.txt")
     cov_times = coverage_times(args.coverage_times + [last_path])
 
     def urgency(test):
+        first = 1e9 if test in args.long else 0
         longest = max((cov_times.get(("run", name), -1) for name, test_, _ in runs if test_ == test), default=-1)
         if longest < 0 or ("build", test) not in cov_times:
-            return times.get(test, 0)
-        return cov_times[("build", test)] + longest
+            return first + times.get(test, 0)
+        return first + cov_times[("build", test)] + longest
 
     built = {}
     results = []
@@ -281,12 +291,13 @@ def main():
                 cov_times[("build", test)] = done[2]
         if not done[1] or args.build_only:
             return []
-        return [(cov_times.get(("run", run_[0]), times.get(test, 0)), 1, "run",
+        first = 1e9 if test in args.long else 0
+        return [(first + cov_times.get(("run", run_[0]), times.get(test, 0)), 1, "run",
                  lambda run_=run_: run_task(*run_)) for run_ in runs if run_[1] == test]
 
     os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
     scheduler = Scheduler(max(args.jobs, args.build_threads), max(1, args.run_jobs or args.jobs))
-    scheduler.run_all([(urgency(test), args.build_threads, "build", lambda test=test: build_task(test))
+    scheduler.run_all([(urgency(test), build_threads(test, args), "build", lambda test=test: build_task(test))
                        for test in tests])
     status = 1 if any(not ok for ok in built.values()) else 0
 
