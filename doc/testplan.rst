@@ -44,7 +44,10 @@ once.
 On this tree ``make coverage`` measured 3,772 of 3,823 RTL lines (98.67 %) and 1,783
 of 1,832 branches (97.33 %) over both builds, with four lines excluded, and hit
 182 of 182 cover bins in 58 cover points. It took 997 s with eight jobs and
-no other job on the machine (35 runs).
+no other job on the machine (35 runs), with every test built alike. The tests
+are now built by run length. Each of the seven tests whose build changed was
+run with the old and the new build and wrote the same coverage data, count
+for count, but the whole set has not been run since.
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.

@@ -176,8 +176,9 @@ This tree holds release 1.1 and the work since: the telecommand decoder, the
 chip strobe hold-off of the tracking channel with symbol sync's fix at a
 level's end, the removal of the modulator's unused DAC pair, new tests of the
 carrier's commit rules, and faster CI runs. The version register still reads
-1.1. The synthesis, test, coverage, formal, mutant and CI rows were measured
-on this tree by the make target named beside them. The detection,
+1.1. The synthesis, test, coverage, formal and mutant rows were measured
+on this tree by the make target named beside them, and the CI row is an
+estimate built on the last whole CI run, as it says. The detection,
 false-alarm and frequency-lock rows were measured on release 1.0, because the
 RTL of every unit those targets run (DDC, AGC, tracking channel, code search,
 frequency acquisition and FFT engine) was unchanged until release 1.1; the
@@ -214,7 +215,7 @@ jobs and vary two-fold from run to run.
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,772 of 3,823 (98.67 %), branches 1,783 of 1,832 (97.33 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 182 of 182 cover bins in 58 cover points hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 119 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 60 drawn faults, 8 of them in the telecommand decoder: 55 killed by their tests, 3 proved equivalent (`make mutant-proofs`, on release 1.1) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
-| CI | about half an hour | 37 minutes on a clean clone with an empty HOME, 8 cores with no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s); the aim is missed, see the known issues | `.ci/run` |
+| CI | about half an hour | estimated at about 32 minutes on 8 cores with no other job (lint and elab 12 s, test 560 s, formal beside mutants and test-verilator 500 s, coverage 850 s), from the last whole run and the changes since, which were timed run by run on a machine loaded by other jobs (load average 15 to 23 on 8 cores). The last whole run took 37 minutes on a clean clone with an empty HOME and no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s), one step after another. The aim is missed, see the known issues | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
 each with its reason. No test is listed as failing.
