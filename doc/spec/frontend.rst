@@ -581,6 +581,30 @@ closes, with the six sums on ``trk_early_i`` .. ``trk_late_q``. They hold
 until the next dump. All sums then restart from the chips that were passed
 on. Normally the dump comes at most δ plus 7 cycles after the request.
 
+While symbol sync has no lock, a dump that would hold more than half a symbol
+is also split at its middle for the early and late grids. Let H be
+floor(SF/2), with SF the value of ``reg_sf`` clamped to 12 .. 30,690 as
+symbol sync clamps it. A half dump is requested in the cycle after the prompt
+chip that makes the count of prompt chips since the last dump equal H, if
+``sym_lock`` is low in the cycle of that chip's ``agc_prompt_valid`` and the
+``reg_dump_len`` count does not request a dump after the same chip. A half
+dump is not a dump for either count, so it comes at most once between two
+dumps, and a dump request that follows it before the next prompt chip still
+makes a dump.
+It closes the early and late sums exactly as a dump does, by the rules above
+with j the code index of the last prompt chip before it, and comes out on the
+same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
+prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
+the next dump's prompt holds every prompt chip since the last dump.
+``trk_dump_half`` is low with every other dump.
+
+For example, at SF 12 with ``reg_dump_len`` 0 and no lock, each symbol gives
+a half dump after its sixth prompt chip, with early and late chips 1 to 6 of
+the symbol, and a dump at the boundary, with early and late chips 7 to 12 and
+prompt chips 1 to 12. With ``reg_dump_len`` 8 the half dump comes after chip
+6, a dump after chip 8 and another at the boundary. With ``reg_dump_len`` 4
+or 6 no half dump comes, because a dump is requested at or before chip 6.
+
 Local code for the search
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -505,6 +505,10 @@ Channel ``c`` of every vector is at ``[c*W +: W]``.
      - in
      - 1
      - correlator dump
+   * - ``trk_dump_half``
+     - in
+     - 1
+     - the dump is a half dump (early and late only)
    * - ``trk_early_i`` ... ``trk_late_q``
      - in
      - 24
@@ -658,6 +662,31 @@ used dump. The dump adds to six interval sums, each 42 bits signed:
 The first used dump has no previous prompt and adds nothing to ``SX``. The
 previous prompt is then the one of the last used dump, across interval ends.
 
+A half dump (``trk_dump_half``) closes only the early and late sums, at the
+middle of a symbol while symbol sync has no lock (front-end specification,
+"Correlators"). It adds ``2*(EI*EI + EQ*EQ)`` to ``SE`` and
+``2*(LI*LI + LQ*LQ)`` to ``SL`` and nothing else. It does not count towards
+the interval, never ends one and is never the previous prompt. The used dump
+that follows a used half dump also adds its early and late powers doubled,
+and every other term as usual. The first dump after activation is discarded
+whether it is a half dump or not, and a half dump so discarded doubles
+nothing.
+
+The split is there for data that changes sign in every symbol, such as the
+acquisition sequence ahead of a CLTU. Until symbol sync's edge search ends,
+its boundaries sit wherever its chip count started, so every dump then
+straddles a transition at the same place. The coherent parts of the early,
+prompt and late sums cancel together, and what is left of ``SE - SL`` is a
+partial correlation of the code one chip off, which walks the code away from
+the peak. With the split, at least half of each symbol's chips
+lie in an early and late sum without a transition, and that half holds the
+discriminator on the peak. Doubling the halves gives the discriminator and
+the code test the same signal terms as whole dumps, while their noise terms
+are twice as large, so at low SNR code lock tends to come after symbol lock.
+The prompt still spans the whole dump, so the carrier loop, its lock test and
+the FLL see exactly the dumps that they see without the split. Once symbol
+sync locks, dumps are whole again.
+
 A handoff slew takes effect 352 cycles, about 13 chips, after the sequencer
 enters PULL_IN. At SF 12 the discarded dump ends about 12 chips after
 activation, so the first used dump can still hold a chip at the old phase.
@@ -667,7 +696,7 @@ Per interval
 ~~~~~~~~~~~~
 
 The used dump that is the ``2^DUMPS_LOG2``-th since the channel became active
-or since the last interval end ends an interval. After its sums have been
+or since the last interval end ends an interval. Half dumps are not counted. After its sums have been
 added, the errors are scaled by the prompt power, so that a set of gains
 gives the same loop bandwidths at every spreading factor and signal level.
 The scaling power ``A`` (42 bits, not negative) is ``SP`` at the first
