@@ -584,13 +584,20 @@ on. Normally the dump comes at most δ plus 7 cycles after the request.
 While symbol sync has no lock, a dump that would hold more than half a symbol
 is also split at its middle for the early and late grids. Let H be
 floor(SF/2), with SF the value of ``reg_sf`` clamped to 12 .. 30,690 as
-symbol sync clamps it. A half dump is requested in the cycle after the prompt
-chip that makes the count of prompt chips since the last dump equal H, if
-``sym_lock`` is low in the cycle of that chip's ``agc_prompt_valid`` and the
-``reg_dump_len`` count does not request a dump after the same chip. A half
-dump is not a dump for either count, so it comes at most once between two
-dumps, and a dump request that follows it before the next prompt chip still
-makes a dump.
+symbol sync clamps it. A half dump is requested two cycles after the
+``agc_prompt_valid`` of the prompt chip that makes the count of prompt chips
+since the last dump equal H, if ``sym_lock`` is low in the cycle of that
+``agc_prompt_valid`` and the ``reg_dump_len`` count does not request a dump
+after the same chip. Symbol sync puts the boundary of a symbol that ends with
+that chip in the same cycle, and a dump request in that cycle makes a dump in
+place of the half dump. Otherwise a symbol that ends H chips after the last
+dump would give a half dump and a dump one cycle apart, and the loop
+processor would lose the half dump. A half dump is not a dump for either
+count, so it comes at most once between two dumps, and a dump request that
+follows it before the next prompt chip still makes a dump. If the half dump
+still waits for its late chip then, the two close together as one dump with
+``trk_dump_half`` low, which holds every early and late chip since the last
+dump, because none can have arrived for the dump alone.
 It closes the early and late sums exactly as a dump does, by the rules above
 with j the code index of the last prompt chip before it, and comes out on the
 same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
@@ -631,7 +638,9 @@ drops a chip.
 
 The bound checkers also flag a Doppler word write from a unit that is not the
 owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
-request while the previous dump still waits for its late chip, a search code
+request while the previous dump (other than a half dump) still waits for its
+late chip, a half dump while ``sym_lock`` was high, a second half dump
+between two dumps, a search code
 load that is broken off or starts late, a chip dump that does not follow its
 strobe by four cycles, a strobe or a chip code of a grid less than four cycles
 after the grid's last one, a gain change inside an AGC window, a slew request
