@@ -2,7 +2,9 @@
 // gb_trk_code give the chip strobes to the DDC and, a fixed delay later,
 // each grid's chip index and code bit to meet its AGC code. Here the three
 // correlators despread those chips and close their sums on the code index of
-// the symbol's last chip.
+// the symbol's last chip. Until symbol sync locks, the early and late sums are
+// also closed half a symbol into each dump, so that at least one half of a
+// symbol is free of the data transition.
 module gb_trk_chan (
     input wire clk,
     input wire rst_n,
@@ -22,6 +24,8 @@ module gb_trk_chan (
     input wire [7:0] seq_slew_frac,
     input wire seq_abort,
     input wire sym_boundary,
+    input wire sym_lock,
+    input wire [14:0] reg_sf,
     input wire agc_early_valid,
     input wire [3:0] agc_early_i,
     input wire [3:0] agc_early_q,
@@ -46,6 +50,7 @@ module gb_trk_chan (
     output wire [4:0] trk_desp_i,
     output wire [4:0] trk_desp_q,
     output wire trk_dump_valid,
+    output wire trk_dump_half,
     output wire [23:0] trk_early_i,
     output wire [23:0] trk_early_q,
     output wire [23:0] trk_prompt_i,
@@ -65,6 +70,9 @@ module gb_trk_chan (
   localparam [GB_CHIP_W:0] CODE_LEN = 11'd1023;
   localparam signed [GB_CORR_W:0] CORR_MAX = 25'sd8388607;
   localparam signed [GB_CORR_W:0] CORR_MIN = -25'sd8388608;
+  localparam COUNT_W = GB_SF_W - 1;
+  localparam [COUNT_W-1:0] HALF_MIN = 14'd6;
+  localparam [COUNT_W-1:0] HALF_MAX = 14'd15345;
 
   function [GB_CHIP_W-1:0] chip_add;
     input [GB_CHIP_W-1:0] index;
@@ -195,35 +203,58 @@ module gb_trk_chan (
 
   // Dump requests
   reg trk_prompt_seen;
-  reg [GB_CHIP_W-1:0] trk_prompt_count;
+  reg [COUNT_W-1:0] trk_prompt_count;
   reg [GB_CHIP_W-1:0] trk_prompt_last;
   reg trk_count_req;
-  wire [GB_CHIP_W-1:0] trk_prompt_count_next = trk_prompt_count + 10'd1;
+  reg trk_half_arm;
+  reg trk_half_req;
+  wire [COUNT_W-1:0] trk_prompt_count_next = trk_prompt_count + {{(COUNT_W - 1) {1'b0}}, ~&trk_prompt_count};
   wire trk_request = (sym_boundary || trk_count_req) && trk_prompt_seen;
   wire [GB_CHIP_W-1:0] trk_request_after = chip_add(trk_prompt_last, 10'd1);
+
+  // Half a symbol. Clamping SF/2 to 6 .. 15,345 gives the same as halving SF
+  // clamped to 12 .. 30,690, as symbol sync clamps it.
+  wire [COUNT_W-1:0] trk_sf_half = reg_sf[GB_SF_W-1:1];
+  wire [COUNT_W-1:0] trk_half_len = (trk_sf_half < HALF_MIN) ? HALF_MIN :
+      (trk_sf_half > HALF_MAX) ? HALF_MAX : trk_sf_half;
+  wire trk_count_due = (reg_dump_len != 10'd0) &&
+      (trk_prompt_count_next == {{(COUNT_W - GB_CHIP_W) {1'b0}}, reg_dump_len});
+
+  // A half dump is asked for in the cycle where symbol sync would put the
+  // boundary after the same chip, so that a symbol ending at the half makes a
+  // whole dump instead of a half dump and a dump one cycle apart.
+  wire trk_half_request = trk_half_req && !trk_request;
+  wire trk_close_request = trk_request || trk_half_request;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_prompt_seen <= 1'b0;
-      trk_prompt_count <= {GB_CHIP_W{1'b0}};
+      trk_prompt_count <= {COUNT_W{1'b0}};
       trk_prompt_last <= {GB_CHIP_W{1'b0}};
       trk_count_req <= 1'b0;
+      trk_half_arm <= 1'b0;
+      trk_half_req <= 1'b0;
     end else if (reg_srst) begin
       trk_prompt_seen <= 1'b0;
-      trk_prompt_count <= {GB_CHIP_W{1'b0}};
+      trk_prompt_count <= {COUNT_W{1'b0}};
       trk_prompt_last <= {GB_CHIP_W{1'b0}};
       trk_count_req <= 1'b0;
+      trk_half_arm <= 1'b0;
+      trk_half_req <= 1'b0;
     end else begin
       trk_count_req <= 1'b0;
+      trk_half_arm <= 1'b0;
+      trk_half_req <= trk_half_arm && !trk_request;
       if (agc_prompt_valid) trk_prompt_last <= trk_prompt_chip;
       if (trk_request) begin
         trk_prompt_seen <= agc_prompt_valid;
-        trk_prompt_count <= agc_prompt_valid ? 10'd1 : 10'd0;
+        trk_prompt_count <= agc_prompt_valid ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : {COUNT_W{1'b0}};
         trk_count_req <= agc_prompt_valid && (reg_dump_len == 10'd1);
       end else if (agc_prompt_valid) begin
         trk_prompt_seen <= 1'b1;
         trk_prompt_count <= trk_prompt_count_next;
-        trk_count_req <= (reg_dump_len != 10'd0) && (trk_prompt_count_next == reg_dump_len);
+        trk_count_req <= trk_count_due;
+        trk_half_arm <= !sym_lock && !trk_count_due && (trk_prompt_count_next == trk_half_len);
       end
     end
   end
@@ -266,7 +297,7 @@ module gb_trk_chan (
       trk_early_held_q <= {GB_DESP_W{1'b0}};
       trk_early_held_chip <= {GB_CHIP_W{1'b0}};
       trk_early_held <= 1'b0;
-    end else if (trk_request) begin
+    end else if (trk_close_request) begin
       if (agc_early_valid) begin
         trk_early_acc_i <= trk_early_rest_i;
         trk_early_acc_q <= trk_early_rest_q;
@@ -315,7 +346,9 @@ module gb_trk_chan (
     end
   end
 
-  // Late correlator and the dump itself
+  // Late correlator and the dump itself. A dump asked for while a half dump
+  // still waits for its late chip closes with it as one whole dump, since no
+  // early or late chip can be due to the dump alone before the next prompt chip.
   reg [GB_CORR_W-1:0] trk_late_acc_i;
   reg [GB_CORR_W-1:0] trk_late_acc_q;
   reg [GB_CHIP_W-1:0] trk_late_last;
@@ -326,16 +359,21 @@ module gb_trk_chan (
   reg [GB_CORR_W-1:0] trk_hold_early_q;
   reg [GB_CORR_W-1:0] trk_hold_prompt_i;
   reg [GB_CORR_W-1:0] trk_hold_prompt_q;
+  reg trk_late_half;
   reg trk_dump_valid_q;
+  reg trk_dump_half_q;
   reg [GB_CORR_W-1:0] trk_out_early_i;
   reg [GB_CORR_W-1:0] trk_out_early_q;
   reg [GB_CORR_W-1:0] trk_out_prompt_i;
   reg [GB_CORR_W-1:0] trk_out_prompt_q;
   reg [GB_CORR_W-1:0] trk_out_late_i;
   reg [GB_CORR_W-1:0] trk_out_late_q;
-  wire trk_late_ready = trk_request && trk_late_seen && (trk_late_last == trk_prompt_last);
-  wire trk_late_open = trk_late_wait || (trk_request && !trk_late_ready);
-  wire [GB_CHIP_W-1:0] trk_late_target = trk_request ? trk_prompt_last : trk_late_goal;
+  wire trk_late_ready = trk_close_request && trk_late_seen && (trk_late_last == trk_prompt_last);
+  wire trk_late_open = trk_late_wait || (trk_close_request && !trk_late_ready);
+  wire [GB_CHIP_W-1:0] trk_late_target = trk_close_request ? trk_prompt_last : trk_late_goal;
+  wire trk_merge = trk_request && trk_late_wait;
+  wire trk_early_new = trk_close_request && !trk_merge;
+  wire trk_close_half = trk_half_request || (trk_late_wait && trk_late_half && !trk_request);
   wire trk_late_event = trk_late_open && (agc_late_valid || agc_prompt_valid);
   wire trk_late_take = trk_late_event && agc_late_valid && (trk_late_chip == trk_late_target);
   wire trk_late_close = trk_late_ready || trk_late_event;
@@ -360,7 +398,9 @@ module gb_trk_chan (
       trk_hold_early_q <= {GB_CORR_W{1'b0}};
       trk_hold_prompt_i <= {GB_CORR_W{1'b0}};
       trk_hold_prompt_q <= {GB_CORR_W{1'b0}};
+      trk_late_half <= 1'b0;
       trk_dump_valid_q <= 1'b0;
+      trk_dump_half_q <= 1'b0;
       trk_out_early_i <= {GB_CORR_W{1'b0}};
       trk_out_early_q <= {GB_CORR_W{1'b0}};
       trk_out_prompt_i <= {GB_CORR_W{1'b0}};
@@ -378,7 +418,9 @@ module gb_trk_chan (
       trk_hold_early_q <= {GB_CORR_W{1'b0}};
       trk_hold_prompt_i <= {GB_CORR_W{1'b0}};
       trk_hold_prompt_q <= {GB_CORR_W{1'b0}};
+      trk_late_half <= 1'b0;
       trk_dump_valid_q <= 1'b0;
+      trk_dump_half_q <= 1'b0;
       trk_out_early_i <= {GB_CORR_W{1'b0}};
       trk_out_early_q <= {GB_CORR_W{1'b0}};
       trk_out_prompt_i <= {GB_CORR_W{1'b0}};
@@ -387,23 +429,27 @@ module gb_trk_chan (
       trk_out_late_q <= {GB_CORR_W{1'b0}};
     end else begin
       trk_dump_valid_q <= trk_late_close;
+      trk_dump_half_q <= trk_late_close && trk_close_half;
       if (agc_late_valid) begin
         trk_late_last <= trk_late_chip;
         trk_late_seen <= 1'b1;
       end
-      if (trk_request) begin
+      if (trk_early_new) begin
         trk_hold_early_i <= trk_early_close_i;
         trk_hold_early_q <= trk_early_close_q;
+      end
+      if (trk_close_request) begin
         trk_hold_prompt_i <= trk_prompt_acc_i;
         trk_hold_prompt_q <= trk_prompt_acc_q;
         trk_late_goal <= trk_prompt_last;
+        trk_late_half <= trk_close_half;
       end
       if (trk_late_close) begin
         trk_late_wait <= 1'b0;
-        trk_out_early_i <= trk_request ? trk_early_close_i : trk_hold_early_i;
-        trk_out_early_q <= trk_request ? trk_early_close_q : trk_hold_early_q;
-        trk_out_prompt_i <= trk_request ? trk_prompt_acc_i : trk_hold_prompt_i;
-        trk_out_prompt_q <= trk_request ? trk_prompt_acc_q : trk_hold_prompt_q;
+        trk_out_early_i <= trk_early_new ? trk_early_close_i : trk_hold_early_i;
+        trk_out_early_q <= trk_early_new ? trk_early_close_q : trk_hold_early_q;
+        trk_out_prompt_i <= trk_close_request ? trk_prompt_acc_i : trk_hold_prompt_i;
+        trk_out_prompt_q <= trk_close_request ? trk_prompt_acc_q : trk_hold_prompt_q;
         trk_out_late_i <= trk_late_take ? trk_late_add_i : trk_late_acc_i;
         trk_out_late_q <= trk_late_take ? trk_late_add_q : trk_late_acc_q;
         trk_late_acc_i <= (agc_late_valid && !trk_late_take) ? trk_late_first_i : {GB_CORR_W{1'b0}};
@@ -419,6 +465,11 @@ module gb_trk_chan (
   end
 
   assign trk_dump_valid = trk_dump_valid_q;
+  assign trk_dump_half = trk_dump_half_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_sf_odd = reg_sf[0];
+  // verilator lint_on UNUSEDSIGNAL
   assign trk_early_i = trk_out_early_i;
   assign trk_early_q = trk_out_early_q;
   assign trk_prompt_i = trk_out_prompt_i;

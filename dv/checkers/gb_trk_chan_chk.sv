@@ -4,6 +4,7 @@ module gb_trk_chan_chk (
     input logic rst_n,
     input logic reg_srst,
     input logic sym_boundary,
+    input logic sym_lock,
     input logic agc_early_valid,
     input logic agc_prompt_valid,
     input logic agc_late_valid,
@@ -13,6 +14,10 @@ module gb_trk_chan_chk (
     input logic [31:0] trk_delta,
     input logic trk_request,
     input logic trk_late_wait,
+    input logic trk_late_half,
+    input logic trk_half_request,
+    input logic trk_dump_valid,
+    input logic trk_dump_half,
     input logic trk_early_stb,
     input logic trk_prompt_stb,
     input logic trk_late_stb,
@@ -109,10 +114,42 @@ module gb_trk_chan_chk (
       trk_load_index < CODE_LEN)
   else $error("chip index outside the code");
 
-  // A dump waiting for its late chip is never overtaken
+  // A dump waiting for its late chip is never overtaken. A half dump may be,
+  // and then closes with the dump.
   one_dump_open :
-  assert property (@(posedge clk) disable iff (!active) trk_late_wait |-> !trk_request)
+  assert property (@(posedge clk) disable iff (!active) trk_late_wait && !trk_late_half |-> !trk_request)
   else $error("dump request while the previous dump waits for its late chip");
+
+  // Half dumps
+  half_without_lock :
+  assert property (@(posedge clk) disable iff (!active) trk_half_request |-> $past(!sym_lock, 2))
+  else $error("half dump with symbol lock");
+
+  half_not_with_dump :
+  assert property (@(posedge clk) disable iff (!active) trk_half_request |-> !trk_request)
+  else $error("half dump requested in the cycle of a dump request");
+
+  half_flag_with_dump :
+  assert property (@(posedge clk) disable iff (!active) trk_dump_half |-> trk_dump_valid)
+  else $error("half dump flag without a dump");
+
+  logic half_since_dump;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) half_since_dump <= 1'b0;
+    else if (reg_srst) half_since_dump <= 1'b0;
+    else if (trk_dump_valid) half_since_dump <= trk_dump_half;
+  end
+
+  one_half_per_dump :
+  assert property (@(posedge clk) disable iff (!active) trk_dump_valid && trk_dump_half |-> !half_since_dump)
+  else $error("second half dump since the last dump");
+
+  half_dump_seen :
+  cover property (@(posedge clk) disable iff (!active) trk_dump_valid && trk_dump_half);
+
+  half_merged :
+  cover property (@(posedge clk) disable iff (!active) trk_request && trk_late_wait && trk_late_half);
 
   // Search code loads are 256 bits long and start in time
   int   load_bits;
@@ -220,6 +257,7 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .rst_n(rst_n),
     .reg_srst(reg_srst),
     .sym_boundary(sym_boundary),
+    .sym_lock(sym_lock),
     .agc_early_valid(agc_early_valid),
     .agc_prompt_valid(agc_prompt_valid),
     .agc_late_valid(agc_late_valid),
@@ -229,6 +267,10 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .trk_delta(u_code.trk_delta),
     .trk_request(trk_request),
     .trk_late_wait(trk_late_wait),
+    .trk_late_half(trk_late_half),
+    .trk_half_request(trk_half_request),
+    .trk_dump_valid(trk_dump_valid),
+    .trk_dump_half(trk_dump_half),
     .trk_early_stb(trk_early_stb),
     .trk_prompt_stb(trk_prompt_stb),
     .trk_late_stb(trk_late_stb),

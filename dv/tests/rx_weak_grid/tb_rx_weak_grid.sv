@@ -118,6 +118,7 @@ module tb_rx_weak_grid;
       .trk_code_valid(trk_code_valid),
       .trk_code_bit(trk_code_bit),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),

@@ -190,6 +190,9 @@ module tb_target_pd;
       .seq_slew_frac(seq_slew_frac),
       .seq_abort(1'b0),
       .sym_boundary(1'b0),
+      // no symbol sync, so no half dumps
+      .sym_lock(1'b1),
+      .reg_sf(15'd12),
       .agc_early_valid(agc_early_valid),
       .agc_early_i(agc_early_i),
       .agc_early_q(agc_early_q),
@@ -214,6 +217,7 @@ module tb_target_pd;
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),

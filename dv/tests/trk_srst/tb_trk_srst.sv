@@ -84,6 +84,9 @@ module tb_trk_srst;
       .seq_slew_frac(seq_slew_frac),
       .seq_abort(1'b0),
       .sym_boundary(sym_boundary),
+      // no symbol sync, so no half dumps
+      .sym_lock(1'b1),
+      .reg_sf(15'd12),
       .agc_early_valid(agc_valid[0]),
       .agc_early_i(agc_i[0]),
       .agc_early_q(agc_q[0]),
@@ -108,6 +111,7 @@ module tb_trk_srst;
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
