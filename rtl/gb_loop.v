@@ -2,7 +2,8 @@
 // into the holding register of its channel, one a cycle. One engine with one
 // multiplier then works through the channels round-robin, adding the dump to the
 // discriminator sums and, at the end of a loop interval, running the DLL, the
-// FLL-assisted Costas PLL, carrier aiding and the lock detectors.
+// FLL-assisted Costas PLL, carrier aiding and the lock detectors. A half dump
+// adds only its early and late powers, doubled, and so does the dump after it.
 module gb_loop #(
     parameter NCH = 2
 ) (
@@ -17,6 +18,7 @@ module gb_loop #(
     input wire [NCH*10-1:0] reg_dump_len,
     input wire [NCH*32-1:0] ddc_doppler_fcw,
     input wire [NCH-1:0] trk_dump_valid,
+    input wire [NCH-1:0] trk_dump_half,
     input wire [NCH*24-1:0] trk_early_i,
     input wire [NCH*24-1:0] trk_early_q,
     input wire [NCH*24-1:0] trk_prompt_i,
@@ -65,6 +67,7 @@ module gb_loop #(
   localparam [PART_W-1:0] PART_LAST = 3'd5;
 
   // engine steps
+  localparam [STEP_W-1:0] STEP_HALF_END = 5'd5;
   localparam [STEP_W-1:0] STEP_POWER = 5'd9;
   localparam [STEP_W-1:0] STEP_DUMP_END = 5'd12;
   localparam [STEP_W-1:0] STEP_FREQ = 5'd20;
@@ -121,6 +124,9 @@ module gb_loop #(
 
   // per-channel state
   reg [NCH-1:0] hold_valid_q;
+  reg [NCH-1:0] hold_half_q;
+  reg [NCH-1:0] raw_half_q;
+  reg [NCH-1:0] pair_q;
   reg signed [OP_W-1:0] hold_ei_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_eq_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_pi_q[0:NCH-1];
@@ -157,6 +163,8 @@ module gb_loop #(
   reg [CH_W-1:0] job_ch_q;
   reg job_aid_q;
   reg job_end_q;
+  reg job_half_q;
+  reg job_double_q;
   reg [STEP_W-1:0] step_q;
   reg [CH_W-1:0] rr_q;
   reg signed [OP_W-1:0] w_ei_q;
@@ -261,15 +269,18 @@ module gb_loop #(
       pick_ch
   )*REG_W+LOOP0_DUMPS_LOG2_LSB+:LOOP0_DUMPS_LOG2_W];
   wire [COUNT_W-1:0] pick_interval = {{(COUNT_W - 1) {1'b0}}, 1'b1} << pick_log2;
-  wire pick_ends = (pick_count + 1'b1) == pick_interval;
+  wire pick_half = hold_half_q[ch_entry(pick_ch)];
+  wire pick_ends = ((pick_count + 1'b1) == pick_interval) && !pick_half;
 
   // Legal-value check of the engine. A dump job that does not end an
-  // interval stops after STEP_DUMP_END, and an aiding job runs only the
-  // aiding steps, so any other step of a busy engine is an upset.
+  // interval stops after STEP_DUMP_END, a half-dump job after STEP_HALF_END,
+  // and an aiding job runs only the aiding steps, so any other step of a busy
+  // engine is an upset.
   wire job_ch_known = ({1'b0, job_ch_q} < NCH[CH_W:0]);
   wire rr_known = ({1'b0, rr_q} < NCH[CH_W:0]);
   wire step_bad = (step_q > STEP_LAST) || (job_aid_q && (step_q < STEP_AID)) ||
-                  (!job_aid_q && !job_end_q && (step_q > STEP_DUMP_END));
+                  (!job_aid_q && !job_end_q && (step_q > STEP_DUMP_END)) ||
+                  (job_half_q && (job_aid_q || job_end_q || (step_q > STEP_HALF_END)));
   wire loop_state_bad = (busy_q && step_bad) || !job_ch_known || !rr_known;
 
   wire cancel = busy_q & (seq_abort[ch_entry(
@@ -374,6 +385,7 @@ module gb_loop #(
 
   // products widened for the sums
   wire signed [SUM_W-1:0] prod_wide = {{(SUM_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
+  wire signed [SUM_W-1:0] prod_edge = job_double_q ? (prod_wide <<< 1) : prod_wide;
   wire signed [PROD_W-1:0] dot = dot_a_q + prod_q;
   wire signed [PROD_W-1:0] cross_signed = dot[PROD_W-1] ? -cross_q : cross_q;
   wire signed [SUM_W-1:0] cross_wide = {{(SUM_W - PROD_W) {cross_signed[PROD_W-1]}}, cross_signed};
@@ -452,6 +464,8 @@ module gb_loop #(
       job_ch_q <= {CH_W{1'b0}};
       job_aid_q <= 1'b0;
       job_end_q <= 1'b0;
+      job_half_q <= 1'b0;
+      job_double_q <= 1'b0;
       step_q <= {STEP_W{1'b0}};
       rr_q <= NCH[CH_W-1:0] - 1'b1;
       w_ei_q <= {OP_W{1'b0}};
@@ -484,6 +498,8 @@ module gb_loop #(
         if (start_dump) begin
           job_aid_q <= 1'b0;
           job_end_q <= pick_ends;
+          job_half_q <= pick_half;
+          job_double_q <= pick_half | pair_q[ch_entry(pick_ch)];
           step_q <= {STEP_W{1'b0}};
           w_ei_q <= hold_ei_q[ch_entry(pick_ch)];
           w_eq_q <= hold_eq_q[ch_entry(pick_ch)];
@@ -497,12 +513,15 @@ module gb_loop #(
         end else begin
           job_aid_q <= 1'b1;
           job_end_q <= 1'b0;
+          job_half_q <= 1'b0;
+          job_double_q <= 1'b0;
           step_q <= STEP_AID;
           word_q <= ddc_doppler_fcw[ch_entry(pick_ch)*DOP_W+:DOP_W];
           g_dll_q <= {GAIN_W{1'b0}};
         end
       end else if (busy_q) begin
-        if (cancel || (step_q == STEP_LAST) || ((step_q == STEP_DUMP_END) && !job_end_q))
+        if (cancel || (step_q == STEP_LAST) || ((step_q == STEP_DUMP_END) && !job_end_q) ||
+            ((step_q == STEP_HALF_END) && job_half_q))
           busy_q <= 1'b0;
         step_q <= step_q + 1'b1;
         case (step_q)
@@ -526,7 +545,10 @@ module gb_loop #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= {NCH{1'b0}};
+      hold_half_q <= {NCH{1'b0}};
       raw_valid_q <= {NCH{1'b0}};
+      raw_half_q <= {NCH{1'b0}};
+      pair_q <= {NCH{1'b0}};
       prev_ok_q <= {NCH{1'b0}};
       power_ok_q <= {NCH{1'b0}};
       active_q <= {NCH{1'b0}};
@@ -568,15 +590,18 @@ module gb_loop #(
       // code phase before the handoff, so it is dropped.
       dump_seen_q <= (dump_seen_q | dump_live) & active_now & active_q;
 
-      // job start
+      // job start, where a half dump leaves the prompt and the count alone
       if (start_dump) begin
         hold_valid_q[pick_ch] <= 1'b0;
-        prev_pi_q[pick_ch] <= hold_pi_q[ch_entry(pick_ch)];
-        prev_pq_q[pick_ch] <= hold_pq_q[ch_entry(pick_ch)];
-        prev_ok_q[pick_ch] <= 1'b1;
-        dump_count_q[pick_ch] <= pick_ends ? {COUNT_W{1'b0}} : dump_count_q[ch_entry(
-            pick_ch
-        )] + 1'b1;
+        pair_q[pick_ch] <= pick_half;
+        if (!pick_half) begin
+          prev_pi_q[pick_ch] <= hold_pi_q[ch_entry(pick_ch)];
+          prev_pq_q[pick_ch] <= hold_pq_q[ch_entry(pick_ch)];
+          prev_ok_q[pick_ch] <= 1'b1;
+          dump_count_q[pick_ch] <= pick_ends ? {COUNT_W{1'b0}} : dump_count_q[ch_entry(
+              pick_ch
+          )] + 1'b1;
+        end
       end else if (start) begin
         aid_seen_q[pick_ch] <= 1'b1;
         aid_word_q[pick_ch] <= ddc_doppler_fcw[ch_entry(pick_ch)*DOP_W+:DOP_W];
@@ -585,8 +610,8 @@ module gb_loop #(
       // accumulation
       if (busy_q && !cancel && !loop_state_bad) begin
         case (step_q)
-          5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_wide;
-          5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_wide;
+          5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_edge;
+          5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_edge;
           5'd6: begin
             sum_sp_q[job_ch_q] <= job_sp + prod_wide;
             sum_sn_q[job_ch_q] <= job_sn + prod_wide;
@@ -625,6 +650,7 @@ module gb_loop #(
       for (c = 0; c < NCH; c = c + 1) begin
         if (capture[c]) begin
           raw_valid_q[c] <= 1'b1;
+          raw_half_q[c] <= trk_dump_half[c];
           raw_shift_q[c] <= reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:SHIFT_W];
         end
         if (fill_busy_q && !fill_drop && (fill_ch_q == c[CH_W-1:0])) begin
@@ -638,7 +664,8 @@ module gb_loop #(
           endcase
           if (fill_done) begin
             hold_valid_q[c] <= 1'b1;
-            raw_valid_q[c]  <= 1'b0;
+            hold_half_q[c] <= raw_half_q[c];
+            raw_valid_q[c] <= 1'b0;
           end
         end
         if (active_now[c] && !active_q[c]) begin
@@ -647,6 +674,7 @@ module gb_loop #(
         if (!active_now[c] || !active_q[c]) begin
           hold_valid_q[c] <= 1'b0;
           raw_valid_q[c] <= 1'b0;
+          pair_q[c] <= 1'b0;
           prev_ok_q[c] <= 1'b0;
           sum_se_q[c] <= {SUM_W{1'b0}};
           sum_sl_q[c] <= {SUM_W{1'b0}};

@@ -149,6 +149,7 @@ module gb_ttc_core #(
   wire [NCH-1:0] trk_code_valid;
   wire [NCH-1:0] trk_code_bit;
   wire [NCH-1:0] trk_dump_valid;
+  wire [NCH-1:0] trk_dump_half;
   wire [NCH*24-1:0] trk_early_i;
   wire [NCH*24-1:0] trk_early_q;
   wire [NCH*24-1:0] trk_prompt_i;
@@ -665,6 +666,7 @@ module gb_ttc_core #(
           .trk_code_valid(trk_code_valid[ch]),
           .trk_code_bit(trk_code_bit[ch]),
           .trk_dump_valid(trk_dump_valid[ch]),
+          .trk_dump_half(trk_dump_half[ch]),
           .trk_early_i(trk_early_i[ch*24+:24]),
           .trk_early_q(trk_early_q[ch*24+:24]),
           .trk_prompt_i(trk_prompt_i[ch*24+:24]),
@@ -786,6 +788,7 @@ module gb_ttc_core #(
       .reg_dump_len(core_loop_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),

@@ -1285,12 +1285,16 @@ round-robin. A job is one of these:
    * - dump that ends an interval
      - 17
      - 26
+   * - half dump
+     - 4
+     - 7
    * - aiding outside tracking
      - 2
      - 5
 
 The cycle counts include the one cycle in which the engine picks the next
-job. The holding register is freed when its job starts, and a dump that
+job. A half-dump job stops once the late powers are added and skips the
+prompt steps. The holding register is freed when its job starts, and a dump that
 arrives while it is taken stays in the tracking unit's outputs, which so
 serve as a second entry, and moves up when the job starts. A lone dump is in
 its holding register eight cycles after the cycle it arrives in, or 14 when
@@ -1304,11 +1308,16 @@ chips (80 cycles) and no two within 14 cycles, so that a dump is never
 replaced in the tracking unit's outputs before it is moved. That holds
 whenever ``TRK_DUMP_LEN`` is 0 or at least 3, because the count restarts at
 each dump, a chip lasts about 27 cycles and boundaries are at least 12 chips
-apart. A dump that arrives while the one before it still waits in the
+apart. Half dumps keep to it as well. A half dump comes at least 6 chips
+after the dump before it and at least one chip before the next, because a
+boundary right after its chip takes its place. A half dump, a count dump and
+a boundary dump span at least half a symbol, which is 6 chips or more. A
+dump that arrives while the one before it still waits in the
 outputs replaces it, and the checker flags it. The worst
 load in use is both channels at SF 12 with an interval of one dump. Dumps
 then come every 12 chips, about 320 cycles, and need 2*26 = 52 cycles, 16% of
-the engine. The unit test runs this case, the 80-cycle spacing with both
+the engine. Until symbol lock each channel also gives a half dump per
+symbol, which adds 2*7 cycles to 66, 21% of the engine. The unit test runs this case, the 80-cycle spacing with both
 channels dumping in the same cycle, and pairs of dumps 27 and 14 cycles apart
 on both channels at once.
 

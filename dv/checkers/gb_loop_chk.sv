@@ -10,6 +10,17 @@ module gb_loop_chk #(
     input logic [NCH-1:0] capture,
     input logic fill_busy_q,
     input logic [NCH-1:0] trk_dump_valid,
+    input logic [NCH-1:0] trk_dump_half,
+    input logic [NCH-1:0] raw_half_q,
+    input logic [NCH-1:0] active_now,
+    input logic [((NCH > 1) ? $clog2(NCH) : 1)-1:0] pick_ch,
+    input logic [7:0] pick_count,
+    input logic pick_half,
+    input logic pick_ends,
+    input logic job_half_q,
+    input logic job_end_q,
+    input logic job_double_q,
+    input logic [4:0] step_q,
     input logic [NCH*24-1:0] trk_early_i,
     input logic [NCH*24-1:0] trk_early_q,
     input logic [NCH*24-1:0] trk_prompt_i,
@@ -82,6 +93,57 @@ module gb_loop_chk #(
     else $error("loop took the first dump after activation, channel %0d", c);
   end
 
+  // Half dumps: counted in no interval, doubled with the dump after them, and
+  // never replaced before they are moved
+  logic [7:0] used_count[NCH];
+  logic [NCH-1:0] after_half;
+  logic double_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NCH; c++) used_count[c] <= '0;
+      after_half <= '0;
+      double_due <= 1'b0;
+    end else begin
+      if (start_dump) begin
+        double_due <= pick_half || after_half[pick_ch];
+        after_half[pick_ch] <= pick_half;
+        if (!pick_half) used_count[pick_ch] <= pick_ends ? 8'd0 : used_count[pick_ch] + 8'd1;
+      end
+      for (int c = 0; c < NCH; c++) begin
+        if (!active_now[c] || !active_q[c]) begin
+          used_count[c] <= '0;
+          after_half[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_half_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) start_dump |-> pick_count == used_count[pick_ch])
+  else $error("loop interval count %0d, expected %0d, channel %0d", pick_count, used_count[pick_ch], pick_ch);
+
+  a_half_ends_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q && job_half_q |-> !job_end_q && step_q <= 5'd5)
+  else $error("half-dump job runs past the early and late steps");
+
+  a_half_doubling :
+  assert property (@(posedge clk) disable iff (!rst_n) start_dump |=> job_double_q == double_due)
+  else $error("loop doubling of the early and late powers is %b, expected %b", job_double_q, double_due);
+
+  for (genvar c = 0; c < NCH; c++) begin : g_half
+    a_half_flag_with_dump :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_dump_half[c] |-> trk_dump_valid[c])
+    else $error("half dump flag without a dump, channel %0d", c);
+
+    a_half_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) capture[c] |-> !(raw_valid_q[c] && raw_half_q[c]))
+    else $error("half dump replaced before it was moved, channel %0d", c);
+
+    c_half_job :
+    cover property (@(posedge clk) disable iff (!rst_n) start_dump && pick_half && pick_ch == c);
+  end
+
   a_one_job :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q)
   else $error("job started while the engine is busy");
@@ -109,6 +171,17 @@ bind gb_loop gb_loop_chk #(
     .capture(capture),
     .fill_busy_q(fill_busy_q),
     .trk_dump_valid(trk_dump_valid),
+    .trk_dump_half(trk_dump_half),
+    .raw_half_q(raw_half_q),
+    .active_now(active_now),
+    .pick_ch(pick_ch),
+    .pick_count(pick_count),
+    .pick_half(pick_half),
+    .pick_ends(pick_ends),
+    .job_half_q(job_half_q),
+    .job_end_q(job_end_q),
+    .job_double_q(job_double_q),
+    .step_q(step_q),
     .trk_early_i(trk_early_i),
     .trk_early_q(trk_early_q),
     .trk_prompt_i(trk_prompt_i),

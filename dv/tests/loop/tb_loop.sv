@@ -57,6 +57,8 @@ module tb_loop;
   logic [NCH*10-1:0] reg_dump_len;
   logic [NCH*32-1:0] ddc_doppler_fcw;
   logic [NCH-1:0] trk_dump_valid;
+  // whole dumps only, as with symbol lock
+  logic [NCH-1:0] trk_dump_half = '0;
   logic [NCH*24-1:0] trk_early_i;
   logic [NCH*24-1:0] trk_early_q;
   logic [NCH*24-1:0] trk_prompt_i;
@@ -87,6 +89,7 @@ module tb_loop;
       .reg_dump_len(reg_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),

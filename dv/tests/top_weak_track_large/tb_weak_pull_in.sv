@@ -67,7 +67,7 @@ module tb_weak_pull_in;
   wire [63:0] ddc_dop_phase;
   wire agc_early_valid, agc_prompt_valid;
   wire [3:0] agc_early_i, agc_early_q, agc_prompt_i, agc_prompt_q;
-  wire trk_chip_valid, trk_code_valid, trk_code_bit, trk_dump_valid;
+  wire trk_chip_valid, trk_code_valid, trk_code_bit, trk_dump_valid, trk_dump_half;
   wire [3:0] trk_chip_i, trk_chip_q;
   wire [9:0] trk_chip_index, trk_code_chip;
   wire [23:0] trk_early_i, trk_early_q, trk_prompt_i, trk_prompt_q, trk_late_i, trk_late_q;
@@ -161,6 +161,7 @@ module tb_weak_pull_in;
       .trk_code_valid(trk_code_valid),
       .trk_code_bit(trk_code_bit),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
@@ -201,6 +202,7 @@ module tb_weak_pull_in;
       .reg_dump_len(trk_word[TRK_DUMP_LEN_LSB+:10]),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),

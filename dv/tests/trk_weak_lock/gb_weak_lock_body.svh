@@ -58,7 +58,7 @@ wire [31:0] ddc_doppler_fcw;
 wire [63:0] ddc_dop_phase;
 wire agc_early_valid, agc_prompt_valid;
 wire [3:0] agc_early_i, agc_early_q, agc_prompt_i, agc_prompt_q;
-wire trk_chip_valid, trk_code_valid, trk_code_bit, trk_dump_valid;
+wire trk_chip_valid, trk_code_valid, trk_code_bit, trk_dump_valid, trk_dump_half;
 wire [3:0] trk_chip_i, trk_chip_q;
 wire [9:0] trk_chip_index, trk_code_chip;
 wire [23:0] trk_early_i, trk_early_q, trk_prompt_i, trk_prompt_q, trk_late_i, trk_late_q;
@@ -151,6 +151,7 @@ gb_rx_chan #(
     .trk_code_valid(trk_code_valid),
     .trk_code_bit(trk_code_bit),
     .trk_dump_valid(trk_dump_valid),
+    .trk_dump_half(trk_dump_half),
     .trk_early_i(trk_early_i),
     .trk_early_q(trk_early_q),
     .trk_prompt_i(trk_prompt_i),
@@ -190,6 +191,7 @@ gb_loop #(
     .reg_dump_len(reg_trk[TRK_DUMP_LEN_LSB+:10]),
     .ddc_doppler_fcw(ddc_doppler_fcw),
     .trk_dump_valid(trk_dump_valid),
+    .trk_dump_half(trk_dump_half),
     .trk_early_i(trk_early_i),
     .trk_early_q(trk_early_q),
     .trk_prompt_i(trk_prompt_i),
