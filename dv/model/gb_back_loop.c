@@ -61,7 +61,7 @@ static void detector(int pass, int *lock, int *count, int in, int out)
     }
 }
 
-int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
+int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums[6])
 {
     int shift = (int)((loop->loop0 >> 24) & 0xFu);
     int dumps = 1 << ((loop->loop0 >> 28) & 7u);
@@ -74,6 +74,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     int carr_pass, fll_hold, power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
+    long long weight;
 
     /* first dump after activation began before it */
     if (!loop->stale_dropped) {
@@ -81,8 +82,14 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
         return 0;
     }
 
-    loop->se += ei * ei + eq * eq;
-    loop->sl += li * li + lq * lq;
+    /* half dumps and the dump after one stand for a whole symbol each */
+    weight = (half || loop->half_before) ? 2 : 1;
+    loop->se += weight * (ei * ei + eq * eq);
+    loop->sl += weight * (li * li + lq * lq);
+    loop->half_before = half;
+    if (half)
+        return 0;
+
     loop->sp += pi * pi + pq * pq;
     loop->sn += pi * pi - pq * pq;
     loop->sc += pi * pq;

@@ -225,6 +225,7 @@ typedef struct {
     long long se, sl, sp, sn, sc, sx;
     long long pi0, pq0;
     int stale_dropped;
+    int half_before;
     int have_prev;
     int dumps;
     long long power;
@@ -237,7 +238,7 @@ typedef struct {
 
 void gbm_loop_start(gbm_loop_t *loop, uint32_t loop0, uint32_t loop1, uint32_t loop2, int sf, int dump_len,
                     int32_t doppler_word);
-int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6]);
+int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums[6]);
 int32_t gbm_loop_aid(uint32_t loop2, int32_t doppler_word);
 
 #ifdef __cplusplus

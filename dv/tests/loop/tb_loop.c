@@ -6,7 +6,7 @@ extern "C" {
 #endif
 
 void tb_loop_start(int ch, int loop0, int loop1, int loop2, int sf, int dump_len, int doppler_word);
-int tb_loop_dump(int ch, int tracking, int ei, int eq, int pi, int pq, int li, int lq);
+int tb_loop_dump(int ch, int tracking, int half, int ei, int eq, int pi, int pq, int li, int lq);
 int tb_loop_word(int ch);
 int tb_loop_offset(int ch);
 int tb_loop_code_lock(int ch);
@@ -26,7 +26,7 @@ void tb_loop_start(int ch, int loop0, int loop1, int loop2, int sf, int dump_len
     gbm_loop_start(&model[ch], (uint32_t)loop0, (uint32_t)loop1, (uint32_t)loop2, sf, dump_len, doppler_word);
 }
 
-int tb_loop_dump(int ch, int tracking, int ei, int eq, int pi, int pq, int li, int lq)
+int tb_loop_dump(int ch, int tracking, int half, int ei, int eq, int pi, int pq, int li, int lq)
 {
     long long sums[6];
     sums[0] = ei;
@@ -35,7 +35,7 @@ int tb_loop_dump(int ch, int tracking, int ei, int eq, int pi, int pq, int li, i
     sums[3] = pq;
     sums[4] = li;
     sums[5] = lq;
-    return gbm_loop_dump(&model[ch], tracking, sums);
+    return gbm_loop_dump(&model[ch], tracking, half, sums);
 }
 
 int tb_loop_word(int ch)

@@ -13,6 +13,7 @@ module tb_loop;
   import "DPI-C" function int tb_loop_dump(
     int ch,
     int tracking,
+    int half,
     int ei,
     int eq,
     int pi,
@@ -57,6 +58,7 @@ module tb_loop;
   logic [NCH*10-1:0] reg_dump_len;
   logic [NCH*32-1:0] ddc_doppler_fcw;
   logic [NCH-1:0] trk_dump_valid;
+  logic [NCH-1:0] trk_dump_half;
   logic [NCH*24-1:0] trk_early_i;
   logic [NCH*24-1:0] trk_early_q;
   logic [NCH*24-1:0] trk_prompt_i;
@@ -297,7 +299,7 @@ module tb_loop;
   // bit length of the model's scaling power at each interval end
   int power_bits[NCH][$];
 
-  task automatic drive_dump(int c, int v[6]);
+  task automatic drive_dump(int c, int v[6], bit half = 0);
     trk_early_i[c*24+:24] = v[0][23:0];
     trk_early_q[c*24+:24] = v[1][23:0];
     trk_prompt_i[c*24+:24] = v[2][23:0];
@@ -305,14 +307,16 @@ module tb_loop;
     trk_late_i[c*24+:24] = v[4][23:0];
     trk_late_q[c*24+:24] = v[5][23:0];
     trk_dump_valid[c] = 1'b1;
+    trk_dump_half[c] = half;
   endtask
 
   // one dump of channel c, driven for one cycle and given to the model
-  task automatic dump_values(int c, int v[6]);
-    drive_dump(c, v);
+  task automatic dump_values(int c, int v[6], bit half = 0);
+    drive_dump(c, v, half);
     dump_cycle[c] = cycle;
     if (!(seq_state[c*3+:3] inside {PULL_IN, TRACK}) || seq_abort[c]) return;
-    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0) begin
+    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, trk_dump_half[c], v[0], v[1], v[2], v[3], v[4], v[5]) != 0)
+    begin
       pending[c]++;
       exp_word[c].push_back(tb_loop_word(c));
       exp_offset[c].push_back(tb_loop_offset(c));
@@ -323,10 +327,10 @@ module tb_loop;
     end
   endtask
 
-  task automatic dump(int c, int amp);
+  task automatic dump(int c, int amp, bit half = 0);
     int v[6];
     for (int k = 0; k < 6; k++) v[k] = rnd(-amp, amp);
-    dump_values(c, v);
+    dump_values(c, v, half);
   endtask
 
   // Dumps of channel 0 only, from a carrier that turns by 0.05 rad per dump
@@ -353,7 +357,7 @@ module tb_loop;
         @(negedge clk);
         dump_values(0, v);
         @(negedge clk);
-        trk_dump_valid = '0;
+        {trk_dump_valid, trk_dump_half} = '0;
         repeat (98) @(negedge clk);
         phase += 0.05;
       end
@@ -375,7 +379,7 @@ module tb_loop;
     v[5] = 0;
     dump_values(0, v);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
   endtask
 
@@ -419,7 +423,7 @@ module tb_loop;
       v[5] = v[1];
       dump_values(0, v);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       if (pending[0] != 0) fail($sformatf("%s: no update for interval %0d", name, k));
       if (loop_code_lock[0] !== (code_locks[k] == "1") || loop_carr_lock[0] !== (carr_locks[k] == "1"))
@@ -444,12 +448,12 @@ module tb_loop;
     for (int k = 0; k < count; k++) begin
       for (int t = 0; t < period; t++) begin
         @(negedge clk);
-        trk_dump_valid = '0;
+        {trk_dump_valid, trk_dump_half} = '0;
         if (t == 0 || t == gap) for (int c = 0; c < NCH; c++) dump(c, amp);
       end
     end
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (120) @(negedge clk);
     in_pairs = 1'b0;
   endtask
@@ -462,7 +466,7 @@ module tb_loop;
     next[1] = next[0] + ((skew < 0) ? rnd(0, spacing - 1) : skew);
     for (int t = 0; t < count * spacing; t++) begin
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       for (int c = 0; c < NCH; c++) begin
         if (t == next[c]) begin
           dump(c, amp);
@@ -471,7 +475,7 @@ module tb_loop;
       end
     end
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
   endtask
 
@@ -486,7 +490,7 @@ module tb_loop;
     seq_state = '0;
     seq_abort = '0;
     ddc_doppler_fcw = '0;
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     trk_early_i = '0;
     trk_early_q = '0;
     trk_prompt_i = '0;
@@ -644,7 +648,7 @@ module tb_loop;
       end
       power_bits[0].delete();
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       stale_dump(1'b0, 1'b0);
       carrier_dumps(4, 3000, -1, 0);
       if (power_bits[0][0] > (i[0] ? 27 : 24))
@@ -693,12 +697,12 @@ module tb_loop;
     repeat (3) @(negedge clk);
     dump(1, 1 << 12);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
     dump(0, 1 << 12);
     dump(1, 1 << 12);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     seq_abort[0] = 1'b1;
     pending[0] = 0;
     @(negedge clk);
@@ -737,12 +741,12 @@ module tb_loop;
       dump(0, 1 << 14);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       dump(0, 1 << 14);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       upset_step("interval end job", 1'b0, 1'b1, 5'd18, 3, hit);
       repeat (60) @(negedge clk);
       if (pending[1-hit] != 0) fail("the other channel lost its update with the upset");
@@ -759,11 +763,11 @@ module tb_loop;
       @(negedge clk);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       upset_step("inner job", 1'b0, 1'b0, 5'd5, 4, hit);
       reacquire(hit);
       run_dumps(150, 24, 1 << 12);
