@@ -330,10 +330,12 @@ Loop processor
 ~~~~~~~~~~~~~~
 
 The engine runs a dump job through steps 0 to 24, or stops after step 12
-when the dump does not end a loop interval, and runs an aiding job through
-steps 21 to 24. A busy engine with a step above 24, an aiding job below step
-21 or a dump job inside an interval past step 12 is illegal, and so is a job
-or round-robin channel beyond the channel count (``loop_state_bad``). The
+when the dump does not end a loop interval, runs a half-dump job through
+steps 0 to 5 and an aiding job through steps 21 to 24. A busy engine with a
+step above 24, an aiding job below step 21, a dump job inside an interval
+past step 12 or a half-dump job past step 5, ending an interval or aiding is
+illegal, and so is a job or round-robin channel beyond the channel count
+(``loop_state_bad``). The
 engine goes idle, no sum, filter or lock detector is written in that cycle,
 and ``loop_fault`` names the job's channel. The channel's sums and lock
 counts are cleared when the sequencer leaves tracking.
