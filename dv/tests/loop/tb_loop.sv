@@ -89,6 +89,7 @@ module tb_loop;
       .reg_dump_len(reg_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
