@@ -34,7 +34,7 @@ module tb_trk_chan;
   );
   import "DPI-C" function int trk_model_code_bit(input int index);
 
-  localparam int WATCHDOG = 500000;
+  localparam int WATCHDOG = 6000000;
   localparam int AGC_DELAY = 5;
   localparam int SETTLE = 320;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
@@ -54,6 +54,8 @@ module tb_trk_chan;
   logic [9:0] reg_g2_init = 10'h3FF;
   logic [4:0] reg_spacing = 5'd13;
   logic [9:0] reg_dump_len = 10'd0;
+  logic [14:0] reg_sf = 15'd12;
+  logic sym_lock = 1'b1;
   logic loop_code_valid = 1'b0;
   logic [31:0] loop_code_offset = '0;
   logic seq_slew_valid = 1'b0;
@@ -67,7 +69,7 @@ module tb_trk_chan;
   logic srch_code_req = 1'b0;
   logic [9:0] srch_code_start = '0;
   logic trk_early_stb, trk_prompt_stb, trk_late_stb;
-  logic trk_chip_valid, trk_code_valid, trk_code_bit, trk_desp_valid, trk_dump_valid;
+  logic trk_chip_valid, trk_code_valid, trk_code_bit, trk_desp_valid, trk_dump_valid, trk_dump_half;
   logic [3:0] trk_chip_i, trk_chip_q;
   logic [9:0] trk_chip_index, trk_code_chip;
   logic [4:0] trk_desp_i, trk_desp_q;
@@ -95,9 +97,8 @@ module tb_trk_chan;
       .seq_slew_frac(seq_slew_frac),
       .seq_abort(seq_abort),
       .sym_boundary(sym_boundary),
-      // no symbol sync, so no half dumps
-      .sym_lock(1'b1),
-      .reg_sf(15'd12),
+      .sym_lock(sym_lock),
+      .reg_sf(reg_sf),
       .agc_early_valid(agc_valid[0]),
       .agc_early_i(agc_i[0]),
       .agc_early_q(agc_q[0]),
@@ -122,7 +123,7 @@ module tb_trk_chan;
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .trk_dump_valid(trk_dump_valid),
-      .trk_dump_half(),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
@@ -171,6 +172,7 @@ module tb_trk_chan;
   int desp_index, desp_i, desp_q, chip_i_exp, chip_q_exp;
   bit desp_known;
   bit dump_due = 0;
+  bit dump_half_exp = 0;
   pair_t dump_exp[3];
 
   // Correlator state of the specification
@@ -183,11 +185,18 @@ module tb_trk_chan;
   bit prompt_seen;
   int prompt_count, prompt_last;
   bit count_req;
+  bit half_next, half_req, hold_half;
+  int half_checks = 0;
+  int half_model = 0;
+  int half_joins = 0;
 
   // Symbol boundaries
   int sf = 12;
   int symbol_chips = 0;
   int boundary_at = -1;
+  int boundary_delay = -1;
+  int boundaries = 0;
+  bit lock_flips = 0;
   bit boundaries_on = 0;
   bit wrap_slew_due = 0;
   int wrap_slews = 0;
@@ -275,8 +284,12 @@ module tb_trk_chan;
     prompt_count = 0;
     prompt_last = 0;
     count_req = 0;
+    half_next = 0;
+    half_req = 0;
+    hold_half = 0;
     desp_due = 0;
     dump_due = 0;
+    dump_half_exp = 0;
     arrivals.delete();
     for (int g = 0; g < 3; g++) begin
       current[g].index = 0;
@@ -340,6 +353,11 @@ module tb_trk_chan;
       errors++;
     end else if (dump_due) begin
       dump_checks++;
+      if (trk_dump_half !== dump_half_exp) begin
+        $error("cycle %0d: dump half %b, expected %b", cycle, trk_dump_half, dump_half_exp);
+        errors++;
+      end
+      if (dump_half_exp) half_checks++;
       if (dump_exp[0].known && dump_exp[1].known && dump_exp[2].known) begin
         dump_values++;
         if (cycle - last_effect <= AFTER_SLEW) dumps_after_slew++;
@@ -409,12 +427,24 @@ module tb_trk_chan;
     end
   endtask
 
-  // Dump rules for the arrivals and request of this cycle
+  function automatic int half_length();
+    int clamped;
+    clamped = int'(reg_sf) < 12 ? 12 : int'(reg_sf) > 30690 ? 30690 : int'(reg_sf);
+    return clamped / 2;
+  endfunction
+
+  // Dump rules for the arrivals and request of this cycle. A half dump
+  // closes early and late like a dump and leaves the prompt and the count.
+  // A dump request in the cycle of a half dump replaces it, and one while
+  // the half dump waits for its late chip joins it.
   task automatic correlate(bit [2:0] arrived, chip_t chips[3], pair_t products[3]);
-    bit request, keep, ready, open, take, close, held_unknown;
+    bit request, whole, joined, keep, ready, open, take, close, held_unknown, count_now;
     int target;
     pair_t early_close, early_rest, late_out;
-    request = (sym_boundary || count_req) && prompt_seen;
+    whole = (sym_boundary || count_req) && prompt_seen;
+    request = whole || half_req;
+    joined = whole && late_wait && hold_half;
+    if (joined) half_joins++;
     dump_due = 0;
 
     // early
@@ -450,12 +480,15 @@ module tb_trk_chan;
     take   = open && arrived[2] && chips[2].index == target;
     close  = ready || (open && (arrived[2] || arrived[1]));
     if (request) begin
-      hold_early  = early_close;
+      hold_early  = joined ? add(hold_early, early_close) : early_close;
       hold_prompt = prompt_acc;
+      hold_half   = !whole;
       late_goal   = prompt_last;
     end
     if (close) begin
       dump_due = 1;
+      dump_half_exp = hold_half;
+      if (hold_half) half_model++;
       dump_exp[0] = hold_early;
       dump_exp[1] = hold_prompt;
       late_out = take ? add(late_acc, products[2]) : late_acc;
@@ -474,12 +507,12 @@ module tb_trk_chan;
       late_seen = 1;
     end
 
-    // prompt and the dump count
-    if (request) prompt_acc = arrived[1] ? products[1] : zero();
+    // prompt and the dump counts
+    if (whole) prompt_acc = arrived[1] ? products[1] : zero();
     else if (arrived[1]) prompt_acc = add(prompt_acc, products[1]);
     if (arrived[1]) prompt_last = chips[1].index;
     count_req = 0;
-    if (request) begin
+    if (whole) begin
       prompt_seen = arrived[1];
       prompt_count = arrived[1] ? 1 : 0;
       count_req = arrived[1] && reg_dump_len == 1;
@@ -488,6 +521,10 @@ module tb_trk_chan;
       prompt_count++;
       count_req = reg_dump_len != 0 && prompt_count == int'(reg_dump_len);
     end
+    half_req = half_next;
+    half_next = 0;
+    count_now = arrived[1] && prompt_count == half_length();
+    if (count_now && !sym_lock && !count_req) half_next = 1;
   endtask
 
   // One cycle: checks, then inputs, then the models
@@ -525,7 +562,9 @@ module tb_trk_chan;
     if (cycle == boundary_at) begin
       boundary_at = -1;
       if (!arrived[1]) sym_boundary = 1'b1;
+      boundaries++;
     end
+    if (lock_flips && $urandom_range(0, 24) == 0) sym_lock = !sym_lock;
 
     // aborts, slews, rate offsets and code loads
     if (allow_slew && !quiet && abort_left == 0 && $urandom_range(0, 1499) == 0) abort_left = $urandom_range(1, 40);
@@ -599,8 +638,10 @@ module tb_trk_chan;
       chip_q_exp = int'(agc_q[1]);
       symbol_chips++;
       if (boundaries_on && symbol_chips >= sf) begin
+        int drawn;
+        drawn = $urandom_range(1, 12);
         symbol_chips = 0;
-        boundary_at  = cycle + 1 + $urandom_range(1, 12);
+        boundary_at  = cycle + 1 + (boundary_delay < 0 ? drawn : boundary_delay);
       end
     end
 
@@ -842,6 +883,110 @@ module tb_trk_chan;
     end
   endtask
 
+  // Symbols of sf_chips chips with sym_lock low, reg_sf at sf_reg and the
+  // given DUMP_LEN, starting just after a boundary. The registers change
+  // while sym_lock is high, so that no chip meets a half-dump count of the
+  // old and the new value.
+  task automatic half_run(int sf_chips, int sf_reg, int dump_len, int symbols);
+    int start_halves, start_boundaries, h;
+    bit expect_halves;
+    sym_lock = 1'b1;
+    run(20, 0);
+    reg_sf = 15'(sf_reg);
+    reg_dump_len = 10'(dump_len);
+    sf = sf_chips;
+    run(20, 0);
+    sym_lock = 1'b0;
+    start_halves = half_model;
+    start_boundaries = boundaries;
+    while (boundaries - start_boundaries < symbols) step(0);
+    h = half_length();
+    expect_halves = (dump_len == 0 || dump_len > h) && h < sf_chips;
+    $display("SF %0d (reg_sf %0d), DUMP_LEN %0d: %0d half dumps in %0d symbols", sf_chips, sf_reg, dump_len,
+             half_model - start_halves, symbols);
+    if (expect_halves ? half_model - start_halves < symbols : half_model != start_halves) begin
+      $error("SF %0d (reg_sf %0d), DUMP_LEN %0d: model gave %0d half dumps in %0d symbols", sf_chips, sf_reg,
+             dump_len, half_model - start_halves, symbols);
+      errors++;
+    end
+  endtask
+
+  // Half dumps at several SFs and dump lengths with the boundary two cycles
+  // after the symbol's last prompt chip, as symbol sync puts it. At SF 13
+  // with DUMP_LEN 7 a symbol ends H chips after a dump, and boundaries later
+  // than that show the half dump and the dump apart and joined. Then
+  // sym_lock rises between a half dump and its dump, and flips at random.
+  task automatic half_set();
+    int lengths[8] = '{0, 4, 6, 7, 8, 11, 12, 20};
+    int long_lengths[7] = '{0, 4, 6, 7, 8, 11, 1023};
+    int start;
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    boundaries_on = 1;
+    boundary_delay = 1;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    foreach (lengths[i]) begin
+      half_run(12, 12, lengths[i], 4);
+      half_run(13, 13, lengths[i] == 12 ? 13 : lengths[i], 4);
+    end
+    half_run(12, 0, 0, 3);
+    half_run(12, 5, 8, 3);
+    foreach (long_lengths[i]) half_run(2046, 2046, long_lengths[i], long_lengths[i] == 0 ? 3 : 1);
+    half_run(30690, 30690, 0, 1);
+    half_run(30690, 32767, 0, 1);
+    for (int delay = 2; delay <= int'(reg_spacing) + 3; delay++) begin
+      boundary_delay = delay;
+      half_run(13, 13, 7, 2);
+    end
+    boundary_delay = -1;
+    half_run(13, 13, 7, 20);
+    half_run(12, 12, 0, 20);
+
+    // narrow spacing, where the late chip is in before the half dump's
+    // request and the half dump closes at once
+    boundary_delay = 1;
+    for (int spacing = 0; spacing <= 2; spacing++) begin
+      set_spacing(spacing);
+      run(SETTLE, 0);
+      half_run(12, 12, 0, 4);
+      half_run(13, 13, 7, 4);
+    end
+    set_spacing(10);
+    run(SETTLE, 0);
+
+    // sym_lock rises after a half dump and before its dump
+    reg_dump_len = 10'd0;
+    sf = 12;
+    reg_sf = 15'd12;
+    for (int k = 0; k < 4; k++) begin
+      int halves;
+      sym_lock = 1'b0;
+      halves = half_model;
+      while (half_model == halves) step(0);
+      run(k * 20, 0);
+      sym_lock = 1'b1;
+      halves = half_model;
+      start = boundaries;
+      while (boundaries - start < 2) step(0);
+      if (half_model != halves) begin
+        $error("half dump %0d cycles after sym_lock rose", k * 20);
+        errors++;
+      end
+    end
+
+    // sym_lock flips at random, mid-symbol included, with DUMP_LEN 0 and 8
+    lock_flips = 1;
+    run(40000, 0);
+    reg_dump_len = 10'd8;
+    run(40000, 0);
+    lock_flips = 0;
+    sym_lock = 1'b1;
+    reg_dump_len = 10'd0;
+    boundary_delay = -1;
+    quiet = 0;
+  endtask
+
   // Gold code properties from the model's generator, taken from full loads
   task automatic check_gold();
     int code[LEN];
@@ -986,11 +1131,14 @@ module tb_trk_chan;
     directed_srst(-300, 60, 10);
     directed_srst(700, 200, SLEW_ALIGN - 2);
 
+    half_set();
+
     $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d", strobe_checks,
              desp_checks, dump_checks, dump_values, load_checks, wraps);
     $display("%0d directed slews, %0d dumps checked within %0d cycles after a slew", directed, dumps_after_slew,
              AFTER_SLEW);
     $display("%0d aborts, %0d of them with a slew pending", aborts, cancels);
+    $display("%0d half dumps checked of %0d, %0d joined by a dump", half_checks, half_model, half_joins);
     $display("closest strobes %0d, %0d and %0d cycles apart, %0d, %0d and %0d held (early, prompt, late)",
              closest[0], closest[1], closest[2], held[0], held[1], held[2]);
     for (int g = 0; g < 3; g++) begin
@@ -1003,7 +1151,8 @@ module tb_trk_chan;
         errors++;
       end
     end
-    if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
+    if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000 &&
+        half_checks == half_model && half_checks > 100 && half_joins > 0)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
