@@ -131,6 +131,7 @@ module tb_loop;
   logic checking = 1'b1;
   int power_avg_cases[3] = '{0, 3, 7};
   int abort_avg_cases[2] = '{3, 7};
+  int half_gaps[3] = '{14, 15, 27};
 
   // SF and DUMP_LEN pairs: 12-chip dumps (v = 6), 1,023-chip dumps (u = v = 0),
   // SF 2,046 (u = 1), SF 30,690 (u = 5), 11 and 15-chip dumps at high SF
@@ -336,8 +337,10 @@ module tb_loop;
 
   // Dumps of channel 0 only, from a carrier that turns by 0.05 rad per dump
   // with the code a little early. The prompt amplitude drops to dip_amp in
-  // interval dip, and the prompt is exactly zero in interval zero.
-  task automatic carrier_dumps(int intervals, int amp, int dip, int dip_amp, int zero = -1);
+  // interval dip, and the prompt is exactly zero in interval zero. With split
+  // set, a half dump 50 cycles ahead of each dump holds the early and late
+  // sums of its first half, with the code error larger than in the second.
+  task automatic carrier_dumps(int intervals, int amp, int dip, int dip_amp, int zero = -1, bit split = 0);
     int per = 1 << reg_loop0[30:28];
     real phase = 0.2;
     for (int k = 0; k < intervals; k++) begin
@@ -345,6 +348,20 @@ module tb_loop;
         int v[6];
         real a = (k == dip) ? real'(dip_amp) : real'(amp);
         int noise = amp / 16;
+        if (split) begin
+          v[0] = int'(0.35 * a * $cos(phase)) + rnd(-noise, noise);
+          v[1] = int'(0.35 * a * $sin(phase)) + rnd(-noise, noise);
+          v[2] = int'(0.5 * a * $cos(phase)) + rnd(-noise, noise);
+          v[3] = int'(0.5 * a * $sin(phase)) + rnd(-noise, noise);
+          v[4] = int'(0.15 * a * $cos(phase)) + rnd(-noise, noise);
+          v[5] = int'(0.15 * a * $sin(phase)) + rnd(-noise, noise);
+          @(negedge clk);
+          dump_values(0, v, 1);
+          @(negedge clk);
+          {trk_dump_valid, trk_dump_half} = '0;
+          repeat (48) @(negedge clk);
+          a = a / 2.0;
+        end
         v[0] = int'(0.6 * a * $cos(phase)) + rnd(-noise, noise);
         v[1] = int'(0.6 * a * $sin(phase)) + rnd(-noise, noise);
         v[2] = int'(a * $cos(phase)) + rnd(-noise, noise);
@@ -368,7 +385,7 @@ module tb_loop;
 
   // Full-scale dump of channel 0 as the first one after activation. It is
   // built to flip the code and carrier tests of the first interval given.
-  task automatic stale_dump(logic code_pass, logic carr_pass);
+  task automatic stale_dump(logic code_pass, logic carr_pass, bit half = 0);
     int v[6];
     int full = (1 << 23) - 1;
     int side = code_pass ? full : 0;
@@ -378,7 +395,7 @@ module tb_loop;
     v[3] = carr_pass ? full : 0;
     v[4] = side;
     v[5] = 0;
-    dump_values(0, v);
+    dump_values(0, v, half);
     @(negedge clk);
     {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
@@ -478,6 +495,43 @@ module tb_loop;
     @(negedge clk);
     {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
+  endtask
+
+  // Both channels dump once every period cycles, with half dumps at the
+  // offsets in half_at and dumps at those in whole_at (-1 for none).
+  // Channel 1 runs skew cycles behind channel 0.
+  task automatic run_split(int period, int count, int amp, int half_at[2], int whole_at[2], int skew);
+    for (int t = 0; t < count * period + skew; t++) begin
+      @(negedge clk);
+      {trk_dump_valid, trk_dump_half} = '0;
+      for (int c = 0; c < NCH; c++) begin
+        int u;
+        u = t - c * skew;
+        if (u >= 0 && u < count * period) begin
+          for (int k = 0; k < 2; k++) begin
+            if (u % period == half_at[k]) dump(c, amp, 1);
+            if (u % period == whole_at[k]) dump(c, amp);
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    {trk_dump_valid, trk_dump_half} = '0;
+    repeat (120) @(negedge clk);
+  endtask
+
+  // Half dumps at the load of SF 13 with DUMP_LEN 7: a half dump after chip
+  // 6, a dump one chip later, and a half dump and a dump gap cycles apart
+  // half a symbol later. The first dump after activation is a half dump.
+  task automatic half_load(int dumps_log2, int gap, int count, int amp, int skew);
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, dumps_log2);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_split(347, count, amp, '{0, 187}, '{27, 187 + gap}, skew);
   endtask
 
   initial begin
@@ -790,6 +844,65 @@ module tb_loop;
       run_dumps(150, 24, 1 << 12);
       if (illegal_seen != 3) fail($sformatf("%0d illegal states for 3 upsets", illegal_seen));
     end
+
+    // Half dumps. Intervals of one dump and of four, a half dump and its
+    // dump 14 cycles (the closest the loop keeps up with) and one chip apart
+    // on both channels at once and skewed, and a run of whole dumps after
+    // the last half dump, as when symbol sync locks between a half dump and
+    // its dump.
+    foreach (half_gaps[i]) begin
+      half_load(0, half_gaps[i], 24, 1 << 16, 0);
+      half_load(2, half_gaps[i], 24, 1 << 16, rnd(1, 346));
+      for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = TRACK;
+      run_dumps(347, 8, 1 << 16);
+    end
+    half_load(0, 14, 24, 1 << 14, 1);
+
+    // split pairs only, half dumps at several places in the dump
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, 1);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_split(320, 30, 1 << 16, '{160, -1}, '{0, -1}, rnd(0, 319));
+    run_split(320, 30, 1 << 16, '{20, -1}, '{0, -1}, rnd(0, 319));
+    run_split(320, 30, 1 << 16, '{300, -1}, '{0, -1}, rnd(0, 319));
+
+    // A half dump as the first dump after activation, built to flip the
+    // code and carrier tests if it were used or doubled the dump after it,
+    // then a steady carrier with half dumps, in one-dump and eight-dump
+    // intervals
+    for (int i = 0; i < 4; i++) begin
+      reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | (i[0] ? 32'h3000_0000 : 32'h0);
+      reg_loop1[31:0] = LOOP1_RST;
+      reg_loop2[31:0] = LOOP2_RST;
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      activate(0, i[1] ? TRACK : PULL_IN);
+      power_bits[0].delete();
+      repeat (3) @(negedge clk);
+      stale_dump(1'b1, 1'b1, 1'b1);
+      carrier_dumps(6, 3000, -1, 0, -1, 1'b1);
+      if (power_bits[0].size() != 6) fail($sformatf("%0d intervals after a half dump first, 6 expected",
+                                                    power_bits[0].size()));
+    end
+
+    // a half dump before activation, then an abort between a half dump and
+    // its dump; neither may double the next used dump
+    reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000;
+    seq_state[2:0] = IDLE;
+    @(negedge clk);
+    stale_dump(1'b1, 1'b1, 1'b1);
+    activate(0, PULL_IN);
+    repeat (3) @(negedge clk);
+    stale_dump(1'b0, 1'b0);
+    carrier_dumps(4, 3000, -1, 0, -1, 1'b1);
+    stale_dump(1'b1, 1'b1, 1'b1);
+    reacquire(0);
+    stale_dump(1'b0, 1'b0);
+    carrier_dumps(4, 3000, -1, 0);
 
     total = updates[0] + updates[1];
     $display("loop updates %0d and %0d, worst dump to update latency %0d cycles, %0d in the pairs", updates[0],
