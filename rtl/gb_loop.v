@@ -650,7 +650,7 @@ module gb_loop #(
       for (c = 0; c < NCH; c = c + 1) begin
         if (capture[c]) begin
           raw_valid_q[c] <= 1'b1;
-          raw_half_q[c] <= trk_dump_half[c];
+          raw_half_q[c]  <= trk_dump_half[c];
           raw_shift_q[c] <= reg_loop0[c*REG_W+LOOP0_DUMP_SHIFT_LSB+:SHIFT_W];
         end
         if (fill_busy_q && !fill_drop && (fill_ch_q == c[CH_W-1:0])) begin
@@ -664,8 +664,8 @@ module gb_loop #(
           endcase
           if (fill_done) begin
             hold_valid_q[c] <= 1'b1;
-            hold_half_q[c] <= raw_half_q[c];
-            raw_valid_q[c] <= 1'b0;
+            hold_half_q[c]  <= raw_half_q[c];
+            raw_valid_q[c]  <= 1'b0;
           end
         end
         if (active_now[c] && !active_q[c]) begin

@@ -243,8 +243,8 @@ module gb_trk_chan (
       trk_half_req <= 1'b0;
     end else begin
       trk_count_req <= 1'b0;
-      trk_half_arm <= 1'b0;
-      trk_half_req <= trk_half_arm && !trk_request;
+      trk_half_arm  <= 1'b0;
+      trk_half_req  <= trk_half_arm && !trk_request;
       if (agc_prompt_valid) trk_prompt_last <= trk_prompt_chip;
       if (trk_request) begin
         trk_prompt_seen <= agc_prompt_valid;
@@ -429,7 +429,7 @@ module gb_trk_chan (
       trk_out_late_q <= {GB_CORR_W{1'b0}};
     end else begin
       trk_dump_valid_q <= trk_late_close;
-      trk_dump_half_q <= trk_late_close && trk_close_half;
+      trk_dump_half_q  <= trk_late_close && trk_close_half;
       if (agc_late_valid) begin
         trk_late_last <= trk_late_chip;
         trk_late_seen <= 1'b1;
@@ -465,16 +465,16 @@ module gb_trk_chan (
   end
 
   assign trk_dump_valid = trk_dump_valid_q;
-  assign trk_dump_half = trk_dump_half_q;
+  assign trk_dump_half  = trk_dump_half_q;
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_sf_odd = reg_sf[0];
   // verilator lint_on UNUSEDSIGNAL
-  assign trk_early_i = trk_out_early_i;
-  assign trk_early_q = trk_out_early_q;
+  assign trk_early_i  = trk_out_early_i;
+  assign trk_early_q  = trk_out_early_q;
   assign trk_prompt_i = trk_out_prompt_i;
   assign trk_prompt_q = trk_out_prompt_q;
-  assign trk_late_i = trk_out_late_i;
-  assign trk_late_q = trk_out_late_q;
+  assign trk_late_i   = trk_out_late_i;
+  assign trk_late_q   = trk_out_late_q;
 
 endmodule
