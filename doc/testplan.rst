@@ -125,6 +125,12 @@ the checkers and sampled on the clock while the unit is out of reset.
        of the job's channel, a job dropped by an end while the other
        channel has a bit ready, and channel 0 ending with a bit in its input
        register while channel 1's bit is taken
+   * - ``cg_trk_half``, ``cg_loop_half``
+     - ``gb_trk_chan``, ``gb_loop``
+     - a half dump, ``sym_lock`` rising between a half dump and its dump, a
+       half dump discarded as the first dump after activation, and a used
+       dump that follows a used half dump, whose early and late powers are
+       doubled
 
 Features
 --------
@@ -162,7 +168,7 @@ Features
        ``top_track_sf30690_large``, ``top_los_relock_small``,
        ``top_los_reacq_small``, ``top_seq_srst_large``,
        ``top_track_stall_small``
-     - ``cg_seq``
+     - ``cg_seq``, ``cg_trk_half``, ``cg_loop_half``
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
        ``top_symsync_sf30690_small``, ``top_symsync_passes_small``
@@ -350,6 +356,14 @@ Corner cases
        full piece to offer
      - ``tc_dec`` (one piece kept back by the DMA), ``tc_backend``
      - ``cg_tc_piece`` (``cp_abandon``)
+   * - Half dumps without symbol lock at SF 12, 13, 2,046 and 30,690 with
+       ``DUMP_LEN`` 0, 4, 6, 7, 8, 11 and at least SF, ``reg_sf`` outside
+       12 .. 30,690, ``sym_lock`` changing mid-symbol, and at the loop: a
+       half dump first after activation, before activation and before an
+       abort, a half dump and its dump one to three cycles apart on both
+       channels, and intervals of one dump with half dumps between
+     - ``trk_chan``, ``loop``
+     - ``cg_trk_half``, ``cg_loop_half``
 
 Collisions
 ----------

@@ -11,3 +11,4 @@ gb_car_cov.sv
 gb_weak_search_cov.sv
 gb_upset_cov.sv
 gb_tc_cov.sv
+gb_half_dump_cov.sv

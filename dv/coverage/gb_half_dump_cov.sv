@@ -1,0 +1,132 @@
+// Half dumps at the tracking channel and at the loop processor
+module gb_trk_half_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,
+    input logic sym_lock,
+    input logic dump_valid,
+    input logic dump_half
+);
+
+  logic half_open;
+  logic lock_rose;
+  logic lock_last;
+
+  covergroup cg_trk_half with function sample (logic half, logic rose);
+    cp_half: coverpoint half {bins seen = {1'b1};}
+    cp_lock_rise: coverpoint rose {bins after_half = {1'b1};}
+  endgroup
+
+  cg_trk_half cover_half = new();
+
+  // a half dump waits for its dump, and sym_lock may rise meanwhile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_open <= 1'b0;
+      lock_rose <= 1'b0;
+      lock_last <= 1'b0;
+    end else if (srst) begin
+      half_open <= 1'b0;
+      lock_rose <= 1'b0;
+      lock_last <= sym_lock;
+    end else begin
+      lock_last <= sym_lock;
+      if (dump_valid) begin
+        half_open <= dump_half;
+        lock_rose <= 1'b0;
+      end else if (half_open && sym_lock && !lock_last) begin
+        lock_rose <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !srst && dump_valid) cover_half.sample(dump_half, !dump_half && half_open && lock_rose);
+  end
+
+endmodule
+
+// The loop takes a dump from the cycle after its channel becomes active, and
+// the first dump taken is discarded.
+module gb_loop_half_cov #(
+    parameter int NCH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NCH*3-1:0] seq_state,
+    input logic [NCH-1:0] seq_abort,
+    input logic [NCH-1:0] dump_valid,
+    input logic [NCH-1:0] dump_half
+);
+
+  localparam logic [2:0] PULL_IN = 3'd4;
+  localparam logic [2:0] TRACK = 3'd5;
+
+  logic [NCH-1:0] active;
+  logic [NCH-1:0] active_last;
+  logic [NCH-1:0] first_due;
+  logic [NCH-1:0] half_used;
+  logic [NCH-1:0] taken;
+
+  covergroup cg_loop_half with function sample (logic discarded, logic doubled);
+    cp_discard: coverpoint discarded {bins half_first = {1'b1};}
+    cp_doubled: coverpoint doubled {bins after_half = {1'b1};}
+  endgroup
+
+  cg_loop_half cover_half = new();
+
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      active[c] = seq_state[c*3+:3] inside {PULL_IN, TRACK} && !seq_abort[c];
+      taken[c]  = dump_valid[c] && active[c] && active_last[c];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_last <= '0;
+      first_due <= '0;
+      half_used <= '0;
+    end else begin
+      active_last <= active;
+      for (int c = 0; c < NCH; c++) begin
+        if (active[c] && !active_last[c]) begin
+          first_due[c] <= 1'b1;
+          half_used[c] <= 1'b0;
+        end else if (taken[c]) begin
+          first_due[c] <= 1'b0;
+          half_used[c] <= dump_half[c] && !first_due[c];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NCH; c++) begin
+        if (taken[c]) cover_half.sample(first_due[c] && dump_half[c], !first_due[c] && !dump_half[c] && half_used[c]);
+      end
+    end
+  end
+
+endmodule
+
+bind gb_trk_chan gb_trk_half_cov u_trk_half_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .srst(reg_srst),
+    .sym_lock(sym_lock),
+    .dump_valid(trk_dump_valid),
+    .dump_half(trk_dump_half)
+);
+
+bind gb_loop gb_loop_half_cov #(
+    .NCH(NCH)
+) u_loop_half_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_state(seq_state),
+    .seq_abort(seq_abort),
+    .dump_valid(trk_dump_valid),
+    .dump_half(trk_dump_half)
+);
