@@ -981,10 +981,25 @@ module tb_trk_chan;
     reg_dump_len = 10'd8;
     run(40000, 0);
     lock_flips = 0;
-    sym_lock = 1'b1;
-    reg_dump_len = 10'd0;
     boundary_delay = -1;
     quiet = 0;
+
+    // no lock at all, with random slews, aborts, rate offsets and loads
+    sym_lock = 1'b0;
+    run(40000, 1);
+    sym_lock = 1'b1;
+    run(20, 1);
+    sf = 13;
+    reg_sf = 15'd13;
+    reg_dump_len = 10'd7;
+    run(20, 1);
+    sym_lock = 1'b0;
+    run(40000, 1);
+    sym_lock = 1'b1;
+    while (trk_model_pending() || abort_left > 0) step(0);
+    sf = 12;
+    reg_sf = 15'd12;
+    reg_dump_len = 10'd0;
   endtask
 
   // Gold code properties from the model's generator, taken from full loads
