@@ -588,7 +588,9 @@ symbol sync clamps it. A half dump is requested two cycles after the
 ``agc_prompt_valid`` of the prompt chip that makes the count of prompt chips
 since the last dump equal H, if ``sym_lock`` is low in the cycle of that
 ``agc_prompt_valid`` and the ``reg_dump_len`` count does not request a dump
-after the same chip. Symbol sync puts the boundary of a symbol that ends with
+after the same chip. H, ``sym_lock`` and ``reg_dump_len`` are all taken in
+that cycle, so a change of ``reg_sf`` moves the half dump of the dump in
+progress only if the count has not passed the new H. Symbol sync puts the boundary of a symbol that ends with
 that chip in the same cycle, and a dump request in that cycle makes a dump in
 place of the half dump. Otherwise a symbol that ends H chips after the last
 dump would give a half dump and a dump one cycle apart, and the loop
