@@ -584,19 +584,24 @@ on. Normally the dump comes at most δ plus 7 cycles after the request.
 While symbol sync has no lock, a dump that would hold more than half a symbol
 is also split at its middle for the early and late grids. Let H be
 floor(SF/2), with SF the value of ``reg_sf`` clamped to 12 .. 30,690 as
-symbol sync clamps it. A half dump is requested in the cycle after the prompt
-chip that makes the count of prompt chips since the last dump equal H, if
-``sym_lock`` is low in the cycle of that chip's ``agc_prompt_valid`` and the
-``reg_dump_len`` count does not request a dump after the same chip. A half
-dump is not a dump for either count, so it comes at most once between two
-dumps, and a dump request that follows it before the next prompt chip still
-makes a dump.
-It closes the early and late sums exactly as a dump does, by the rules above
-with j the code index of the last prompt chip before it, and comes out on the
-same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
-prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
-the next dump's prompt holds every prompt chip since the last dump.
-``trk_dump_half`` is low with every other dump.
+symbol sync clamps it. A half dump is requested two cycles after the
+``agc_prompt_valid`` of the prompt chip that makes the count of prompt chips
+since the last dump equal H, which is the cycle in which ``sym_boundary``
+would follow that chip, if
+
+* ``sym_lock`` is low in that cycle,
+* no half dump has been requested since the last dump,
+* and no dump is requested in that cycle or the cycle before.
+
+So a ``sym_boundary`` or a ``reg_dump_len`` count after the same chip makes a
+whole dump and no half dump. A half dump is not a dump for either count. It
+closes the early and late sums exactly as a dump does, by the rules above
+with j the code index of chip H, and comes out on the same outputs with
+``trk_dump_half`` high beside ``trk_dump_valid``. Its prompt outputs hold
+the prompt sum so far. The prompt sum is not closed, so the next dump's
+prompt holds every prompt chip since the last dump, and a dump request
+before the next prompt chip still makes a dump. ``trk_dump_half`` is low
+with every other dump.
 
 For example, at SF 12 with ``reg_dump_len`` 0 and no lock, each symbol gives
 a half dump after its sixth prompt chip, with early and late chips 1 to 6 of

@@ -664,13 +664,12 @@ previous prompt is then the one of the last used dump, across interval ends.
 
 A half dump (``trk_dump_half``) closes only the early and late sums, at the
 middle of a symbol while symbol sync has no lock (front-end specification,
-"Correlators"). It adds ``2*(EI*EI + EQ*EQ)`` to ``SE`` and
-``2*(LI*LI + LQ*LQ)`` to ``SL`` and nothing else. It does not count towards
-the interval, never ends one and is never the previous prompt. The used dump
-that follows a used half dump also adds its early and late powers doubled,
-and every other term as usual. The first dump after activation is discarded
-whether it is a half dump or not, and a half dump so discarded doubles
-nothing.
+"Correlators"). A used half dump adds ``EI*EI + EQ*EQ`` to ``SE`` and
+``LI*LI + LQ*LQ`` to ``SL`` and nothing else, and marks the interval. It does
+not count towards the interval, never ends one and is never the previous
+prompt. Dumps are discarded after activation up to and including the first
+dump that is not a half dump, so the discarded part covers the handoff slew
+whichever kind of dump comes first.
 
 The split is there for data that changes sign in every symbol, such as the
 acquisition sequence ahead of a CLTU. Until symbol sync's edge search ends,
@@ -678,14 +677,11 @@ its boundaries sit wherever its chip count started, so every dump then
 straddles a transition at the same place. The coherent parts of the early,
 prompt and late sums cancel together, and what is left of ``SE - SL`` is a
 partial correlation of the code one chip off, which walks the code away from
-the peak. With the split, at least half of each symbol's chips
-lie in an early and late sum without a transition, and that half holds the
-discriminator on the peak. Doubling the halves gives the discriminator and
-the code test the same signal terms as whole dumps, while their noise terms
-are twice as large, so at low SNR code lock tends to come after symbol lock.
-The prompt still spans the whole dump, so the carrier loop, its lock test and
-the FLL see exactly the dumps that they see without the split. Once symbol
-sync locks, dumps are whole again.
+the peak. With the split, at least half of each symbol's chips lie in an
+early and late sum without a transition, and that half holds the
+discriminator on the peak. The prompt still spans the whole dump, so the
+carrier loop, its lock test and the FLL see exactly the dumps that they see
+without the split. Once symbol sync locks, dumps are whole again.
 
 A handoff slew takes effect 352 cycles, about 13 chips, after the sequencer
 enters PULL_IN. At SF 12 the discarded dump ends about 12 chips after
@@ -706,7 +702,8 @@ interval after the channel becomes active and
 of ``A`` (0 for ``A = 0``, and ``floor(log2(A)) + 1`` otherwise), and
 
 * ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
-* ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error
+* ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error, and ``s`` in an
+  interval marked by a half dump
 
 The FLL error is also referred to a dump of 1,023 chips, because the phase
 that the carrier turns between two dumps grows with their spacing. Let ``L``
@@ -738,6 +735,15 @@ closes a handoff error at a fixed slow rate. For example, an
 interval with ``SP = 1,000,000`` (``b = 20``) and ``SC = 50,000`` gives
 ``s = 5`` and ``e_pll = 1,562``, whatever the dump length was. An interval
 with ``A = 0`` (no signal at all) is not scaled.
+
+In an interval marked by a half dump, each symbol's early and late powers
+come in two halves, which add up to about half the power of one whole dump,
+so the code error takes the carrier's shift ``s``, one bit finer, and keeps
+the scale of whole dumps. The code test of the lock detector (below) takes
+the sums as they are. Its early and late signal terms are then about half
+those of whole dumps and its noise terms the same, so without noise it
+passes within about 0.37 chip of the peak at the reset spacing instead of
+0.22 chip, and on noise alone exactly as often as with whole dumps.
 
 At weak signals the prompt power of single intervals varies widely. Scaled by
 its own ``SP``, an interval with a power dip gives a code step several times
