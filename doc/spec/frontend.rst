@@ -587,17 +587,18 @@ floor(SF/2), with SF the value of ``reg_sf`` clamped to 12 .. 30,690 as
 symbol sync clamps it. A half dump is requested two cycles after the
 ``agc_prompt_valid`` of the prompt chip that makes the count of prompt chips
 since the last dump equal H, if ``sym_lock`` is low in the cycle of that
-``agc_prompt_valid`` and the ``reg_dump_len`` count does not request a dump
-after the same chip. H, ``sym_lock`` and ``reg_dump_len`` are all taken in
-that cycle, so a change of ``reg_sf`` moves the half dump of the dump in
-progress only if the count has not passed the new H. Symbol sync puts the boundary of a symbol that ends with
-that chip in the same cycle, and a dump request in that cycle makes a dump in
-place of the half dump. Otherwise a symbol that ends H chips after the last
-dump would give a half dump and a dump one cycle apart, and the loop
-processor would lose the half dump. A half dump is not a dump for either
-count, so it comes at most once between two dumps, and a dump request that
-follows it before the next prompt chip still makes a dump. If the half dump
-still waits for its late chip then, the two close together as one dump with
+``agc_prompt_valid``, no half dump has been requested since the last dump,
+and the ``reg_dump_len`` count does not request a dump after the same chip.
+H, ``sym_lock`` and ``reg_dump_len`` are all taken in that cycle, so a change
+of ``reg_sf`` moves the half dump of the dump in progress only if the count
+has not passed the new H, and never gives a second one. Symbol sync puts the
+boundary of a symbol that ends with that chip in the same cycle, and a dump
+request in that cycle makes a dump in place of the half dump. Otherwise a
+symbol that ends H chips after the last dump would give a half dump and a
+dump one cycle apart, and the loop processor would lose the half dump. A
+half dump is not a dump for either count, and a dump request that follows it
+before the next prompt chip still makes a dump. If the half dump still waits
+for its late chip then, the two close together as one dump with
 ``trk_dump_half`` low, which holds every early and late chip since the last
 dump, because none can have arrived for the dump alone.
 It closes the early and late sums exactly as a dump does, by the rules above
