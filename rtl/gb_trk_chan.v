@@ -208,6 +208,7 @@ module gb_trk_chan (
   reg trk_count_req;
   reg trk_half_arm;
   reg trk_half_req;
+  reg trk_half_done;
   wire [COUNT_W-1:0] trk_prompt_count_next = trk_prompt_count + {{(COUNT_W - 1) {1'b0}}, ~&trk_prompt_count};
   wire trk_request = (sym_boundary || trk_count_req) && trk_prompt_seen;
   wire [GB_CHIP_W-1:0] trk_request_after = chip_add(trk_prompt_last, 10'd1);
@@ -222,7 +223,9 @@ module gb_trk_chan (
 
   // A half dump is asked for in the cycle where symbol sync would put the
   // boundary after the same chip, so that a symbol ending at the half makes a
-  // whole dump instead of a half dump and a dump one cycle apart.
+  // whole dump instead of a half dump and a dump one cycle apart. Only one is
+  // asked for between two dumps, because a larger SF after it would let the
+  // count meet the half again.
   wire trk_half_request = trk_half_req && !trk_request;
   wire trk_close_request = trk_request || trk_half_request;
 
@@ -234,6 +237,7 @@ module gb_trk_chan (
       trk_count_req <= 1'b0;
       trk_half_arm <= 1'b0;
       trk_half_req <= 1'b0;
+      trk_half_done <= 1'b0;
     end else if (reg_srst) begin
       trk_prompt_seen <= 1'b0;
       trk_prompt_count <= {COUNT_W{1'b0}};
@@ -241,11 +245,14 @@ module gb_trk_chan (
       trk_count_req <= 1'b0;
       trk_half_arm <= 1'b0;
       trk_half_req <= 1'b0;
+      trk_half_done <= 1'b0;
     end else begin
       trk_count_req <= 1'b0;
       trk_half_arm  <= 1'b0;
       trk_half_req  <= trk_half_arm && !trk_request;
       if (agc_prompt_valid) trk_prompt_last <= trk_prompt_chip;
+      if (trk_request) trk_half_done <= 1'b0;
+      else if (trk_half_request) trk_half_done <= 1'b1;
       if (trk_request) begin
         trk_prompt_seen <= agc_prompt_valid;
         trk_prompt_count <= agc_prompt_valid ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : {COUNT_W{1'b0}};
@@ -254,7 +261,8 @@ module gb_trk_chan (
         trk_prompt_seen <= 1'b1;
         trk_prompt_count <= trk_prompt_count_next;
         trk_count_req <= trk_count_due;
-        trk_half_arm <= !sym_lock && !trk_count_due && (trk_prompt_count_next == trk_half_len);
+        trk_half_arm <= !sym_lock && !trk_half_done && !trk_count_due &&
+            (trk_prompt_count_next == trk_half_len);
       end
     end
   end

@@ -670,7 +670,7 @@ pending slew and three flags, and the tracking generator keeps no index of
 its own, because it always sits one chip behind the NCO. The strobe hold-off
 adds three flip-flops a grid. The half dumps widen the prompt chip count to
 14 bits, which saturates, and add two 14-bit comparators for the clamp of
-SF/2, one for the count and four flip-flops.
+SF/2, one for the count and five flip-flops.
 
 
 Phase outputs and their latency

@@ -5,6 +5,7 @@ module gb_trk_chan_chk (
     input logic reg_srst,
     input logic sym_boundary,
     input logic sym_lock,
+    input logic [14:0] reg_sf,
     input logic agc_early_valid,
     input logic agc_prompt_valid,
     input logic agc_late_valid,
@@ -133,6 +134,23 @@ module gb_trk_chan_chk (
   assert property (@(posedge clk) disable iff (!active) trk_dump_half |-> trk_dump_valid)
   else $error("half dump flag without a dump");
 
+  // At most one half request between two dump requests, whatever reg_sf
+  // does in between
+  logic half_asked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) half_asked <= 1'b0;
+    else if (reg_srst || trk_request) half_asked <= 1'b0;
+    else if (trk_half_request) half_asked <= 1'b1;
+  end
+
+  one_half_request :
+  assert property (@(posedge clk) disable iff (!active) trk_half_request |-> !half_asked)
+  else $error("second half dump requested since the last dump request");
+
+  half_sf_change :
+  cover property (@(posedge clk) disable iff (!active) half_asked && !trk_request && reg_sf != $past(reg_sf));
+
   logic half_since_dump;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,6 +276,7 @@ bind gb_trk_chan gb_trk_chan_chk u_gb_trk_chan_chk (
     .reg_srst(reg_srst),
     .sym_boundary(sym_boundary),
     .sym_lock(sym_lock),
+    .reg_sf(reg_sf),
     .agc_early_valid(agc_early_valid),
     .agc_prompt_valid(agc_prompt_valid),
     .agc_late_valid(agc_late_valid),
