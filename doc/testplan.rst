@@ -128,9 +128,8 @@ the checkers and sampled on the clock while the unit is out of reset.
    * - ``cg_trk_half``, ``cg_loop_half``
      - ``gb_trk_chan``, ``gb_loop``
      - a half dump, ``sym_lock`` rising between a half dump and its dump, a
-       half dump discarded as the first dump after activation, and a used
-       dump that follows a used half dump, whose early and late powers are
-       doubled
+       half dump discarded ahead of the first whole dump after activation,
+       and an interval end marked by a used half dump
 
 Features
 --------

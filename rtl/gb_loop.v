@@ -3,7 +3,8 @@
 // multiplier then works through the channels round-robin, adding the dump to the
 // discriminator sums and, at the end of a loop interval, running the DLL, the
 // FLL-assisted Costas PLL, carrier aiding and the lock detectors. A half dump
-// adds only its early and late powers, doubled, and so does the dump after it.
+// adds only its early and late powers and marks its interval, whose code error
+// then takes the carrier's finer shift.
 module gb_loop #(
     parameter NCH = 2
 ) (
@@ -126,7 +127,7 @@ module gb_loop #(
   reg [NCH-1:0] hold_valid_q;
   reg [NCH-1:0] hold_half_q;
   reg [NCH-1:0] raw_half_q;
-  reg [NCH-1:0] pair_q;
+  reg [NCH-1:0] half_mark_q;
   reg signed [OP_W-1:0] hold_ei_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_eq_q[0:NCH-1];
   reg signed [OP_W-1:0] hold_pi_q[0:NCH-1];
@@ -164,7 +165,6 @@ module gb_loop #(
   reg job_aid_q;
   reg job_end_q;
   reg job_half_q;
-  reg job_double_q;
   reg [STEP_W-1:0] step_q;
   reg [CH_W-1:0] rr_q;
   reg signed [OP_W-1:0] w_ei_q;
@@ -385,7 +385,6 @@ module gb_loop #(
 
   // products widened for the sums
   wire signed [SUM_W-1:0] prod_wide = {{(SUM_W - PROD_W) {prod_q[PROD_W-1]}}, prod_q};
-  wire signed [SUM_W-1:0] prod_edge = job_double_q ? (prod_wide <<< 1) : prod_wide;
   wire signed [PROD_W-1:0] dot = dot_a_q + prod_q;
   wire signed [PROD_W-1:0] cross_signed = dot[PROD_W-1] ? -cross_q : cross_q;
   wire signed [SUM_W-1:0] cross_wide = {{(SUM_W - PROD_W) {cross_signed[PROD_W-1]}}, cross_signed};
@@ -419,6 +418,7 @@ module gb_loop #(
       .job_sx(job_sx),
       .job_power(job_power),
       .job_power_ok(power_ok_q[ch_entry(job_ch_q)]),
+      .job_marked(half_mark_q[ch_entry(job_ch_q)]),
       .err_shift(err_shift),
       .power_avg(power_avg),
       .code_th(code_th),
@@ -465,7 +465,6 @@ module gb_loop #(
       job_aid_q <= 1'b0;
       job_end_q <= 1'b0;
       job_half_q <= 1'b0;
-      job_double_q <= 1'b0;
       step_q <= {STEP_W{1'b0}};
       rr_q <= NCH[CH_W-1:0] - 1'b1;
       w_ei_q <= {OP_W{1'b0}};
@@ -499,7 +498,6 @@ module gb_loop #(
           job_aid_q <= 1'b0;
           job_end_q <= pick_ends;
           job_half_q <= pick_half;
-          job_double_q <= pick_half | pair_q[ch_entry(pick_ch)];
           step_q <= {STEP_W{1'b0}};
           w_ei_q <= hold_ei_q[ch_entry(pick_ch)];
           w_eq_q <= hold_eq_q[ch_entry(pick_ch)];
@@ -514,7 +512,6 @@ module gb_loop #(
           job_aid_q <= 1'b1;
           job_end_q <= 1'b0;
           job_half_q <= 1'b0;
-          job_double_q <= 1'b0;
           step_q <= STEP_AID;
           word_q <= ddc_doppler_fcw[ch_entry(pick_ch)*DOP_W+:DOP_W];
           g_dll_q <= {GAIN_W{1'b0}};
@@ -548,7 +545,7 @@ module gb_loop #(
       hold_half_q <= {NCH{1'b0}};
       raw_valid_q <= {NCH{1'b0}};
       raw_half_q <= {NCH{1'b0}};
-      pair_q <= {NCH{1'b0}};
+      half_mark_q <= {NCH{1'b0}};
       prev_ok_q <= {NCH{1'b0}};
       power_ok_q <= {NCH{1'b0}};
       active_q <= {NCH{1'b0}};
@@ -586,15 +583,16 @@ module gb_loop #(
       ack_q <= seq_abort;
       active_q <= active_now;
 
-      // The first dump after activation was begun before it, mostly at the
-      // code phase before the handoff, so it is dropped.
-      dump_seen_q <= (dump_seen_q | dump_live) & active_now & active_q;
+      // The first whole dump after activation was begun before it, mostly at
+      // the code phase before the handoff, so it is dropped along with every
+      // half dump ahead of it.
+      dump_seen_q <= (dump_seen_q | (dump_live & ~trk_dump_half)) & active_now & active_q;
 
       // job start, where a half dump leaves the prompt and the count alone
       if (start_dump) begin
         hold_valid_q[pick_ch] <= 1'b0;
-        pair_q[pick_ch] <= pick_half;
-        if (!pick_half) begin
+        if (pick_half) half_mark_q[pick_ch] <= 1'b1;
+        else begin
           prev_pi_q[pick_ch] <= hold_pi_q[ch_entry(pick_ch)];
           prev_pq_q[pick_ch] <= hold_pq_q[ch_entry(pick_ch)];
           prev_ok_q[pick_ch] <= 1'b1;
@@ -610,8 +608,8 @@ module gb_loop #(
       // accumulation
       if (busy_q && !cancel && !loop_state_bad) begin
         case (step_q)
-          5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_edge;
-          5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_edge;
+          5'd2, 5'd3: sum_se_q[job_ch_q] <= job_se + prod_wide;
+          5'd4, 5'd5: sum_sl_q[job_ch_q] <= job_sl + prod_wide;
           5'd6: begin
             sum_sp_q[job_ch_q] <= job_sp + prod_wide;
             sum_sn_q[job_ch_q] <= job_sn + prod_wide;
@@ -634,6 +632,7 @@ module gb_loop #(
             if (!job_aid_q) begin
               dop_valid_q[job_ch_q] <= 1'b1;
               dop_word_q[job_ch_q] <= word_q;
+              half_mark_q[job_ch_q] <= 1'b0;
               sum_se_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sl_q[job_ch_q] <= {SUM_W{1'b0}};
               sum_sp_q[job_ch_q] <= {SUM_W{1'b0}};
@@ -674,7 +673,7 @@ module gb_loop #(
         if (!active_now[c] || !active_q[c]) begin
           hold_valid_q[c] <= 1'b0;
           raw_valid_q[c] <= 1'b0;
-          pair_q[c] <= 1'b0;
+          half_mark_q[c] <= 1'b0;
           prev_ok_q[c] <= 1'b0;
           sum_se_q[c] <= {SUM_W{1'b0}};
           sum_sl_q[c] <= {SUM_W{1'b0}};

@@ -15,6 +15,7 @@ module gb_loop_err (
     input wire signed [41:0] job_sx,
     input wire signed [41:0] job_power,
     input wire job_power_ok,
+    input wire job_marked,
     input wire [4:0] err_shift,
     input wire [2:0] power_avg,
     input wire [3:0] code_th,
@@ -81,7 +82,9 @@ module gb_loop_err (
 
   // We scale the errors by the averaged prompt power, so one set of gains
   // holds for every dump length and signal level. The shifts are taken one
-  // step early to keep the leading-one encoders off the error path.
+  // step early to keep the leading-one encoders off the error path. An
+  // interval with half dumps holds about half the early and late power of
+  // whole dumps, so its code error takes the carrier's shift, one bit finer.
   reg [LEN_W-1:0] power_len;
   reg [BITS_W-1:0] sf_len;
   reg [BITS_W-1:0] dump_bits;
@@ -141,7 +144,7 @@ module gb_loop_err (
         STEP_DIFF: power_diff_q <= {job_sp[SUM_W-1], job_sp} - {job_power[SUM_W-1], job_power};
         STEP_DUMP_END: begin
           norm_shift_q <= norm_shift;
-          code_shift_q <= code_shift;
+          code_shift_q <= job_marked ? norm_shift : code_shift;
           fll_shift_q <= norm_shift + {{(SHIFT_W - BITS_W) {1'b0}}, fll_cut};
           fll_boost_q <= fll_boost;
         end

@@ -19,8 +19,19 @@ module gb_loop_chk #(
     input logic pick_ends,
     input logic job_half_q,
     input logic job_end_q,
-    input logic job_double_q,
+    input logic job_aid_q,
     input logic [4:0] step_q,
+    input logic signed [15:0] w_ei_q,
+    input logic signed [15:0] w_eq_q,
+    input logic signed [15:0] w_li_q,
+    input logic signed [15:0] w_lq_q,
+    input logic signed [41:0] job_se,
+    input logic signed [41:0] job_sl,
+    input logic signed [41:0] job_power,
+    input logic [4:0] err_shift,
+    input logic [6:0] code_shift_q,
+    input logic cancel,
+    input logic [((NCH > 1) ? $clog2(NCH) : 1)-1:0] job_ch_q,
     input logic [NCH*24-1:0] trk_early_i,
     input logic [NCH*24-1:0] trk_early_q,
     input logic [NCH*24-1:0] trk_prompt_i,
@@ -83,7 +94,7 @@ module gb_loop_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !active_q[c] |-> !loop_code_lock[c] && !loop_carr_lock[c])
     else $error("loop lock bit set on an inactive channel, channel %0d", c);
 
-    // first dump after activation
+    // discard after activation
     a_seen_active :
     assert property (@(posedge clk) disable iff (!rst_n) dump_seen_q[c] |-> active_q[c])
     else $error("loop first-dump flag set on an inactive channel, channel %0d", c);
@@ -93,27 +104,34 @@ module gb_loop_chk #(
     else $error("loop took the first dump after activation, channel %0d", c);
   end
 
-  // Half dumps: counted in no interval, doubled with the dump after them, and
-  // never replaced before they are moved
+  // Half dumps: counted in no interval, never replaced before they are moved,
+  // and marking their interval for the finer code shift
   logic [7:0] used_count[NCH];
-  logic [NCH-1:0] after_half;
-  logic double_due;
+  logic [NCH-1:0] marked;
+  logic [NCH-1:0] whole_seen;
+  logic [NCH-1:0] taken;
+
+  assign taken = trk_dump_valid & active_now & active_q;
+
+  wire interval_end = busy_q && !job_aid_q && job_end_q && step_q == 5'd24 && !cancel && !loop_illegal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NCH; c++) used_count[c] <= '0;
-      after_half <= '0;
-      double_due <= 1'b0;
+      marked <= '0;
+      whole_seen <= '0;
     end else begin
       if (start_dump) begin
-        double_due <= pick_half || after_half[pick_ch];
-        after_half[pick_ch] <= pick_half;
-        if (!pick_half) used_count[pick_ch] <= pick_ends ? 8'd0 : used_count[pick_ch] + 8'd1;
+        if (pick_half) marked[pick_ch] <= 1'b1;
+        else used_count[pick_ch] <= pick_ends ? 8'd0 : used_count[pick_ch] + 8'd1;
       end
+      if (interval_end) marked[job_ch_q] <= 1'b0;
       for (int c = 0; c < NCH; c++) begin
+        if (taken[c] && !trk_dump_half[c]) whole_seen[c] <= 1'b1;
         if (!active_now[c] || !active_q[c]) begin
           used_count[c] <= '0;
-          after_half[c] <= 1'b0;
+          marked[c] <= 1'b0;
+          whole_seen[c] <= 1'b0;
         end
       end
     end
@@ -127,9 +145,64 @@ module gb_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) busy_q && job_half_q |-> !job_end_q && step_q <= 5'd5)
   else $error("half-dump job runs past the early and late steps");
 
-  a_half_doubling :
-  assert property (@(posedge clk) disable iff (!rst_n) start_dump |=> job_double_q == double_due)
-  else $error("loop doubling of the early and late powers is %b, expected %b", job_double_q, double_due);
+  // Every dump, half or whole, adds its early and late powers once. The
+  // engine's operands stay put through the job, and the job's channel is
+  // still selected in the cycle after the late powers are added.
+  logic signed [41:0] se_before;
+  logic signed [41:0] sl_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      se_before <= '0;
+      sl_before <= '0;
+    end else if (busy_q && !job_aid_q && step_q == 5'd1) begin
+      se_before <= job_se;
+      sl_before <= job_sl;
+    end
+  end
+
+  function automatic longint power_of(logic signed [15:0] a, logic signed [15:0] b);
+    return longint'(a) * longint'(a) + longint'(b) * longint'(b);
+  endfunction
+
+  a_edge_powers_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !job_aid_q && step_q == 5'd5 && !cancel && !loop_illegal |=>
+      longint'(job_se) == longint'(se_before) + power_of(w_ei_q, w_eq_q) &&
+      longint'(job_sl) == longint'(sl_before) + power_of(w_li_q, w_lq_q))
+  else $error("loop early or late sum off after a %s dump", job_half_q ? "half" : "whole");
+
+  // Code shift at an interval end: the carrier's in a marked interval, one
+  // bit coarser otherwise
+  function automatic int bit_length(logic signed [41:0] value);
+    int length = 0;
+    for (int k = 0; k < 41; k++) if (value[k]) length = k + 1;
+    return length;
+  endfunction
+
+  function automatic int code_shift_due(logic signed [41:0] power, logic [4:0] shift, logic fine);
+    int s = bit_length(power) + int'(shift) - (fine ? 23 : 22);
+    return (s > 0) ? s : 0;
+  endfunction
+
+  a_code_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !job_aid_q && job_end_q && step_q == 5'd13 && !loop_illegal |->
+      int'(code_shift_q) == code_shift_due(job_power, err_shift, marked[job_ch_q]))
+  else $error("loop code shift %0d, expected %0d (interval %smarked), channel %0d", code_shift_q,
+              code_shift_due(job_power, err_shift, marked[job_ch_q]), marked[job_ch_q] ? "" : "not ",
+              job_ch_q);
+
+  c_marked_end :
+  cover property (@(posedge clk) disable iff (!rst_n) interval_end && marked[job_ch_q]);
+
+  // Dumps are dropped after activation up to the first whole one
+  for (genvar c = 0; c < NCH; c++) begin : g_discard
+    a_discard_to_whole :
+    assert property (@(posedge clk) disable iff (!rst_n) capture[c] == (taken[c] && whole_seen[c]))
+    else $error("loop %s a dump %s the first whole dump after activation, channel %0d",
+                capture[c] ? "took" : "dropped", whole_seen[c] ? "after" : "up to", c);
+  end
 
   for (genvar c = 0; c < NCH; c++) begin : g_half
     a_half_flag_with_dump :
@@ -180,8 +253,19 @@ bind gb_loop gb_loop_chk #(
     .pick_ends(pick_ends),
     .job_half_q(job_half_q),
     .job_end_q(job_end_q),
-    .job_double_q(job_double_q),
+    .job_aid_q(job_aid_q),
     .step_q(step_q),
+    .w_ei_q(w_ei_q),
+    .w_eq_q(w_eq_q),
+    .w_li_q(w_li_q),
+    .w_lq_q(w_lq_q),
+    .job_se(job_se),
+    .job_sl(job_sl),
+    .job_power(job_power),
+    .err_shift(err_shift),
+    .code_shift_q(u_err.code_shift_q),
+    .cancel(cancel),
+    .job_ch_q(job_ch_q),
     .trk_early_i(trk_early_i),
     .trk_early_q(trk_early_q),
     .trk_prompt_i(trk_prompt_i),

@@ -47,7 +47,8 @@ module gb_trk_half_cov (
 endmodule
 
 // The loop takes a dump from the cycle after its channel becomes active, and
-// the first dump taken is discarded.
+// drops every dump up to the first whole one. A used half dump marks the
+// interval that its channel's next Doppler word write ends.
 module gb_loop_half_cov #(
     parameter int NCH = 2
 ) (
@@ -56,7 +57,8 @@ module gb_loop_half_cov #(
     input logic [NCH*3-1:0] seq_state,
     input logic [NCH-1:0] seq_abort,
     input logic [NCH-1:0] dump_valid,
-    input logic [NCH-1:0] dump_half
+    input logic [NCH-1:0] dump_half,
+    input logic [NCH-1:0] dop_wr_valid
 );
 
   localparam logic [2:0] PULL_IN = 3'd4;
@@ -65,12 +67,12 @@ module gb_loop_half_cov #(
   logic [NCH-1:0] active;
   logic [NCH-1:0] active_last;
   logic [NCH-1:0] first_due;
-  logic [NCH-1:0] half_used;
+  logic [NCH-1:0] marked;
   logic [NCH-1:0] taken;
 
-  covergroup cg_loop_half with function sample (logic discarded, logic doubled);
+  covergroup cg_loop_half with function sample (logic discarded, logic marked_end);
     cp_discard: coverpoint discarded {bins half_first = {1'b1};}
-    cp_doubled: coverpoint doubled {bins after_half = {1'b1};}
+    cp_marked: coverpoint marked_end {bins end_marked = {1'b1};}
   endgroup
 
   cg_loop_half cover_half = new();
@@ -86,16 +88,17 @@ module gb_loop_half_cov #(
     if (!rst_n) begin
       active_last <= '0;
       first_due <= '0;
-      half_used <= '0;
+      marked <= '0;
     end else begin
       active_last <= active;
       for (int c = 0; c < NCH; c++) begin
         if (active[c] && !active_last[c]) begin
           first_due[c] <= 1'b1;
-          half_used[c] <= 1'b0;
-        end else if (taken[c]) begin
-          first_due[c] <= 1'b0;
-          half_used[c] <= dump_half[c] && !first_due[c];
+          marked[c] <= 1'b0;
+        end else begin
+          if (taken[c] && !dump_half[c]) first_due[c] <= 1'b0;
+          if (dop_wr_valid[c]) marked[c] <= 1'b0;
+          else if (taken[c] && dump_half[c] && !first_due[c]) marked[c] <= 1'b1;
         end
       end
     end
@@ -104,7 +107,8 @@ module gb_loop_half_cov #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NCH; c++) begin
-        if (taken[c]) cover_half.sample(first_due[c] && dump_half[c], !first_due[c] && !dump_half[c] && half_used[c]);
+        if (taken[c] || dop_wr_valid[c])
+          cover_half.sample(taken[c] && first_due[c] && dump_half[c], dop_wr_valid[c] && marked[c]);
       end
     end
   end
@@ -128,5 +132,6 @@ bind gb_loop gb_loop_half_cov #(
     .seq_state(seq_state),
     .seq_abort(seq_abort),
     .dump_valid(trk_dump_valid),
-    .dump_half(trk_dump_half)
+    .dump_half(trk_dump_half),
+    .dop_wr_valid(loop_dop_wr_valid)
 );
