@@ -20,4 +20,6 @@
 ../../model/gb_back_dma.c
 ../../model/gb_back_sym.c
 ../../model/gb_back_loop.c
+../../model/gb_loop_dpi.c
+../../tb/gb_loop_ref.sv
 tb_top_chain_small.sv

@@ -26,5 +26,7 @@ gb_trk_probe.sv
 ../../model/gb_back_dma.c
 ../../model/gb_back_sym.c
 ../../model/gb_back_loop.c
+../../model/gb_loop_dpi.c
+../../tb/gb_loop_ref.sv
 ../../model/gb_trk_dpi.c
 tb_top_track_sf12_small.sv
