@@ -362,7 +362,9 @@ Corner cases
        half dump first after activation, before activation and before an
        abort, a half dump and its dump one to three cycles apart on both
        channels, and intervals of one dump with half dumps between
-     - ``trk_chan``, ``loop``
+     - ``trk_chan``, ``loop``, and ``top_chain_small`` and
+       ``top_track_sf12_small``, which compare every loop update with the
+       model through ``dv/tb/gb_loop_ref.sv``
      - ``cg_trk_half``, ``cg_loop_half``
 
 Collisions
