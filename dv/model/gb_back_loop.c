@@ -74,21 +74,19 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums
     int carr_pass, fll_hold, power, carr_shift, code_shift, length_bits, fll_down, fll_up;
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
-    long long weight;
 
-    /* first dump after activation began before it */
+    /* dumps up to the first whole one after activation began before it */
     if (!loop->stale_dropped) {
-        loop->stale_dropped = 1;
+        loop->stale_dropped = !half;
         return 0;
     }
 
-    /* half dumps and the dump after one stand for a whole symbol each */
-    weight = (half || loop->half_before) ? 2 : 1;
-    loop->se += weight * (ei * ei + eq * eq);
-    loop->sl += weight * (li * li + lq * lq);
-    loop->half_before = half;
-    if (half)
+    loop->se += ei * ei + eq * eq;
+    loop->sl += li * li + lq * lq;
+    if (half) {
+        loop->half_marked = 1;
         return 0;
+    }
 
     loop->sp += pi * pi + pq * pq;
     loop->sn += pi * pi - pq * pq;
@@ -114,6 +112,11 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums
     power = bit_length(loop->power);
     carr_shift = power + err_shift - 23 > 0 ? power + err_shift - 23 : 0;
     code_shift = power + err_shift - 22 > 0 ? power + err_shift - 22 : 0;
+
+    /* half dumps give about half the early and late power of whole ones, so
+       the code error of such an interval takes the finer carrier shift */
+    if (loop->half_marked)
+        code_shift = carr_shift;
 
     /* FLL referred to a dump of 1,023 chips */
     length_bits = bit_length(loop->dump_len != 0 && loop->dump_len < loop->sf ? loop->dump_len : loop->sf);
@@ -141,6 +144,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums
              (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
 
     loop->se = loop->sl = loop->sp = loop->sn = loop->sc = loop->sx = 0;
+    loop->half_marked = 0;
     return 1;
 }
 

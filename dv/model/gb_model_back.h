@@ -225,7 +225,7 @@ typedef struct {
     long long se, sl, sp, sn, sc, sx;
     long long pi0, pq0;
     int stale_dropped;
-    int half_before;
+    int half_marked;
     int have_prev;
     int dumps;
     long long power;
