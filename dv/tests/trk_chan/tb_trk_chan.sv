@@ -185,7 +185,7 @@ module tb_trk_chan;
   bit prompt_seen;
   int prompt_count, prompt_last;
   bit count_req;
-  bit half_next, half_req, hold_half;
+  bit half_next, half_req, hold_half, half_asked;
   int half_checks = 0;
   int half_model = 0;
   int half_joins = 0;
@@ -287,6 +287,7 @@ module tb_trk_chan;
     half_next = 0;
     half_req = 0;
     hold_half = 0;
+    half_asked = 0;
     desp_due = 0;
     dump_due = 0;
     dump_half_exp = 0;
@@ -375,8 +376,8 @@ module tb_trk_chan;
                 trk_late_q
             ) !== dump_exp[2].q) begin
           $error(
-              "cycle %0d: dump E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d",
-              cycle, $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i),
+              "cycle %0d: dump (half %b) E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d",
+              cycle, trk_dump_half, $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i),
               $signed(trk_prompt_q), $signed(trk_late_i), $signed(trk_late_q), dump_exp[0].i,
               dump_exp[0].q, dump_exp[1].i, dump_exp[1].q, dump_exp[2].i, dump_exp[2].q);
           errors++;
@@ -436,7 +437,8 @@ module tb_trk_chan;
   // Dump rules for the arrivals and request of this cycle. A half dump
   // closes early and late like a dump and leaves the prompt and the count.
   // A dump request in the cycle of a half dump replaces it, and one while
-  // the half dump waits for its late chip joins it.
+  // the half dump waits for its late chip joins it. At most one half dump
+  // is asked for between two dumps, whatever reg_sf does meanwhile.
   task automatic correlate(bit [2:0] arrived, chip_t chips[3], pair_t products[3]);
     bit request, whole, joined, keep, ready, open, take, close, held_unknown, count_now;
     int target;
@@ -513,6 +515,7 @@ module tb_trk_chan;
     if (arrived[1]) prompt_last = chips[1].index;
     count_req = 0;
     if (whole) begin
+      half_asked = 0;
       prompt_seen = arrived[1];
       prompt_count = arrived[1] ? 1 : 0;
       count_req = arrived[1] && reg_dump_len == 1;
@@ -524,7 +527,10 @@ module tb_trk_chan;
     half_req = half_next;
     half_next = 0;
     count_now = arrived[1] && prompt_count == half_length();
-    if (count_now && !sym_lock && !count_req) half_next = 1;
+    if (count_now && !sym_lock && !count_req && !half_asked) begin
+      half_next  = 1;
+      half_asked = 1;
+    end
   endtask
 
   // One cycle: checks, then inputs, then the models
@@ -911,6 +917,36 @@ module tb_trk_chan;
     end
   endtask
 
+  // reg_sf changes after prompt chip at_chip of a symbol without lock, and
+  // the symbol ends at the new SF. Growing from 12 to 24 after the half dump
+  // at chip 6, the count meets the new H at chip 12 before the dump, and no
+  // second half dump may come.
+  task automatic half_sf_change(int from_sf, int to_sf, int at_chip, int halves_expected);
+    int start, halves;
+    sym_lock = 1'b1;
+    reg_sf = 15'(from_sf);
+    reg_dump_len = 10'd0;
+    sf = from_sf;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    sym_lock = 1'b0;
+    halves = half_model;
+    while (symbol_chips != at_chip) step(0);
+    reg_sf = 15'(to_sf);
+    sf = to_sf;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    $display("reg_sf %0d to %0d after chip %0d: %0d half dumps in the symbol", from_sf, to_sf, at_chip,
+             half_model - halves);
+    if (half_model - halves != halves_expected) begin
+      $error("reg_sf %0d to %0d after chip %0d: model gave %0d half dumps, %0d expected", from_sf, to_sf, at_chip,
+             half_model - halves, halves_expected);
+      errors++;
+    end
+    sym_lock = 1'b1;
+    run(20, 0);
+  endtask
+
   // Half dumps at several SFs and dump lengths with the boundary two cycles
   // after the symbol's last prompt chip, as symbol sync puts it. At SF 13
   // with DUMP_LEN 7 a symbol ends H chips after a dump, and boundaries later
@@ -954,6 +990,14 @@ module tb_trk_chan;
     end
     set_spacing(10);
     run(SETTLE, 0);
+
+    // reg_sf changes in mid-symbol, before and after the half count
+    half_sf_change(12, 24, 7, 1);
+    half_sf_change(12, 24, 3, 1);
+    half_sf_change(13, 26, 8, 1);
+    half_sf_change(24, 12, 8, 0);
+    half_sf_change(24, 12, 4, 1);
+    half_sf_change(12, 24, 6, 1);
 
     // sym_lock rises after a half dump and before its dump
     reg_dump_len = 10'd0;
