@@ -95,6 +95,18 @@ module gb_trk_chan (
     end
   endfunction
 
+  function [GB_CORR_W-1:0] corr_join;
+    input [GB_CORR_W-1:0] first;
+    input [GB_CORR_W-1:0] second;
+    reg signed [GB_CORR_W:0] wide;
+    begin
+      wide = $signed({first[GB_CORR_W-1], first}) + $signed({second[GB_CORR_W-1], second});
+      if (wide > CORR_MAX) corr_join = CORR_MAX[GB_CORR_W-1:0];
+      else if (wide < CORR_MIN) corr_join = CORR_MIN[GB_CORR_W-1:0];
+      else corr_join = wide[GB_CORR_W-1:0];
+    end
+  endfunction
+
   function [GB_CORR_W-1:0] corr_add;
     input [GB_CORR_W-1:0] sum;
     input [GB_DESP_W-1:0] value;
@@ -356,7 +368,8 @@ module gb_trk_chan (
 
   // Late correlator and the dump itself. A dump asked for while a half dump
   // still waits for its late chip closes with it as one whole dump, since no
-  // early or late chip can be due to the dump alone before the next prompt chip.
+  // early or late chip can be due to the dump alone before the next prompt
+  // chip. Early chips that a slew brings in meanwhile join the half's sums.
   reg [GB_CORR_W-1:0] trk_late_acc_i;
   reg [GB_CORR_W-1:0] trk_late_acc_q;
   reg [GB_CHIP_W-1:0] trk_late_last;
@@ -380,7 +393,12 @@ module gb_trk_chan (
   wire trk_late_open = trk_late_wait || (trk_close_request && !trk_late_ready);
   wire [GB_CHIP_W-1:0] trk_late_target = trk_close_request ? trk_prompt_last : trk_late_goal;
   wire trk_merge = trk_request && trk_late_wait;
-  wire trk_early_new = trk_close_request && !trk_merge;
+  wire [GB_CORR_W-1:0] trk_early_dump_i = trk_merge ? corr_join(
+      trk_hold_early_i, trk_early_close_i
+  ) : trk_early_close_i;
+  wire [GB_CORR_W-1:0] trk_early_dump_q = trk_merge ? corr_join(
+      trk_hold_early_q, trk_early_close_q
+  ) : trk_early_close_q;
   wire trk_close_half = trk_half_request || (trk_late_wait && trk_late_half && !trk_request);
   wire trk_late_event = trk_late_open && (agc_late_valid || agc_prompt_valid);
   wire trk_late_take = trk_late_event && agc_late_valid && (trk_late_chip == trk_late_target);
@@ -442,11 +460,9 @@ module gb_trk_chan (
         trk_late_last <= trk_late_chip;
         trk_late_seen <= 1'b1;
       end
-      if (trk_early_new) begin
-        trk_hold_early_i <= trk_early_close_i;
-        trk_hold_early_q <= trk_early_close_q;
-      end
       if (trk_close_request) begin
+        trk_hold_early_i <= trk_early_dump_i;
+        trk_hold_early_q <= trk_early_dump_q;
         trk_hold_prompt_i <= trk_prompt_acc_i;
         trk_hold_prompt_q <= trk_prompt_acc_q;
         trk_late_goal <= trk_prompt_last;
@@ -454,8 +470,8 @@ module gb_trk_chan (
       end
       if (trk_late_close) begin
         trk_late_wait <= 1'b0;
-        trk_out_early_i <= trk_early_new ? trk_early_close_i : trk_hold_early_i;
-        trk_out_early_q <= trk_early_new ? trk_early_close_q : trk_hold_early_q;
+        trk_out_early_i <= trk_close_request ? trk_early_dump_i : trk_hold_early_i;
+        trk_out_early_q <= trk_close_request ? trk_early_dump_q : trk_hold_early_q;
         trk_out_prompt_i <= trk_close_request ? trk_prompt_acc_i : trk_hold_prompt_i;
         trk_out_prompt_q <= trk_close_request ? trk_prompt_acc_q : trk_hold_prompt_q;
         trk_out_late_i <= trk_late_take ? trk_late_add_i : trk_late_acc_i;

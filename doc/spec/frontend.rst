@@ -670,7 +670,8 @@ pending slew and three flags, and the tracking generator keeps no index of
 its own, because it always sits one chip behind the NCO. The strobe hold-off
 adds three flip-flops a grid. The half dumps widen the prompt chip count to
 14 bits, which saturates, and add two 14-bit comparators for the clamp of
-SF/2, one for the count and five flip-flops.
+SF/2, one for the count, five flip-flops and two 24-bit adders that join a
+half dump's early sums with a dump that closes with it.
 
 
 Phase outputs and their latency
