@@ -401,6 +401,93 @@ module tb_loop;
     repeat (60) @(negedge clk);
   endtask
 
+  // Channel 0 takes the dumps of a string, with a code error worked out by
+  // hand at each interval end: H and W are a half dump and a dump of fixed
+  // sums, h and w full-scale dumps that must be discarded, and A an abort
+  // and a new activation. The prompt has no Q part and the Doppler word is
+  // 0, so the offset is g_DLL(e_code) >>> 7 with no carrier or aiding term.
+  task automatic split_by_hand(int dumps_log2, string dumps);
+    int full = (1 << 23) - 1;
+    int half_sums[6] = '{2500, 0, 1234, -777, 1000, 0};
+    int whole_sums[6] = '{2000, 0, 4000, 0, 1500, 0};
+    int stale_half[6];
+    int stale_whole[6];
+    longint se, sl, sp;
+    bit marked;
+    int used, bits, shift, want;
+    longint e_code;
+    stale_half = '{full, 0, full, full, 0, 0};
+    stale_whole = '{0, full, full, 0, 0, 0};
+    reg_loop0[31:0] = 32'h0000_0240 | (32'(dumps_log2) << 28);
+    reg_loop1[31:0] = LOOP1_RST;
+    reg_loop2[31:0] = LOOP2_RST & ~32'h0F00_0000;
+    ddc_doppler_fcw[31:0] = '0;
+    seq_state[2:0] = IDLE;
+    @(negedge clk);
+    activate(0, PULL_IN);
+    repeat (3) @(negedge clk);
+    se = 0;
+    sl = 0;
+    sp = 0;
+    marked = 0;
+    used = 0;
+    for (int k = 0; k < dumps.len(); k++) begin
+      int ends = power_bits[0].size();
+      case (dumps[k])
+        "H": begin
+          dump_values(0, half_sums, 1);
+          se += 2500 * 2500;
+          sl += 1000 * 1000;
+          marked = 1;
+        end
+        "W": begin
+          dump_values(0, whole_sums);
+          se += 2000 * 2000;
+          sl += 1500 * 1500;
+          sp += 4000 * 4000;
+          used++;
+        end
+        "h": dump_values(0, stale_half, 1);
+        "w": dump_values(0, stale_whole);
+        "A": begin
+          reacquire(0);
+          se = 0;
+          sl = 0;
+          sp = 0;
+          marked = 0;
+          used = 0;
+        end
+        default: continue;
+      endcase
+      if (dumps[k] != "A") begin
+        @(negedge clk);
+        {trk_dump_valid, trk_dump_half} = '0;
+        repeat (60) @(negedge clk);
+      end
+
+      // interval end
+      if (dumps[k] == "W" && used == (1 << dumps_log2)) begin
+        bits = $clog2(sp + 1);
+        shift = bits + 8 - (marked ? 23 : 22);
+        e_code = (se - sl) >>> (shift > 0 ? shift : 0);
+        if (e_code > 32767) e_code = 32767;
+        want = int'(e_code) * 2;
+        if (power_bits[0].size() != ends + 1)
+          fail($sformatf("%s at %0d: the model ended no interval", dumps, k));
+        else if (tb_loop_offset(0) != want)
+          fail($sformatf("%s at %0d: model offset %0d, %0d by hand", dumps, k, tb_loop_offset(0), want));
+        if (pending[0] != 0) fail($sformatf("%s at %0d: no update from the design", dumps, k));
+        se = 0;
+        sl = 0;
+        sp = 0;
+        marked = 0;
+        used = 0;
+      end else if (dumps[k] != "A" && power_bits[0].size() != ends) begin
+        fail($sformatf("%s at %0d: interval ended early", dumps, k));
+      end
+    end
+  endtask
+
   function automatic string text(int count, string unit);
     string s = "";
     repeat (count) s = {s, unit};
@@ -870,10 +957,9 @@ module tb_loop;
     run_split(320, 30, 1 << 16, '{20, -1}, '{0, -1}, rnd(0, 319));
     run_split(320, 30, 1 << 16, '{300, -1}, '{0, -1}, rnd(0, 319));
 
-    // A half dump as the first dump after activation, built to flip the
-    // code and carrier tests if it were used or doubled the dump after it,
-    // then a steady carrier with half dumps, in one-dump and eight-dump
-    // intervals
+    // Half dumps as the first dumps after activation, then a whole dump, all
+    // built to flip the code and carrier tests if they were used, then a
+    // steady carrier with half dumps, in one-dump and eight-dump intervals
     for (int i = 0; i < 4; i++) begin
       reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | (i[0] ? 32'h3000_0000 : 32'h0);
       reg_loop1[31:0] = LOOP1_RST;
@@ -884,13 +970,16 @@ module tb_loop;
       power_bits[0].delete();
       repeat (3) @(negedge clk);
       stale_dump(1'b1, 1'b1, 1'b1);
+      stale_dump(1'b0, 1'b1, 1'b1);
+      stale_dump(1'b1, 1'b1);
       carrier_dumps(6, 3000, -1, 0, -1, 1'b1);
       if (power_bits[0].size() != 6) fail($sformatf("%0d intervals after a half dump first, 6 expected",
                                                     power_bits[0].size()));
     end
 
-    // a half dump before activation, then an abort between a half dump and
-    // its dump; neither may double the next used dump
+    // A half dump before activation, then an abort after a half dump that
+    // marked the interval. Neither mark may reach the first interval after
+    // the activation, which has whole dumps only.
     reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000;
     seq_state[2:0] = IDLE;
     @(negedge clk);
@@ -903,6 +992,14 @@ module tb_loop;
     reacquire(0);
     stale_dump(1'b0, 1'b0);
     carrier_dumps(4, 3000, -1, 0);
+
+    // intervals with and without half dumps back to back, half dumps first
+    // after activation, and an abort in a marked interval, against code
+    // errors worked out by hand
+    split_by_hand(0, "hhhw HW W HW HW W HW H A w W HW W HW");
+    if (tb_loop_code_lock(0) != 1) fail("no code lock in the model after four passing intervals by hand");
+    split_by_hand(1, "hw HWW WW WHW WW HWW H A hhw WW");
+    split_by_hand(2, "w HWHWWHW WWWW WHWWW HW A w WWWW");
 
     total = updates[0] + updates[1];
     $display("loop updates %0d and %0d, worst dump to update latency %0d cycles, %0d in the pairs", updates[0],
