@@ -627,7 +627,7 @@ Per dump
 ~~~~~~~~
 
 A dump is used only while the channel is active (see below), and the first
-dump that arrives after the channel becomes active is discarded. The
+whole dump that arrives after the channel becomes active is discarded. The
 correlators began that dump before activation, so it can cover hundreds of
 chips, most of them at the code phase before the handoff, against 12 chips
 for a normal dump at SF 12. Its power would then outweigh the rest of the
@@ -1245,8 +1245,9 @@ that cycle, clears the interval sums, the dump count and the lock detectors,
 forgets the previous prompt, and arms the first interval again, so that its
 ``SP`` sets the scaling power ``A`` afresh. Dumps are taken from the cycle after the
 channel becomes active, and a dump at any other time is ignored. The first
-dump taken is discarded (see "Per dump"), and the discard is armed again
-every time the channel becomes active, after an abort too.
+whole dump taken and the half dumps before it are discarded (see "Per
+dump"), and the discard is armed again every time the channel becomes
+active, after an abort too.
 
 Carrier aiding runs in every state except IDLE, so the code rate follows
 every Doppler word change, including the frequency acquisition updates in
