@@ -12,6 +12,7 @@ module tb_trk_pull_in_sf12;
   localparam logic [31:0] REG_LOOP0 = REG_CH_LOOP0_RST;
   localparam logic [31:0] REG_LOOP1 = REG_CH_LOOP1_RST;
   localparam logic [31:0] REG_LOOP2 = REG_CH_LOOP2_RST;
+  localparam logic [31:0] REG_LIMITS = REG_CH_LIMITS_RST;
 
   // TRACK within 270 intervals (692,000 cycles) and 20 Hz from 261
   // intervals (670,000 cycles) after PULL_IN, and 40 Hz from 250,000 cycles

@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 +incdir+.
++incdir+../../tb
 ../../../rtl/gb_ddc_freq.v
 ../../../rtl/gb_vote_reg.v
 ../../../rtl/gb_ddc.v

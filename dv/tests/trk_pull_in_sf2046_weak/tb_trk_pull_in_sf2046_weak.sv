@@ -12,6 +12,7 @@ module tb_trk_pull_in_sf2046_weak;
   localparam logic [31:0] REG_LOOP0 = 32'h306C_0140;
   localparam logic [31:0] REG_LOOP1 = 32'h6844_0580;
   localparam logic [31:0] REG_LOOP2 = 32'h30B8_5B6C;
+  localparam logic [31:0] REG_LIMITS = REG_CH_LIMITS_RST;
 
   // 20 Hz from 50 intervals (10.8 million cycles) after PULL_IN, held for
   // 10 intervals, and TRACK within LIMIT_PULL_IN. The code error is only

@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 +incdir+.
++incdir+../../tb
 +incdir+../trk_pull_in_sf12
 ../../../rtl/gb_ddc_freq.v
 ../../../rtl/gb_vote_reg.v
