@@ -163,6 +163,14 @@ Features
        ``top_los_reacq_small``, ``top_seq_srst_large``,
        ``top_track_stall_small``
      - ``cg_seq``
+   * - Code pull-in with a data transition in every symbol (alternating
+       data, dumps on symbol sync's boundaries)
+     - ``trk_alt_pull_in_sf12_neg``, ``trk_alt_pull_in_sf12_mid``,
+       ``trk_alt_pull_in_sf12_pos`` (SF 12, handoffs from -1/2 to +1/2
+       chip in eighths, the transition at each of the 12 chips, LOCK_IN
+       15 and 0), ``trk_alt_pull_in_sf60``, ``trk_rand_pull_in_sf12``
+       (random data at the same bounds)
+     -
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
        ``top_symsync_sf30690_small``, ``top_symsync_passes_small``
