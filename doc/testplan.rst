@@ -169,7 +169,9 @@ Features
        ``trk_alt_pull_in_sf12_pos`` (SF 12, handoffs from -1/2 to +1/2
        chip in eighths, the transition at each of the 12 chips, LOCK_IN
        15 and 0), ``trk_alt_pull_in_sf60``, ``trk_rand_pull_in_sf12``
-       (random data at the same bounds)
+       (random data at the same bounds), ``top_tc_alt_sf12_small`` (an
+       acquisition sequence in telecommand mode from the search to TRACK
+       and ``CH_CODE_PHASE``)
      -
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,

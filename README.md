@@ -203,21 +203,21 @@ jobs and vary two-fold from run to run.
 | Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | on this tree the target was stopped after 12 of its 192 runs: SF 30,690 at −40 dB, 8 of 8 top-level runs (seeds 61 to 68 at spacing 13, 61 and 62 at spacing 26) reached TRACK 53 to 420 ms after PULL_IN with no lock loss, and the two −35 dB runs of seed 61 in 43 and 46 ms; the SF 2,046 runs and the pull-ins were not run on this tree (before the chip strobe hold-off, 4 of 4 SF 2,046 runs at −40 dB and 16 of 16 pull-ins at −35 dB reached TRACK); bench of one channel and the loop, on release 1.1: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip | `make target-weak-track` (partial), `trk_weak_lock` bench |
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
 | Telecommand delivery | every accepted codeblock reaches memory at most once and in order, exactly once unless a counter says so | the decoder's slot and piece accounting proved by k-induction at depth 4 (`tc_dec`) and frame sync's slot order with the decoder beside frames at depth 8 (`frame_sync`); the delivery checker compares every record, counter and codeblock in memory with the model in the six telecommand top-level tests, and `tc_dec` compares the unit with the model in every cycle | `make formal`, `make test` |
-| Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`; the code pull-in with it fails in `trk_alt_pull_in_sf12_neg`, `_mid` and `_pos`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
+| Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`; the code pull-in with it fails in `trk_alt_pull_in_sf12_neg`, `_mid`, `_pos` and `top_tc_alt_sf12_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
 | Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.262 ns (large) and 1.579 ns (small), hold slack 0.501 ns and 0.244 ns; release 1.1, not run on this tree | `make pnr` |
 | Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.644 ns (large) and 1.984 ns (small), hold slack 0.103 ns and 0.107 ns; release 1.1, not run on this tree | `make pnr` |
 | Routing | every net routed, no router DRC violation | both builds: every net routed (219,058 and 147,332 nets), 0 router DRC violations, no power rail without vias; release 1.1, not run on this tree | `make pnr-check` |
 | Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26); release 1.1, not run on this tree | `make pnr-equiv` |
 | Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values; release 1.1, not run on this tree | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
-| Tests | every test passes | 115 test folders: of the 110 that passed before, only the four pull-in benches that now share one include were run again and pass; of the 5 for the code pull-in with a data transition in every symbol 1 passes and 4 fail and are listed as failing; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
+| Tests | every test passes | 116 test folders: of the 110 that passed before, only the four pull-in benches that now share one include were run again and pass; of the 6 for the code pull-in with a data transition in every symbol 1 passes and 5 fail and are listed as failing; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,772 of 3,823 (98.67 %), branches 1,783 of 1,832 (97.33 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 182 of 182 cover bins in 58 cover points hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 119 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 60 drawn faults, 8 of them in the telecommand decoder: 55 killed by their tests, 3 proved equivalent (`make mutant-proofs`, on release 1.1) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
 | CI | about half an hour | 37 minutes on a clean clone with an empty HOME, 8 cores with no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s); the aim is missed, see the known issues | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
-each with its reason. Four tests are listed as failing: with a data
+each with its reason. Five tests are listed as failing: with a data
 transition in every symbol (an acquisition sequence) the code loop walks off
 the correlation peak before symbol lock.
 
