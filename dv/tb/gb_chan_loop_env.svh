@@ -287,8 +287,8 @@ endfunction
 // Position of a data transition among symbol sync's chips after the handoff
 // slew, if the handoff request went out now, at 0.3 chip. The chip in
 // progress at the request is the first one that symbol sync counts in
-// PULL_IN, and the count runs one chip further after the slew, so
-// PLACE_LEAD is -1.3 chip.
+// PULL_IN, and the slew starts a new chip in the middle of one, so the count
+// runs one chip further after it and PLACE_LEAD is -1.3 chip.
 // The tests that place transitions confirm it at a sym_boundary.
 localparam real PLACE_LEAD = -1.3;
 
