@@ -108,6 +108,13 @@ module gb_trk_chan (
     end
   endfunction
 
+  function [GB_CORR_W:0] magnitude;
+    input [GB_CORR_W-1:0] value;
+    begin
+      magnitude = value[GB_CORR_W-1] ? {1'b0, -value} : {1'b0, value};
+    end
+  endfunction
+
   // Code NCO, generators and chip delay line
   wire [GB_CHIP_W-1:0] trk_early_chip;
   wire trk_early_code;
@@ -320,29 +327,59 @@ module gb_trk_chan (
     end
   end
 
-  // Prompt correlator
+  // Prompt correlator. Beside the sum, a second sum takes the chips after a
+  // half dump with their sign flipped, and a dump gives whichever of the two
+  // is larger. Data that change sign at the half then keep the whole prompt
+  // instead of cancelling.
   reg [GB_CORR_W-1:0] trk_prompt_acc_i;
   reg [GB_CORR_W-1:0] trk_prompt_acc_q;
+  reg [GB_CORR_W-1:0] trk_flip_acc_i;
+  reg [GB_CORR_W-1:0] trk_flip_acc_q;
+  reg trk_flip_on;
   wire [GB_CORR_W-1:0] trk_prompt_first_i = {
     {(GB_CORR_W - GB_DESP_W) {trk_prompt_di[GB_DESP_W-1]}}, trk_prompt_di
   };
   wire [GB_CORR_W-1:0] trk_prompt_first_q = {
     {(GB_CORR_W - GB_DESP_W) {trk_prompt_dq[GB_DESP_W-1]}}, trk_prompt_dq
   };
+  wire trk_flip_next = trk_flip_on || trk_half_request;
+  wire [GB_DESP_W-1:0] trk_flip_di = trk_flip_next ? -trk_prompt_di : trk_prompt_di;
+  wire [GB_DESP_W-1:0] trk_flip_dq = trk_flip_next ? -trk_prompt_dq : trk_prompt_dq;
+
+  // prompt of a dump
+  wire [GB_CORR_W:0] trk_prompt_size = magnitude(trk_prompt_acc_i) + magnitude(trk_prompt_acc_q);
+  wire [GB_CORR_W:0] trk_flip_size = magnitude(trk_flip_acc_i) + magnitude(trk_flip_acc_q);
+  wire trk_flip_pick = trk_flip_size > trk_prompt_size;
+  wire [GB_CORR_W-1:0] trk_prompt_dump_i = trk_flip_pick ? trk_flip_acc_i : trk_prompt_acc_i;
+  wire [GB_CORR_W-1:0] trk_prompt_dump_q = trk_flip_pick ? trk_flip_acc_q : trk_prompt_acc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_prompt_acc_i <= {GB_CORR_W{1'b0}};
       trk_prompt_acc_q <= {GB_CORR_W{1'b0}};
+      trk_flip_acc_i <= {GB_CORR_W{1'b0}};
+      trk_flip_acc_q <= {GB_CORR_W{1'b0}};
+      trk_flip_on <= 1'b0;
     end else if (reg_srst) begin
       trk_prompt_acc_i <= {GB_CORR_W{1'b0}};
       trk_prompt_acc_q <= {GB_CORR_W{1'b0}};
+      trk_flip_acc_i <= {GB_CORR_W{1'b0}};
+      trk_flip_acc_q <= {GB_CORR_W{1'b0}};
+      trk_flip_on <= 1'b0;
     end else if (trk_request) begin
       trk_prompt_acc_i <= agc_prompt_valid ? trk_prompt_first_i : {GB_CORR_W{1'b0}};
       trk_prompt_acc_q <= agc_prompt_valid ? trk_prompt_first_q : {GB_CORR_W{1'b0}};
-    end else if (agc_prompt_valid) begin
-      trk_prompt_acc_i <= corr_add(trk_prompt_acc_i, trk_prompt_di);
-      trk_prompt_acc_q <= corr_add(trk_prompt_acc_q, trk_prompt_dq);
+      trk_flip_acc_i <= agc_prompt_valid ? trk_prompt_first_i : {GB_CORR_W{1'b0}};
+      trk_flip_acc_q <= agc_prompt_valid ? trk_prompt_first_q : {GB_CORR_W{1'b0}};
+      trk_flip_on <= 1'b0;
+    end else begin
+      trk_flip_on <= trk_flip_next;
+      if (agc_prompt_valid) begin
+        trk_prompt_acc_i <= corr_add(trk_prompt_acc_i, trk_prompt_di);
+        trk_prompt_acc_q <= corr_add(trk_prompt_acc_q, trk_prompt_dq);
+        trk_flip_acc_i   <= corr_add(trk_flip_acc_i, trk_flip_di);
+        trk_flip_acc_q   <= corr_add(trk_flip_acc_q, trk_flip_dq);
+      end
     end
   end
 
@@ -439,8 +476,8 @@ module gb_trk_chan (
         trk_hold_early_q <= trk_early_close_q;
       end
       if (trk_close_request) begin
-        trk_hold_prompt_i <= trk_prompt_acc_i;
-        trk_hold_prompt_q <= trk_prompt_acc_q;
+        trk_hold_prompt_i <= trk_prompt_dump_i;
+        trk_hold_prompt_q <= trk_prompt_dump_q;
         trk_late_goal <= trk_prompt_last;
         trk_late_half <= trk_close_half;
       end
@@ -448,8 +485,8 @@ module gb_trk_chan (
         trk_late_wait <= 1'b0;
         trk_out_early_i <= trk_early_new ? trk_early_close_i : trk_hold_early_i;
         trk_out_early_q <= trk_early_new ? trk_early_close_q : trk_hold_early_q;
-        trk_out_prompt_i <= trk_close_request ? trk_prompt_acc_i : trk_hold_prompt_i;
-        trk_out_prompt_q <= trk_close_request ? trk_prompt_acc_q : trk_hold_prompt_q;
+        trk_out_prompt_i <= trk_close_request ? trk_prompt_dump_i : trk_hold_prompt_i;
+        trk_out_prompt_q <= trk_close_request ? trk_prompt_dump_q : trk_hold_prompt_q;
         trk_out_late_i <= trk_late_take ? trk_late_add_i : trk_late_acc_i;
         trk_out_late_q <= trk_late_take ? trk_late_add_q : trk_late_acc_q;
         trk_late_acc_i <= (agc_late_valid && !trk_late_take) ? trk_late_first_i : {GB_CORR_W{1'b0}};

@@ -608,6 +608,16 @@ prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
 the next dump's prompt holds every prompt chip since the last dump.
 ``trk_dump_half`` is low with every other dump.
 
+Beside the prompt sum P, the prompt correlator keeps a second sum F, which
+adds the same chips but takes those after a half dump with their sign
+flipped (a chip in the cycle of the half request counts as after it). Both
+restart at each dump. A dump gives as its prompt whichever of P and F has the
+larger ``|I| + |Q|``, and P on a tie. With no half dump since the last dump F
+equals P, so only a dump that follows a half dump can give F. Data that
+change sign at the half then leave the whole coherent prompt in F, where P
+would cancel, and data that change sign inside a half leave at least the
+other half's prompt in the larger of the two.
+
 For example, at SF 12 with ``reg_dump_len`` 0 and no lock, each symbol gives
 a half dump after its sixth prompt chip, with early and late chips 1 to 6 of
 the symbol, and a dump at the boundary, with early and late chips 7 to 12 and

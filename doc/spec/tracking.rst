@@ -679,9 +679,18 @@ prompt and late sums cancel together, and what is left of ``SE - SL`` is a
 partial correlation of the code one chip off, which walks the code away from
 the peak. With the split, at least half of each symbol's chips lie in an
 early and late sum without a transition, and that half holds the
-discriminator on the peak. The prompt still spans the whole dump, so the
-carrier loop, its lock test and the FLL see exactly the dumps that they see
-without the split. Once symbol sync locks, dumps are whole again.
+discriminator on the peak. The prompt still spans the whole dump, but the
+tracking channel gives it with the second half's sign flipped when that
+makes it larger (front-end specification, "Correlators"). The plain sum of a
+symbol whose transition sits at chip k of 12 keeps ``|12 - 2k|`` chips of
+amplitude, and nothing at k = 6, so the carrier could not lock and the code
+test failed for k from 4 to 8. The larger of the two sums keeps at least 6
+chips at every k, and all 12 when there is no transition or it sits at the
+half. The choice does not change the sign-free terms the loop forms (SP, SN,
+SC and SX are the same for a prompt and its negative). Without a signal it
+raises the mean prompt power of a dump by about half, which only makes the
+code test pass on noise a little more often before symbol lock. Once symbol
+sync locks, dumps are whole again and the prompt is the plain sum.
 
 A handoff slew takes effect 352 cycles, about 13 chips, after the sequencer
 enters PULL_IN. At SF 12 the discarded dump ends about 12 chips after
