@@ -34,7 +34,7 @@ module tb_trk_chan;
   );
   import "DPI-C" function int trk_model_code_bit(input int index);
 
-  localparam int WATCHDOG = 6000000;
+  localparam int WATCHDOG = 10000000;
   localparam int AGC_DELAY = 5;
   localparam int SETTLE = 320;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
@@ -43,6 +43,8 @@ module tb_trk_chan;
   localparam int AFTER_SLEW = 1500;
   localparam int STROBE_GAP = 4;
   localparam int SEQ_DELAY = 7;
+  localparam int SUM_MAX = 2 ** 23 - 1;
+  localparam int SUM_MIN = -(2 ** 23);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -177,6 +179,8 @@ module tb_trk_chan;
 
   // Correlator state of the specification
   pair_t early_acc, prompt_acc, late_acc, early_held, hold_early, hold_prompt;
+  pair_t flip_acc;
+  bit flip_on;
   int early_held_index;
   bit early_has_held;
   int late_last;
@@ -189,6 +193,18 @@ module tb_trk_chan;
   int half_checks = 0;
   int half_model = 0;
   int half_joins = 0;
+
+  // Prompt chips carrying data: the sign of I and of Q turns after chip
+  // flip_i and flip_q of each symbol
+  bit data_on = 0;
+  int data_flip_i, data_flip_q, data_amp_i, data_amp_q;
+
+  // Dumps after a half dump, by the sum that gave their prompt
+  int flip_picks = 0;
+  int flip_ties = 0;
+  int flip_plain = 0;
+  int flip_saturated = 0;
+  int flip_least = -1;
 
   // Symbol boundaries
   int sf = 12;
@@ -247,12 +263,33 @@ module tb_trk_chan;
     return 2 * $signed(code) + 1;
   endfunction
 
+  function automatic int saturate(longint x);
+    return x > SUM_MAX ? SUM_MAX : x < SUM_MIN ? SUM_MIN : int'(x);
+  endfunction
+
   function automatic pair_t add(pair_t a, pair_t b);
     pair_t r;
-    r.i = a.i + b.i;
-    r.q = a.q + b.q;
+    r.i = saturate(longint'(a.i) + b.i);
+    r.q = saturate(longint'(a.q) + b.q);
     r.known = a.known && b.known;
     return r;
+  endfunction
+
+  function automatic pair_t negate(pair_t a);
+    pair_t r;
+    r.i = -a.i;
+    r.q = -a.q;
+    r.known = a.known;
+    return r;
+  endfunction
+
+  function automatic int size(pair_t a);
+    return (a.i < 0 ? -a.i : a.i) + (a.q < 0 ? -a.q : a.q);
+  endfunction
+
+  // AGC code whose level is value, for an odd value
+  function automatic logic [3:0] agc_code(int value);
+    return 4'((value - 1) / 2);
   endfunction
 
   function automatic pair_t zero();
@@ -274,6 +311,8 @@ module tb_trk_chan;
     early_held = zero();
     hold_early = zero();
     hold_prompt = zero();
+    flip_acc = zero();
+    flip_on = 0;
     early_held_index = 0;
     early_has_held = 0;
     late_last = 0;
@@ -436,7 +475,9 @@ module tb_trk_chan;
   // Dump rules for the arrivals and request of this cycle. A half dump
   // closes early and late like a dump and leaves the prompt and the count.
   // A dump request in the cycle of a half dump replaces it, and one while
-  // the half dump waits for its late chip joins it.
+  // the half dump waits for its late chip joins it. The flipped prompt sum
+  // turns the sign of the chips from the half request on, and a dump gives
+  // it when its |I| + |Q| is the larger.
   task automatic correlate(bit [2:0] arrived, chip_t chips[3], pair_t products[3]);
     bit request, whole, joined, keep, ready, open, take, close, held_unknown, count_now;
     int target;
@@ -485,6 +526,7 @@ module tb_trk_chan;
       hold_half   = !whole;
       late_goal   = prompt_last;
     end
+    if (whole) pick_prompt();
     if (close) begin
       dump_due = 1;
       dump_half_exp = hold_half;
@@ -508,8 +550,15 @@ module tb_trk_chan;
     end
 
     // prompt and the dump counts
-    if (whole) prompt_acc = arrived[1] ? products[1] : zero();
-    else if (arrived[1]) prompt_acc = add(prompt_acc, products[1]);
+    if (request && !whole) flip_on = 1;
+    if (whole) begin
+      prompt_acc = arrived[1] ? products[1] : zero();
+      flip_acc = prompt_acc;
+      flip_on = 0;
+    end else if (arrived[1]) begin
+      prompt_acc = add(prompt_acc, products[1]);
+      flip_acc   = add(flip_acc, flip_on ? negate(products[1]) : products[1]);
+    end
     if (arrived[1]) prompt_last = chips[1].index;
     count_req = 0;
     if (whole) begin
@@ -525,6 +574,21 @@ module tb_trk_chan;
     half_next = 0;
     count_now = arrived[1] && prompt_count == half_length();
     if (count_now && !sym_lock && !count_req) half_next = 1;
+  endtask
+
+  // The prompt of a dump, counted by the sum it comes from once a half dump
+  // has split it
+  task automatic pick_prompt();
+    bit pick;
+    pick = size(flip_acc) > size(prompt_acc);
+    if (pick) hold_prompt = flip_acc;
+    if (!flip_on || !prompt_acc.known) return;
+    if (pick) flip_picks++;
+    else if (size(flip_acc) == size(prompt_acc) && (flip_acc.i != prompt_acc.i || flip_acc.q != prompt_acc.q))
+      flip_ties++;
+    else flip_plain++;
+    if (pick && (flip_acc.i == SUM_MAX || flip_acc.i == SUM_MIN)) flip_saturated++;
+    if (data_on && (flip_least < 0 || size(hold_prompt) < flip_least)) flip_least = size(hold_prompt);
   endtask
 
   // One cycle: checks, then inputs, then the models
@@ -549,6 +613,13 @@ module tb_trk_chan;
       agc_valid[g] = arrived[g];
       agc_i[g] = 4'($urandom());
       agc_q[g] = 4'($urandom());
+      if (arrived[g] && g == 1 && data_on) begin
+        int sign_i = symbol_chips >= data_flip_i ? -1 : 1;
+        int sign_q = symbol_chips >= data_flip_q ? -1 : 1;
+        int code_sign = chips[g].code ? -1 : 1;
+        agc_i[g] = agc_code(data_amp_i * sign_i * code_sign);
+        agc_q[g] = agc_code(data_amp_q * sign_q * code_sign);
+      end
       if (arrived[g]) begin
         int sign = chips[g].code ? -1 : 1;
         products[g].i = level(agc_i[g]) * sign;
@@ -1002,6 +1073,100 @@ module tb_trk_chan;
     reg_dump_len = 10'd0;
   endtask
 
+  // Symbols of 12 chips without lock whose data turn after chip flip_i (I)
+  // and flip_q (Q), starting at a boundary. The dumps after a half dump must
+  // take their prompt from the flipped sum picks times and tie ties times,
+  // and keep at least six chips of amplitude, as the specification promises.
+  task automatic flip_run(int flip_i, int flip_q, int amp_i, int amp_q, int dump_len, int symbols, int picks, int ties);
+    int start, picks_before, ties_before, plain_before, least;
+    sym_lock = 1'b1;
+    reg_sf = 15'd12;
+    reg_dump_len = 10'(dump_len);
+    sf = 12;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    sym_lock = 1'b0;
+    data_on = 1;
+    data_flip_i = flip_i;
+    data_flip_q = flip_q;
+    data_amp_i = amp_i;
+    data_amp_q = amp_q;
+    flip_least = -1;
+    picks_before = flip_picks;
+    ties_before = flip_ties;
+    plain_before = flip_plain;
+    start = boundaries;
+    while (boundaries - start < symbols) step(0);
+    data_on = 0;
+    sym_lock = 1'b1;
+    least = 6 * ((amp_i < 0 ? -amp_i : amp_i) + (amp_q < 0 ? -amp_q : amp_q));
+    $display("data turning after chips %0d and %0d, DUMP_LEN %0d: %0d flipped, %0d tied, %0d plain, least %0d",
+             flip_i, flip_q, dump_len, flip_picks - picks_before, flip_ties - ties_before,
+             flip_plain - plain_before, flip_least);
+    if (flip_picks - picks_before != picks || flip_ties - ties_before != ties ||
+        flip_plain - plain_before != symbols - picks - ties || flip_least < least) begin
+      $error("data turning after chips %0d and %0d: %0d flipped and %0d tied, expected %0d and %0d of %0d", flip_i,
+             flip_q, flip_picks - picks_before, flip_ties - ties_before, picks, ties, symbols);
+      errors++;
+    end
+    run(20, 0);
+  endtask
+
+  // One dump of 570,000 chips at level 15 whose data turn at the half of SF
+  // 30,690, so that the flipped I sum saturates and the plain one does not.
+  // The rate offset puts a chip every 5 cycles to keep the run short.
+  task automatic flip_saturation();
+    int start, saturated;
+    sym_lock = 1'b1;
+    reg_sf = 15'd30690;
+    reg_dump_len = 10'd0;
+    sf = 12;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    next_offset = 1;
+    next_offset_word = 32'h3333_3333 - CODE_FCW;
+    sf = 570000;
+    sym_lock = 1'b0;
+    data_on = 1;
+    data_flip_i = 15345;
+    data_flip_q = 15345;
+    data_amp_i = 15;
+    data_amp_q = 7;
+    saturated = flip_saturated;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    data_on = 0;
+    sym_lock = 1'b1;
+    next_offset = 1;
+    next_offset_word = '0;
+    sf = 12;
+    reg_sf = 15'd12;
+    run(200, 0);
+    $display("saturation: %0d dumps with the flipped I sum at its limit", flip_saturated - saturated);
+    if (flip_saturated - saturated != 1) begin
+      $error("the long dump did not take a saturated flipped prompt");
+      errors++;
+    end
+  endtask
+
+  task automatic flip_set();
+    while (trk_model_pending() || abort_left > 0 || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    boundaries_on = 1;
+    boundary_delay = 1;
+    flip_run(6, 6, 7, -5, 0, 4, 4, 0);
+    flip_run(6, 6, -3, 9, 8, 4, 4, 0);
+    flip_run(2, 2, 5, 3, 0, 4, 0, 0);
+    flip_run(4, 4, 5, 3, 0, 4, 4, 0);
+    flip_run(8, 8, -7, 1, 0, 4, 4, 0);
+    flip_run(12, 12, 5, 3, 0, 4, 0, 0);
+    flip_run(3, 3, 5, -3, 0, 4, 0, 4);
+    flip_run(6, 12, 5, 5, 0, 4, 0, 4);
+    flip_saturation();
+    boundary_delay = -1;
+    quiet = 0;
+  endtask
+
   // Gold code properties from the model's generator, taken from full loads
   task automatic check_gold();
     int code[LEN];
@@ -1147,6 +1312,7 @@ module tb_trk_chan;
     directed_srst(700, 200, SLEW_ALIGN - 2);
 
     half_set();
+    flip_set();
 
     $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d", strobe_checks,
              desp_checks, dump_checks, dump_values, load_checks, wraps);
@@ -1154,6 +1320,7 @@ module tb_trk_chan;
              AFTER_SLEW);
     $display("%0d aborts, %0d of them with a slew pending", aborts, cancels);
     $display("%0d half dumps checked of %0d, %0d joined by a dump", half_checks, half_model, half_joins);
+    $display("dumps after a half dump: %0d flipped prompts, %0d ties, %0d plain", flip_picks, flip_ties, flip_plain);
     $display("closest strobes %0d, %0d and %0d cycles apart, %0d, %0d and %0d held (early, prompt, late)",
              closest[0], closest[1], closest[2], held[0], held[1], held[2]);
     for (int g = 0; g < 3; g++) begin
@@ -1167,7 +1334,7 @@ module tb_trk_chan;
       end
     end
     if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000 &&
-        half_checks == half_model && half_checks > 100 && half_joins > 0)
+        half_checks == half_model && half_checks > 100 && half_joins > 0 && flip_picks > 100 && flip_ties > 0)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
