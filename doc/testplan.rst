@@ -128,8 +128,9 @@ the checkers and sampled on the clock while the unit is out of reset.
    * - ``cg_trk_half``, ``cg_loop_half``
      - ``gb_trk_chan``, ``gb_loop``
      - a half dump, ``sym_lock`` rising between a half dump and its dump, a
-       half dump discarded as the first dump after activation, and a used
-       dump that follows a used half dump, whose early and late powers are
+       dump whose prompt is the sum F with the second half flipped, a half
+       dump discarded as the first dump after activation, and a used dump
+       that follows a used half dump, whose early and late powers are
        doubled
 
 Features
@@ -364,6 +365,11 @@ Corner cases
        channels, and intervals of one dump with half dumps between
      - ``trk_chan``, ``loop``
      - ``cg_trk_half``, ``cg_loop_half``
+   * - The prompt of a dump after a half dump, with data turning at the half,
+       inside the first and the second half and not at all, a tie of P and F
+       (P taken), and F saturated in a dump of 570,000 chips
+     - ``trk_chan``
+     - ``cg_trk_half`` (``cp_flip``)
 
 Collisions
 ----------

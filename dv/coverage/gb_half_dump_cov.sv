@@ -5,16 +5,27 @@ module gb_trk_half_cov (
     input logic srst,
     input logic sym_lock,
     input logic dump_valid,
-    input logic dump_half
+    input logic dump_half,
+    input logic desp_valid,
+    input logic [4:0] desp_i,
+    input logic [4:0] desp_q,
+    input logic [23:0] prompt_i,
+    input logic [23:0] prompt_q
 );
 
   logic half_open;
   logic lock_rose;
   logic lock_last;
+  logic signed [31:0] half_prompt_i;
+  logic signed [31:0] half_prompt_q;
+  logic signed [31:0] after_i;
+  logic signed [31:0] after_q;
+  logic flipped;
 
-  covergroup cg_trk_half with function sample (logic half, logic rose);
+  covergroup cg_trk_half with function sample (logic half, logic rose, logic flip);
     cp_half: coverpoint half {bins seen = {1'b1};}
     cp_lock_rise: coverpoint rose {bins after_half = {1'b1};}
+    cp_flip: coverpoint flip {bins from_flipped = {1'b1};}
   endgroup
 
   cg_trk_half cover_half = new();
@@ -40,8 +51,35 @@ module gb_trk_half_cov (
     end
   end
 
+  // Prompt chips since the last half dump. A chip whose despread value
+  // comes out with a dump belongs to the next one, so a dump after a half
+  // dump took the flipped sum when its prompt is the half dump's prompt
+  // minus those chips and they do not cancel.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_prompt_i <= '0;
+      half_prompt_q <= '0;
+      after_i <= '0;
+      after_q <= '0;
+    end else if (srst) begin
+      after_i <= '0;
+      after_q <= '0;
+    end else if (dump_valid) begin
+      half_prompt_i <= $signed(prompt_i);
+      half_prompt_q <= $signed(prompt_q);
+      after_i <= desp_valid ? 32'($signed(desp_i)) : '0;
+      after_q <= desp_valid ? 32'($signed(desp_q)) : '0;
+    end else if (desp_valid) begin
+      after_i <= after_i + $signed(desp_i);
+      after_q <= after_q + $signed(desp_q);
+    end
+  end
+
+  assign flipped = !dump_half && half_open && (after_i != 0 || after_q != 0) &&
+      $signed(prompt_i) == half_prompt_i - after_i && $signed(prompt_q) == half_prompt_q - after_q;
+
   always @(posedge clk) begin
-    if (rst_n && !srst && dump_valid) cover_half.sample(dump_half, !dump_half && half_open && lock_rose);
+    if (rst_n && !srst && dump_valid) cover_half.sample(dump_half, !dump_half && half_open && lock_rose, flipped);
   end
 
 endmodule
@@ -117,7 +155,12 @@ bind gb_trk_chan gb_trk_half_cov u_trk_half_cov (
     .srst(reg_srst),
     .sym_lock(sym_lock),
     .dump_valid(trk_dump_valid),
-    .dump_half(trk_dump_half)
+    .dump_half(trk_dump_half),
+    .desp_valid(trk_desp_valid),
+    .desp_i(trk_desp_i),
+    .desp_q(trk_desp_q),
+    .prompt_i(trk_prompt_i),
+    .prompt_q(trk_prompt_q)
 );
 
 bind gb_loop gb_loop_half_cov #(
