@@ -129,7 +129,8 @@ the checkers and sampled on the clock while the unit is out of reset.
      - ``gb_trk_chan``, ``gb_loop``
      - a half dump, ``sym_lock`` rising between a half dump and its dump, a
        half dump discarded ahead of the first whole dump after activation,
-       and an interval end marked by a used half dump
+       an interval end marked by a used half dump, and a dump whose prompt
+       is the sum F with the second half flipped
 
 Features
 --------
@@ -375,6 +376,11 @@ Corner cases
        ``top_track_sf12_small``, which compare every loop update with the
        model through ``dv/tb/gb_loop_ref.sv``
      - ``cg_trk_half``, ``cg_loop_half``
+   * - The prompt of a dump after a half dump, with data turning at the half,
+       inside the first and the second half and not at all, a tie of P and F
+       (P taken), and F saturated in a dump of 570,000 chips
+     - ``trk_chan``
+     - ``cg_trk_half`` (``cp_flip``)
 
 Collisions
 ----------
