@@ -752,7 +752,12 @@ the scale of whole dumps. The code test of the lock detector (below) takes
 the sums as they are. Its early and late signal terms are then about half
 those of whole dumps and its noise terms the same, so without noise it
 passes within about 0.37 chip of the peak at the reset spacing instead of
-0.22 chip, and on noise alone exactly as often as with whole dumps.
+0.22 chip. Before symbol lock code lock can therefore be declared up to
+about 0.37 chip from the peak, and the DLL goes on pulling the code in. At
+low SNR the test keeps the noise terms of whole dumps, so it passes as
+often as with whole dumps, and a channel in TRACK whose symbol sync restarts
+(a commit of a rate register, or the recovery without frame lock) keeps code
+lock until the dumps are whole again.
 
 At weak signals the prompt power of single intervals varies widely. Scaled by
 its own ``SP``, an interval with a power dip gives a code step several times
