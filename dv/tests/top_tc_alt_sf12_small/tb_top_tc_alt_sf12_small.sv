@@ -31,7 +31,8 @@ module tb_top_tc_alt_sf12_small;
   // alternating-data pull-in benches: growth past the handoff error 0.05
   // chip, below 1/8 chip from 100 intervals after PULL_IN on (Per interval),
   // in TRACK and in CH_CODE_PHASE within 1/8 chip (Phase outputs and their
-  // latency), code lock only below 1/4 chip (Lock detectors), and at the
+  // latency), code lock only below 0.4 chip (Lock detectors, and Per
+  // interval for intervals marked by a half dump), and at the
   // reset LOCK_IN TRACK within 270 intervals and held (Settling after lock).
   // At LOCK_IN 0 TRACK can come in a carrier swing and be lost again, so
   // only the code bounds apply there, and a loss before 100 intervals leaves
@@ -39,7 +40,7 @@ module tb_top_tc_alt_sf12_small;
   localparam real GROWTH_MARGIN = 0.05;
   localparam real SETTLE_BOUND = 0.125;
   localparam real TRACK_BOUND = 0.125;
-  localparam real LOCK_BOUND = 0.25;
+  localparam real LOCK_BOUND = 0.4;
   localparam longint INTERVAL = 2563;
   localparam longint SETTLE_CYCLES = 100 * INTERVAL;
   localparam longint TRACK_LIMIT = 270 * INTERVAL;

@@ -17,8 +17,10 @@ localparam int DATA_CONSTANT = 2;
 //   received code to within the loop's tracking error (Phase outputs and
 //   their latency), 1/8 chip as in the other tracking tests.
 // - LOCK_BOUND: the code test fails beyond 0.22 chip at spacing 13 and the
-//   reset CODE_LOCK_TH without noise (Lock detectors), so code lock is never
-//   high a quarter chip or more off.
+//   reset CODE_LOCK_TH without noise (Lock detectors), and beyond about 0.37
+//   chip in an interval marked by a half dump (Per interval), which is every
+//   interval before symbol lock, so code lock is never high 0.4 chip or more
+//   off.
 // - TRACK_INTERVALS and HOLD_INTERVALS, at the reset LOCK_IN only: TRACK
 //   within 270 intervals of PULL_IN, the slowest of the runs at SF 12 and
 //   0 dB from 156 Hz, and no loss after it (Settling after lock). With a
@@ -30,7 +32,7 @@ localparam real GROWTH_MARGIN = 0.05;
 localparam real SETTLE_BOUND = 0.125;
 localparam int SETTLE_INTERVALS = 100;
 localparam real TRACK_BOUND = 0.125;
-localparam real LOCK_BOUND = 0.25;
+localparam real LOCK_BOUND = 0.4;
 localparam int TRACK_INTERVALS = 270;
 localparam int CHECK_STEP = 256;
 localparam int TRACE_INTERVALS = 20;
