@@ -128,8 +128,10 @@ the checkers and sampled on the clock while the unit is out of reset.
    * - ``cg_trk_half``, ``cg_loop_half``
      - ``gb_trk_chan``, ``gb_loop``
      - a half dump, ``sym_lock`` rising between a half dump and its dump, a
-       half dump discarded ahead of the first whole dump after activation,
-       and an interval end marked by a used half dump
+       half dump discarded as the first dump after activation, a whole dump
+       discarded after half dumps, an interval end in an interval marked by
+       a half dump, and a channel that leaves PULL_IN or TRACK with its
+       interval marked
 
 Features
 --------
@@ -357,10 +359,14 @@ Corner cases
      - ``cg_tc_piece`` (``cp_abandon``)
    * - Half dumps without symbol lock at SF 12, 13, 2,046 and 30,690 with
        ``DUMP_LEN`` 0, 4, 6, 7, 8, 11 and at least SF, ``reg_sf`` outside
-       12 .. 30,690, ``sym_lock`` changing mid-symbol, and at the loop: a
-       half dump first after activation, before activation and before an
-       abort, a half dump and its dump one to three cycles apart on both
-       channels, and intervals of one dump with half dumps between
+       12 .. 30,690, ``sym_lock`` changing mid-symbol, ``reg_sf`` changing
+       mid-symbol before and after the half count (12 to 24 after the half
+       dump at chip 6 gives no second one), and at the loop: half dumps
+       first after activation up to the first whole dump, a half dump
+       before activation and before an abort, a half dump and its dump one
+       to three cycles apart on both channels, intervals of one dump with
+       half dumps between, and marked and unmarked intervals back to back
+       with code errors worked out by hand
      - ``trk_chan``, ``loop``, and ``top_chain_small`` and
        ``top_track_sf12_small``, which compare every loop update with the
        model through ``dv/tb/gb_loop_ref.sv``

@@ -47,18 +47,17 @@ module gb_trk_half_cov (
 endmodule
 
 // The loop takes a dump from the cycle after its channel becomes active, and
-// drops every dump up to the first whole one. A used half dump marks the
-// interval that its channel's next Doppler word write ends.
+// discards the dumps taken up to and including the first whole one.
 module gb_loop_half_cov #(
     parameter int NCH = 2
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NCH*32-1:0] reg_loop0,
     input logic [NCH*3-1:0] seq_state,
     input logic [NCH-1:0] seq_abort,
     input logic [NCH-1:0] dump_valid,
-    input logic [NCH-1:0] dump_half,
-    input logic [NCH-1:0] dop_wr_valid
+    input logic [NCH-1:0] dump_half
 );
 
   localparam logic [2:0] PULL_IN = 3'd4;
@@ -66,13 +65,19 @@ module gb_loop_half_cov #(
 
   logic [NCH-1:0] active;
   logic [NCH-1:0] active_last;
-  logic [NCH-1:0] first_due;
+  logic [NCH-1:0] discarding;
+  logic [NCH-1:0] discarded_half;
   logic [NCH-1:0] marked;
   logic [NCH-1:0] taken;
+  logic [NCH-1:0] ends;
+  logic [7:0] used[NCH];
 
-  covergroup cg_loop_half with function sample (logic discarded, logic marked_end);
-    cp_discard: coverpoint discarded {bins half_first = {1'b1};}
-    cp_marked: coverpoint marked_end {bins end_marked = {1'b1};}
+  covergroup cg_loop_half with function sample (logic half_first, logic whole_after_half, logic marked_end,
+                                                logic abort_marked);
+    cp_discard: coverpoint half_first {bins half_first = {1'b1};}
+    cp_discard_whole: coverpoint whole_after_half {bins after_half = {1'b1};}
+    cp_marked_end: coverpoint marked_end {bins marked = {1'b1};}
+    cp_abort_marked: coverpoint abort_marked {bins marked = {1'b1};}
   endgroup
 
   cg_loop_half cover_half = new();
@@ -80,25 +85,37 @@ module gb_loop_half_cov #(
   always_comb begin
     for (int c = 0; c < NCH; c++) begin
       active[c] = seq_state[c*3+:3] inside {PULL_IN, TRACK} && !seq_abort[c];
-      taken[c]  = dump_valid[c] && active[c] && active_last[c];
+      taken[c] = dump_valid[c] && active[c] && active_last[c];
+      ends[c] = taken[c] && !discarding[c] && !dump_half[c] &&
+          32'(used[c]) + 1 >= (32'd1 << reg_loop0[c*32+28+:3]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_last <= '0;
-      first_due <= '0;
+      discarding <= '0;
+      discarded_half <= '0;
       marked <= '0;
+      for (int c = 0; c < NCH; c++) used[c] <= '0;
     end else begin
       active_last <= active;
       for (int c = 0; c < NCH; c++) begin
         if (active[c] && !active_last[c]) begin
-          first_due[c] <= 1'b1;
+          discarding[c] <= 1'b1;
+          discarded_half[c] <= 1'b0;
           marked[c] <= 1'b0;
-        end else begin
-          if (taken[c] && !dump_half[c]) first_due[c] <= 1'b0;
-          if (dop_wr_valid[c]) marked[c] <= 1'b0;
-          else if (taken[c] && dump_half[c] && !first_due[c]) marked[c] <= 1'b1;
+          used[c] <= '0;
+        end else if (taken[c] && discarding[c]) begin
+          discarding[c] <= dump_half[c];
+          discarded_half[c] <= dump_half[c];
+        end else if (taken[c] && dump_half[c]) begin
+          marked[c] <= 1'b1;
+        end else if (ends[c]) begin
+          marked[c] <= 1'b0;
+          used[c] <= '0;
+        end else if (taken[c]) begin
+          used[c] <= used[c] + 1'b1;
         end
       end
     end
@@ -107,8 +124,10 @@ module gb_loop_half_cov #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NCH; c++) begin
-        if (taken[c] || dop_wr_valid[c])
-          cover_half.sample(taken[c] && first_due[c] && dump_half[c], dop_wr_valid[c] && marked[c]);
+        if (taken[c] || (active_last[c] && !active[c]))
+          cover_half.sample(taken[c] && discarding[c] && dump_half[c] && !discarded_half[c],
+                            taken[c] && discarding[c] && !dump_half[c] && discarded_half[c],
+                            ends[c] && marked[c], active_last[c] && !active[c] && marked[c]);
       end
     end
   end
@@ -129,9 +148,9 @@ bind gb_loop gb_loop_half_cov #(
 ) u_loop_half_cov (
     .clk(clk),
     .rst_n(rst_n),
+    .reg_loop0(reg_loop0),
     .seq_state(seq_state),
     .seq_abort(seq_abort),
     .dump_valid(trk_dump_valid),
-    .dump_half(trk_dump_half),
-    .dop_wr_valid(loop_dop_wr_valid)
+    .dump_half(trk_dump_half)
 );
