@@ -210,14 +210,14 @@ jobs and vary two-fold from run to run.
 | Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26); release 1.1, not run on this tree | `make pnr-equiv` |
 | Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values; release 1.1, not run on this tree | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
-| Tests | every test passes | 110 test folders, `trk_chan` listed as failing, and no full run of them since the half-dump rules changed; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
+| Tests | every test passes | 110 test folders, none listed as failing, and no full run of them since the half-dump rules changed; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,772 of 3,823 (98.67 %), branches 1,783 of 1,832 (97.33 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 182 of 182 cover bins in 58 cover points hit | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 119 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 60 drawn faults, 8 of them in the telecommand decoder: 55 killed by their tests, 3 proved equivalent (`make mutant-proofs`, on release 1.1) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
 | CI | about half an hour | 37 minutes on a clean clone with an empty HOME, 8 cores with no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s); the aim is missed, see the known issues | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
-each with its reason. `trk_chan` is listed as failing.
+each with its reason. No test is listed as failing.
 
 ### Layout
 
