@@ -128,6 +128,14 @@ the checkers and sampled on the clock while the unit is out of reset.
        of the job's channel, a job dropped by an end while the other
        channel has a bit ready, and channel 0 ending with a bit in its input
        register while channel 1's bit is taken
+   * - ``cg_trk_half``, ``cg_loop_half``
+     - ``gb_trk_chan``, ``gb_loop``
+     - a half dump, ``sym_lock`` rising between a half dump and its dump, a
+       half dump discarded as the first dump after activation, a whole dump
+       discarded after half dumps, an interval end in an interval marked by
+       a half dump, a channel that leaves PULL_IN or TRACK with its interval
+       marked, and a dump whose prompt is the sum F with the second half
+       flipped
 
 Features
 --------
@@ -165,7 +173,17 @@ Features
        ``top_track_sf30690_large``, ``top_los_relock_small``,
        ``top_los_reacq_small``, ``top_seq_srst_large``,
        ``top_track_stall_small``
-     - ``cg_seq``
+     - ``cg_seq``, ``cg_trk_half``, ``cg_loop_half``
+   * - Code pull-in with a data transition in every symbol (alternating
+       data, before symbol lock)
+     - ``trk_alt_pull_in_sf12_neg``, ``trk_alt_pull_in_sf12_mid``,
+       ``trk_alt_pull_in_sf12_pos`` (SF 12, handoffs from -1/2 to +1/2
+       chip in eighths, the transition at each of the 12 chips, LOCK_IN
+       15 and 0), ``trk_alt_pull_in_sf60``, ``trk_rand_pull_in_sf12``
+       (random data at the same bounds), ``top_tc_alt_sf12_small`` (an
+       acquisition sequence in telecommand mode from the search to TRACK
+       and ``CH_CODE_PHASE``)
+     -
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
        ``top_symsync_sf30690_small``, ``top_symsync_passes_small``
@@ -353,6 +371,25 @@ Corner cases
        full piece to offer
      - ``tc_dec`` (one piece kept back by the DMA), ``tc_backend``
      - ``cg_tc_piece`` (``cp_abandon``)
+   * - Half dumps without symbol lock at SF 12, 13, 2,046 and 30,690 with
+       ``DUMP_LEN`` 0, 4, 6, 7, 8, 11 and at least SF, ``reg_sf`` outside
+       12 .. 30,690, ``sym_lock`` changing mid-symbol, ``reg_sf`` changing
+       mid-symbol before and after the half count (12 to 24 after the half
+       dump at chip 6 gives no second one), and at the loop: half dumps
+       first after activation up to the first whole dump, a half dump
+       before activation and before an abort, a half dump and its dump one
+       to three cycles apart on both channels, intervals of one dump with
+       half dumps between, and marked and unmarked intervals back to back
+       with code errors worked out by hand
+     - ``trk_chan``, ``loop``, and ``top_chain_small`` and
+       ``top_track_sf12_small``, which compare every loop update with the
+       model through ``dv/tb/gb_loop_ref.sv``
+     - ``cg_trk_half``, ``cg_loop_half``
+   * - The prompt of a dump after a half dump, with data turning at the half,
+       inside the first and the second half and not at all, a tie of P and F
+       (P taken), and F saturated in a dump of 570,000 chips
+     - ``trk_chan``
+     - ``cg_trk_half`` (``cp_flip``)
 
 Collisions
 ----------

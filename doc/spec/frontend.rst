@@ -586,6 +586,50 @@ closes, with the six sums on ``trk_early_i`` .. ``trk_late_q``. They hold
 until the next dump. All sums then restart from the chips that were passed
 on. Normally the dump comes at most δ plus 7 cycles after the request.
 
+While symbol sync has no lock, a dump that would hold more than half a symbol
+is also split at its middle for the early and late grids. Let H be
+floor(SF/2), with SF the value of ``reg_sf`` clamped to 12 .. 30,690 as
+symbol sync clamps it. A half dump is requested two cycles after the
+``agc_prompt_valid`` of the prompt chip that makes the count of prompt chips
+since the last dump equal H, if ``sym_lock`` is low in the cycle of that
+``agc_prompt_valid``, no half dump has been requested since the last dump,
+and the ``reg_dump_len`` count does not request a dump after the same chip.
+H, ``sym_lock`` and ``reg_dump_len`` are all taken in that cycle, so a change
+of ``reg_sf`` moves the half dump of the dump in progress only if the count
+has not passed the new H, and never gives a second one. Symbol sync puts the
+boundary of a symbol that ends with that chip in the same cycle, and a dump
+request in that cycle makes a dump in place of the half dump. Otherwise a
+symbol that ends H chips after the last dump would give a half dump and a
+dump one cycle apart, and the loop processor would lose the half dump. A
+half dump is not a dump for either count, and a dump request that follows it
+before the next prompt chip still makes a dump. If the half dump still waits
+for its late chip then, the two close together as one dump with
+``trk_dump_half`` low, which holds every early and late chip since the last
+dump, because none can have arrived for the dump alone.
+It closes the early and late sums exactly as a dump does, by the rules above
+with j the code index of the last prompt chip before it, and comes out on the
+same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
+prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
+the next dump's prompt holds every prompt chip since the last dump.
+``trk_dump_half`` is low with every other dump.
+
+Beside the prompt sum P, the prompt correlator keeps a second sum F, which
+adds the same chips but takes those after a half dump with their sign
+flipped (a chip in the cycle of the half request counts as after it). Both
+restart at each dump. A dump gives as its prompt whichever of P and F has the
+larger ``|I| + |Q|``, and P on a tie. With no half dump since the last dump F
+equals P, so only a dump that follows a half dump can give F. Data that
+change sign at the half then leave the whole coherent prompt in F, where P
+would cancel, and data that change sign inside a half leave at least the
+other half's prompt in the larger of the two.
+
+For example, at SF 12 with ``reg_dump_len`` 0 and no lock, each symbol gives
+a half dump after its sixth prompt chip, with early and late chips 1 to 6 of
+the symbol, and a dump at the boundary, with early and late chips 7 to 12 and
+prompt chips 1 to 12. With ``reg_dump_len`` 8 the half dump comes after chip
+6, a dump after chip 8 and another at the boundary. With ``reg_dump_len`` 4
+or 6 no half dump comes, because a dump is requested at or before chip 6.
+
 Local code for the search
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -612,7 +656,9 @@ drops a chip.
 
 The bound checkers also flag a Doppler word write from a unit that is not the
 owner, a ``sym_boundary`` in the same cycle as an ``agc_prompt_valid``, a dump
-request while the previous dump still waits for its late chip, a search code
+request while the previous dump (other than a half dump) still waits for its
+late chip, a half dump while ``sym_lock`` was high, a second half dump
+between two dumps, a search code
 load that is broken off or starts late, a chip dump that does not follow its
 strobe by four cycles, a strobe or a chip code of a grid less than four cycles
 after the grid's last one, a gain change inside an AGC window, a slew request
@@ -637,7 +683,10 @@ chips per cycle for the search's loads and the slews. The slew alignment
 reuses the replay generator's index and bit counter and adds the 19-bit
 pending slew and three flags, and the tracking generator keeps no index of
 its own, because it always sits one chip behind the NCO. The strobe hold-off
-adds three flip-flops a grid.
+adds three flip-flops a grid. The half dumps widen the prompt chip count to
+14 bits, which saturates, and add two 14-bit comparators for the clamp of
+SF/2, one for the count, five flip-flops and two 24-bit adders that join a
+half dump's early sums with a dump that closes with it.
 
 
 Phase outputs and their latency

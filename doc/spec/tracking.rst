@@ -505,6 +505,10 @@ Channel ``c`` of every vector is at ``[c*W +: W]``.
      - in
      - 1
      - correlator dump
+   * - ``trk_dump_half``
+     - in
+     - 1
+     - the dump is a half dump (early and late only)
    * - ``trk_early_i`` ... ``trk_late_q``
      - in
      - 24
@@ -623,7 +627,7 @@ Per dump
 ~~~~~~~~
 
 A dump is used only while the channel is active (see below), and the first
-dump that arrives after the channel becomes active is discarded. The
+whole dump that arrives after the channel becomes active is discarded. The
 correlators began that dump before activation, so it can cover hundreds of
 chips, most of them at the code phase before the handoff, against 12 chips
 for a normal dump at SF 12. Its power would then outweigh the rest of the
@@ -658,6 +662,36 @@ used dump. The dump adds to six interval sums, each 42 bits signed:
 The first used dump has no previous prompt and adds nothing to ``SX``. The
 previous prompt is then the one of the last used dump, across interval ends.
 
+A half dump (``trk_dump_half``) closes only the early and late sums, at the
+middle of a symbol while symbol sync has no lock (front-end specification,
+"Correlators"). A used half dump adds ``EI*EI + EQ*EQ`` to ``SE`` and
+``LI*LI + LQ*LQ`` to ``SL`` and nothing else, and marks the interval. It does
+not count towards the interval, never ends one and is never the previous
+prompt. Dumps are discarded after activation up to and including the first
+dump that is not a half dump, so the discarded part covers the handoff slew
+whichever kind of dump comes first.
+
+The split is there for data that changes sign in every symbol, such as the
+acquisition sequence ahead of a CLTU. Until symbol sync's edge search ends,
+its boundaries sit wherever its chip count started, so every dump then
+straddles a transition at the same place. The coherent parts of the early,
+prompt and late sums cancel together, and what is left of ``SE - SL`` is a
+partial correlation of the code one chip off, which walks the code away from
+the peak. With the split, at least half of each symbol's chips lie in an
+early and late sum without a transition, and that half holds the
+discriminator on the peak. The prompt still spans the whole dump, but the
+tracking channel gives it with the second half's sign flipped when that
+makes it larger (front-end specification, "Correlators"). The plain sum of a
+symbol whose transition sits at chip k of 12 keeps ``|12 - 2k|`` chips of
+amplitude, and nothing at k = 6, so the carrier could not lock and the code
+test failed for k from 4 to 8. The larger of the two sums keeps at least 6
+chips at every k, and all 12 when there is no transition or it sits at the
+half. The choice does not change the sign-free terms the loop forms (SP, SN,
+SC and SX are the same for a prompt and its negative). Without a signal it
+raises the mean prompt power of a dump by about half, which only makes the
+code test pass on noise a little more often before symbol lock. Once symbol
+sync locks, dumps are whole again and the prompt is the plain sum.
+
 A handoff slew takes effect 352 cycles, about 13 chips, after the sequencer
 enters PULL_IN. At SF 12 the discarded dump ends about 12 chips after
 activation, so the first used dump can still hold a chip at the old phase.
@@ -667,7 +701,7 @@ Per interval
 ~~~~~~~~~~~~
 
 The used dump that is the ``2^DUMPS_LOG2``-th since the channel became active
-or since the last interval end ends an interval. After its sums have been
+or since the last interval end ends an interval. Half dumps are not counted. After its sums have been
 added, the errors are scaled by the prompt power, so that a set of gains
 gives the same loop bandwidths at every spreading factor and signal level.
 The scaling power ``A`` (42 bits, not negative) is ``SP`` at the first
@@ -677,7 +711,8 @@ interval after the channel becomes active and
 of ``A`` (0 for ``A = 0``, and ``floor(log2(A)) + 1`` otherwise), and
 
 * ``s = max(0, b + ERR_SHIFT - 23)`` for the carrier errors
-* ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error
+* ``s_c = max(0, b + ERR_SHIFT - 22)`` for the code error, and ``s`` in an
+  interval marked by a half dump
 
 The FLL error is also referred to a dump of 1,023 chips, because the phase
 that the carrier turns between two dumps grows with their spacing. Let ``L``
@@ -709,6 +744,20 @@ closes a handoff error at a fixed slow rate. For example, an
 interval with ``SP = 1,000,000`` (``b = 20``) and ``SC = 50,000`` gives
 ``s = 5`` and ``e_pll = 1,562``, whatever the dump length was. An interval
 with ``A = 0`` (no signal at all) is not scaled.
+
+In an interval marked by a half dump, each symbol's early and late powers
+come in two halves, which add up to about half the power of one whole dump,
+so the code error takes the carrier's shift ``s``, one bit finer, and keeps
+the scale of whole dumps. The code test of the lock detector (below) takes
+the sums as they are. Its early and late signal terms are then about half
+those of whole dumps and its noise terms the same, so without noise it
+passes within about 0.37 chip of the peak at the reset spacing instead of
+0.22 chip. Before symbol lock code lock can therefore be declared up to
+about 0.37 chip from the peak, and the DLL goes on pulling the code in. At
+low SNR the test keeps the noise terms of whole dumps, so it passes as
+often as with whole dumps, and a channel in TRACK whose symbol sync restarts
+(a commit of a rate register, or the recovery without frame lock) keeps code
+lock until the dumps are whole again.
 
 At weak signals the prompt power of single intervals varies widely. Scaled by
 its own ``SP``, an interval with a power dip gives a code step several times
@@ -1210,8 +1259,9 @@ that cycle, clears the interval sums, the dump count and the lock detectors,
 forgets the previous prompt, and arms the first interval again, so that its
 ``SP`` sets the scaling power ``A`` afresh. Dumps are taken from the cycle after the
 channel becomes active, and a dump at any other time is ignored. The first
-dump taken is discarded (see "Per dump"), and the discard is armed again
-every time the channel becomes active, after an abort too.
+whole dump taken and the half dumps before it are discarded (see "Per
+dump"), and the discard is armed again every time the channel becomes
+active, after an abort too.
 
 Carrier aiding runs in every state except IDLE, so the code rate follows
 every Doppler word change, including the frequency acquisition updates in
@@ -1256,12 +1306,16 @@ round-robin. A job is one of these:
    * - dump that ends an interval
      - 17
      - 26
+   * - half dump
+     - 4
+     - 7
    * - aiding outside tracking
      - 2
      - 5
 
 The cycle counts include the one cycle in which the engine picks the next
-job. The holding register is freed when its job starts, and a dump that
+job. A half-dump job stops once the late powers are added and skips the
+prompt steps. The holding register is freed when its job starts, and a dump that
 arrives while it is taken stays in the tracking unit's outputs, which so
 serve as a second entry, and moves up when the job starts. A lone dump is in
 its holding register eight cycles after the cycle it arrives in, or 14 when
@@ -1275,11 +1329,16 @@ chips (80 cycles) and no two within 14 cycles, so that a dump is never
 replaced in the tracking unit's outputs before it is moved. That holds
 whenever ``TRK_DUMP_LEN`` is 0 or at least 3, because the count restarts at
 each dump, a chip lasts about 27 cycles and boundaries are at least 12 chips
-apart. A dump that arrives while the one before it still waits in the
+apart. Half dumps keep to it as well. A half dump comes at least 6 chips
+after the dump before it and at least one chip before the next, because a
+boundary right after its chip takes its place. A half dump, a count dump and
+a boundary dump span at least half a symbol, which is 6 chips or more. A
+dump that arrives while the one before it still waits in the
 outputs replaces it, and the checker flags it. The worst
 load in use is both channels at SF 12 with an interval of one dump. Dumps
 then come every 12 chips, about 320 cycles, and need 2*26 = 52 cycles, 16% of
-the engine. The unit test runs this case, the 80-cycle spacing with both
+the engine. Until symbol lock each channel also gives a half dump per
+symbol, which adds 2*7 cycles to 66, 21% of the engine. The unit test runs this case, the 80-cycle spacing with both
 channels dumping in the same cycle, and pairs of dumps 27 and 14 cycles apart
 on both channels at once.
 

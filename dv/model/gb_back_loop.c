@@ -61,7 +61,7 @@ static void detector(int pass, int *lock, int *count, int in, int out)
     }
 }
 
-int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
+int gbm_loop_dump(gbm_loop_t *loop, int tracking, int half, const long long sums[6])
 {
     int shift = (int)((loop->loop0 >> 24) & 0xFu);
     int dumps = 1 << ((loop->loop0 >> 28) & 7u);
@@ -75,14 +75,19 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     unsigned ratio = loop->loop2 & 0xFFFFu;
     int code_th = (int)((loop->loop2 >> 16) & 0xFu), carr_th = (int)((loop->loop2 >> 20) & 0xFu);
 
-    /* first dump after activation began before it */
+    /* dumps up to the first whole one after activation began before it */
     if (!loop->stale_dropped) {
-        loop->stale_dropped = 1;
+        loop->stale_dropped = !half;
         return 0;
     }
 
     loop->se += ei * ei + eq * eq;
     loop->sl += li * li + lq * lq;
+    if (half) {
+        loop->half_marked = 1;
+        return 0;
+    }
+
     loop->sp += pi * pi + pq * pq;
     loop->sn += pi * pi - pq * pq;
     loop->sc += pi * pq;
@@ -107,6 +112,11 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
     power = bit_length(loop->power);
     carr_shift = power + err_shift - 23 > 0 ? power + err_shift - 23 : 0;
     code_shift = power + err_shift - 22 > 0 ? power + err_shift - 22 : 0;
+
+    /* half dumps give about half the early and late power of whole ones, so
+       the code error of such an interval takes the finer carrier shift */
+    if (loop->half_marked)
+        code_shift = carr_shift;
 
     /* FLL referred to a dump of 1,023 chips */
     length_bits = bit_length(loop->dump_len != 0 && loop->dump_len < loop->sf ? loop->dump_len : loop->sf);
@@ -134,6 +144,7 @@ int gbm_loop_dump(gbm_loop_t *loop, int tracking, const long long sums[6])
              (int)((loop->loop2 >> 24) & 0xFu), (int)(loop->loop2 >> 28));
 
     loop->se = loop->sl = loop->sp = loop->sn = loop->sc = loop->sx = 0;
+    loop->half_marked = 0;
     return 1;
 }
 

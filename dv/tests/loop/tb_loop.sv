@@ -13,6 +13,7 @@ module tb_loop;
   import "DPI-C" function int tb_loop_dump(
     int ch,
     int tracking,
+    int half,
     int ei,
     int eq,
     int pi,
@@ -57,6 +58,7 @@ module tb_loop;
   logic [NCH*10-1:0] reg_dump_len;
   logic [NCH*32-1:0] ddc_doppler_fcw;
   logic [NCH-1:0] trk_dump_valid;
+  logic [NCH-1:0] trk_dump_half;
   logic [NCH*24-1:0] trk_early_i;
   logic [NCH*24-1:0] trk_early_q;
   logic [NCH*24-1:0] trk_prompt_i;
@@ -87,6 +89,7 @@ module tb_loop;
       .reg_dump_len(reg_dump_len),
       .ddc_doppler_fcw(ddc_doppler_fcw),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
@@ -128,6 +131,7 @@ module tb_loop;
   logic checking = 1'b1;
   int power_avg_cases[3] = '{0, 3, 7};
   int abort_avg_cases[2] = '{3, 7};
+  int half_gaps[3] = '{14, 15, 27};
 
   // SF and DUMP_LEN pairs: 12-chip dumps (v = 6), 1,023-chip dumps (u = v = 0),
   // SF 2,046 (u = 1), SF 30,690 (u = 5), 11 and 15-chip dumps at high SF
@@ -297,7 +301,7 @@ module tb_loop;
   // bit length of the model's scaling power at each interval end
   int power_bits[NCH][$];
 
-  task automatic drive_dump(int c, int v[6]);
+  task automatic drive_dump(int c, int v[6], bit half = 0);
     trk_early_i[c*24+:24] = v[0][23:0];
     trk_early_q[c*24+:24] = v[1][23:0];
     trk_prompt_i[c*24+:24] = v[2][23:0];
@@ -305,14 +309,16 @@ module tb_loop;
     trk_late_i[c*24+:24] = v[4][23:0];
     trk_late_q[c*24+:24] = v[5][23:0];
     trk_dump_valid[c] = 1'b1;
+    trk_dump_half[c] = half;
   endtask
 
   // one dump of channel c, driven for one cycle and given to the model
-  task automatic dump_values(int c, int v[6]);
-    drive_dump(c, v);
+  task automatic dump_values(int c, int v[6], bit half = 0);
+    drive_dump(c, v, half);
     dump_cycle[c] = cycle;
     if (!(seq_state[c*3+:3] inside {PULL_IN, TRACK}) || seq_abort[c]) return;
-    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, v[0], v[1], v[2], v[3], v[4], v[5]) != 0) begin
+    if (tb_loop_dump(c, seq_state[c*3+:3] == TRACK, trk_dump_half[c], v[0], v[1], v[2], v[3], v[4], v[5]) != 0)
+    begin
       pending[c]++;
       exp_word[c].push_back(tb_loop_word(c));
       exp_offset[c].push_back(tb_loop_offset(c));
@@ -323,16 +329,18 @@ module tb_loop;
     end
   endtask
 
-  task automatic dump(int c, int amp);
+  task automatic dump(int c, int amp, bit half = 0);
     int v[6];
     for (int k = 0; k < 6; k++) v[k] = rnd(-amp, amp);
-    dump_values(c, v);
+    dump_values(c, v, half);
   endtask
 
   // Dumps of channel 0 only, from a carrier that turns by 0.05 rad per dump
   // with the code a little early. The prompt amplitude drops to dip_amp in
-  // interval dip, and the prompt is exactly zero in interval zero.
-  task automatic carrier_dumps(int intervals, int amp, int dip, int dip_amp, int zero = -1);
+  // interval dip, and the prompt is exactly zero in interval zero. With split
+  // set, a half dump 50 cycles ahead of each dump holds the early and late
+  // sums of its first half, with the code error larger than in the second.
+  task automatic carrier_dumps(int intervals, int amp, int dip, int dip_amp, int zero = -1, bit split = 0);
     int per = 1 << reg_loop0[30:28];
     real phase = 0.2;
     for (int k = 0; k < intervals; k++) begin
@@ -340,6 +348,20 @@ module tb_loop;
         int v[6];
         real a = (k == dip) ? real'(dip_amp) : real'(amp);
         int noise = amp / 16;
+        if (split) begin
+          v[0] = int'(0.35 * a * $cos(phase)) + rnd(-noise, noise);
+          v[1] = int'(0.35 * a * $sin(phase)) + rnd(-noise, noise);
+          v[2] = int'(0.5 * a * $cos(phase)) + rnd(-noise, noise);
+          v[3] = int'(0.5 * a * $sin(phase)) + rnd(-noise, noise);
+          v[4] = int'(0.15 * a * $cos(phase)) + rnd(-noise, noise);
+          v[5] = int'(0.15 * a * $sin(phase)) + rnd(-noise, noise);
+          @(negedge clk);
+          dump_values(0, v, 1);
+          @(negedge clk);
+          {trk_dump_valid, trk_dump_half} = '0;
+          repeat (48) @(negedge clk);
+          a = a / 2.0;
+        end
         v[0] = int'(0.6 * a * $cos(phase)) + rnd(-noise, noise);
         v[1] = int'(0.6 * a * $sin(phase)) + rnd(-noise, noise);
         v[2] = int'(a * $cos(phase)) + rnd(-noise, noise);
@@ -353,7 +375,7 @@ module tb_loop;
         @(negedge clk);
         dump_values(0, v);
         @(negedge clk);
-        trk_dump_valid = '0;
+        {trk_dump_valid, trk_dump_half} = '0;
         repeat (98) @(negedge clk);
         phase += 0.05;
       end
@@ -363,7 +385,7 @@ module tb_loop;
 
   // Full-scale dump of channel 0 as the first one after activation. It is
   // built to flip the code and carrier tests of the first interval given.
-  task automatic stale_dump(logic code_pass, logic carr_pass);
+  task automatic stale_dump(logic code_pass, logic carr_pass, bit half = 0);
     int v[6];
     int full = (1 << 23) - 1;
     int side = code_pass ? full : 0;
@@ -373,10 +395,97 @@ module tb_loop;
     v[3] = carr_pass ? full : 0;
     v[4] = side;
     v[5] = 0;
-    dump_values(0, v);
+    dump_values(0, v, half);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
+  endtask
+
+  // Channel 0 takes the dumps of a string, with a code error worked out by
+  // hand at each interval end: H and W are a half dump and a dump of fixed
+  // sums, h and w full-scale dumps that must be discarded, and A an abort
+  // and a new activation. The prompt has no Q part and the Doppler word is
+  // 0, so the offset is g_DLL(e_code) >>> 7 with no carrier or aiding term.
+  task automatic split_by_hand(int dumps_log2, string dumps);
+    int full = (1 << 23) - 1;
+    int half_sums[6] = '{2500, 0, 1234, -777, 1000, 0};
+    int whole_sums[6] = '{2000, 0, 4000, 0, 1500, 0};
+    int stale_half[6];
+    int stale_whole[6];
+    longint se, sl, sp;
+    bit marked;
+    int used, bits, shift, want;
+    longint e_code;
+    stale_half = '{full, 0, full, full, 0, 0};
+    stale_whole = '{0, full, full, 0, 0, 0};
+    reg_loop0[31:0] = 32'h0000_0240 | (32'(dumps_log2) << 28);
+    reg_loop1[31:0] = LOOP1_RST;
+    reg_loop2[31:0] = LOOP2_RST & ~32'h0F00_0000;
+    ddc_doppler_fcw[31:0] = '0;
+    seq_state[2:0] = IDLE;
+    @(negedge clk);
+    activate(0, PULL_IN);
+    repeat (3) @(negedge clk);
+    se = 0;
+    sl = 0;
+    sp = 0;
+    marked = 0;
+    used = 0;
+    for (int k = 0; k < dumps.len(); k++) begin
+      int ends = power_bits[0].size();
+      case (dumps[k])
+        "H": begin
+          dump_values(0, half_sums, 1);
+          se += 2500 * 2500;
+          sl += 1000 * 1000;
+          marked = 1;
+        end
+        "W": begin
+          dump_values(0, whole_sums);
+          se += 2000 * 2000;
+          sl += 1500 * 1500;
+          sp += 4000 * 4000;
+          used++;
+        end
+        "h": dump_values(0, stale_half, 1);
+        "w": dump_values(0, stale_whole);
+        "A": begin
+          reacquire(0);
+          se = 0;
+          sl = 0;
+          sp = 0;
+          marked = 0;
+          used = 0;
+        end
+        default: continue;
+      endcase
+      if (dumps[k] != "A") begin
+        @(negedge clk);
+        {trk_dump_valid, trk_dump_half} = '0;
+        repeat (60) @(negedge clk);
+      end
+
+      // interval end
+      if (dumps[k] == "W" && used == (1 << dumps_log2)) begin
+        bits = $clog2(sp + 1);
+        shift = bits + 8 - (marked ? 23 : 22);
+        e_code = (se - sl) >>> (shift > 0 ? shift : 0);
+        if (e_code > 32767) e_code = 32767;
+        want = int'(e_code) * 2;
+        if (power_bits[0].size() != ends + 1)
+          fail($sformatf("%s at %0d: the model ended no interval", dumps, k));
+        else if (tb_loop_offset(0) != want)
+          fail($sformatf("%s at %0d: model offset %0d, %0d by hand", dumps, k, tb_loop_offset(0), want));
+        if (pending[0] != 0) fail($sformatf("%s at %0d: no update from the design", dumps, k));
+        se = 0;
+        sl = 0;
+        sp = 0;
+        marked = 0;
+        used = 0;
+      end else if (dumps[k] != "A" && power_bits[0].size() != ends) begin
+        fail($sformatf("%s at %0d: interval ended early", dumps, k));
+      end
+    end
   endtask
 
   function automatic string text(int count, string unit);
@@ -419,7 +528,7 @@ module tb_loop;
       v[5] = v[1];
       dump_values(0, v);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       if (pending[0] != 0) fail($sformatf("%s: no update for interval %0d", name, k));
       if (loop_code_lock[0] !== (code_locks[k] == "1") || loop_carr_lock[0] !== (carr_locks[k] == "1"))
@@ -444,12 +553,12 @@ module tb_loop;
     for (int k = 0; k < count; k++) begin
       for (int t = 0; t < period; t++) begin
         @(negedge clk);
-        trk_dump_valid = '0;
+        {trk_dump_valid, trk_dump_half} = '0;
         if (t == 0 || t == gap) for (int c = 0; c < NCH; c++) dump(c, amp);
       end
     end
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (120) @(negedge clk);
     in_pairs = 1'b0;
   endtask
@@ -462,7 +571,7 @@ module tb_loop;
     next[1] = next[0] + ((skew < 0) ? rnd(0, spacing - 1) : skew);
     for (int t = 0; t < count * spacing; t++) begin
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       for (int c = 0; c < NCH; c++) begin
         if (t == next[c]) begin
           dump(c, amp);
@@ -471,8 +580,45 @@ module tb_loop;
       end
     end
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
+  endtask
+
+  // Both channels dump once every period cycles, with half dumps at the
+  // offsets in half_at and dumps at those in whole_at (-1 for none).
+  // Channel 1 runs skew cycles behind channel 0.
+  task automatic run_split(int period, int count, int amp, int half_at[2], int whole_at[2], int skew);
+    for (int t = 0; t < count * period + skew; t++) begin
+      @(negedge clk);
+      {trk_dump_valid, trk_dump_half} = '0;
+      for (int c = 0; c < NCH; c++) begin
+        int u;
+        u = t - c * skew;
+        if (u >= 0 && u < count * period) begin
+          for (int k = 0; k < 2; k++) begin
+            if (u % period == half_at[k]) dump(c, amp, 1);
+            if (u % period == whole_at[k]) dump(c, amp);
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    {trk_dump_valid, trk_dump_half} = '0;
+    repeat (120) @(negedge clk);
+  endtask
+
+  // Half dumps at the load of SF 13 with DUMP_LEN 7: a half dump after chip
+  // 6, a dump one chip later, and a half dump and a dump gap cycles apart
+  // half a symbol later. The first dump after activation is a half dump.
+  task automatic half_load(int dumps_log2, int gap, int count, int amp, int skew);
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, dumps_log2);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_split(347, count, amp, '{0, 187}, '{27, 187 + gap}, skew);
   endtask
 
   initial begin
@@ -486,7 +632,7 @@ module tb_loop;
     seq_state = '0;
     seq_abort = '0;
     ddc_doppler_fcw = '0;
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     trk_early_i = '0;
     trk_early_q = '0;
     trk_prompt_i = '0;
@@ -644,7 +790,7 @@ module tb_loop;
       end
       power_bits[0].delete();
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       stale_dump(1'b0, 1'b0);
       carrier_dumps(4, 3000, -1, 0);
       if (power_bits[0][0] > (i[0] ? 27 : 24))
@@ -693,12 +839,12 @@ module tb_loop;
     repeat (3) @(negedge clk);
     dump(1, 1 << 12);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     repeat (60) @(negedge clk);
     dump(0, 1 << 12);
     dump(1, 1 << 12);
     @(negedge clk);
-    trk_dump_valid = '0;
+    {trk_dump_valid, trk_dump_half} = '0;
     seq_abort[0] = 1'b1;
     pending[0] = 0;
     @(negedge clk);
@@ -737,12 +883,12 @@ module tb_loop;
       dump(0, 1 << 14);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       dump(0, 1 << 14);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       upset_step("interval end job", 1'b0, 1'b1, 5'd18, 3, hit);
       repeat (60) @(negedge clk);
       if (pending[1-hit] != 0) fail("the other channel lost its update with the upset");
@@ -759,11 +905,11 @@ module tb_loop;
       @(negedge clk);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       repeat (60) @(negedge clk);
       dump(1, 1 << 14);
       @(negedge clk);
-      trk_dump_valid = '0;
+      {trk_dump_valid, trk_dump_half} = '0;
       upset_step("inner job", 1'b0, 1'b0, 5'd5, 4, hit);
       reacquire(hit);
       run_dumps(150, 24, 1 << 12);
@@ -785,6 +931,75 @@ module tb_loop;
       run_dumps(150, 24, 1 << 12);
       if (illegal_seen != 3) fail($sformatf("%0d illegal states for 3 upsets", illegal_seen));
     end
+
+    // Half dumps. Intervals of one dump and of four, a half dump and its
+    // dump 14 cycles (the closest the loop keeps up with) and one chip apart
+    // on both channels at once and skewed, and a run of whole dumps after
+    // the last half dump, as when symbol sync locks between a half dump and
+    // its dump.
+    foreach (half_gaps[i]) begin
+      half_load(0, half_gaps[i], 24, 1 << 16, 0);
+      half_load(2, half_gaps[i], 24, 1 << 16, rnd(1, 346));
+      for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = TRACK;
+      run_dumps(347, 8, 1 << 16);
+    end
+    half_load(0, 14, 24, 1 << 14, 1);
+
+    // split pairs only, half dumps at several places in the dump
+    for (int c = 0; c < NCH; c++) seq_state[c*3+:3] = IDLE;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      random_regs(c, 1);
+      activate(c, PULL_IN);
+    end
+    repeat (3) @(negedge clk);
+    run_split(320, 30, 1 << 16, '{160, -1}, '{0, -1}, rnd(0, 319));
+    run_split(320, 30, 1 << 16, '{20, -1}, '{0, -1}, rnd(0, 319));
+    run_split(320, 30, 1 << 16, '{300, -1}, '{0, -1}, rnd(0, 319));
+
+    // Half dumps as the first dumps after activation, then a whole dump, all
+    // built to flip the code and carrier tests if they were used, then a
+    // steady carrier with half dumps, in one-dump and eight-dump intervals
+    for (int i = 0; i < 4; i++) begin
+      reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000 | (i[0] ? 32'h3000_0000 : 32'h0);
+      reg_loop1[31:0] = LOOP1_RST;
+      reg_loop2[31:0] = LOOP2_RST;
+      seq_state[2:0] = IDLE;
+      @(negedge clk);
+      activate(0, i[1] ? TRACK : PULL_IN);
+      power_bits[0].delete();
+      repeat (3) @(negedge clk);
+      stale_dump(1'b1, 1'b1, 1'b1);
+      stale_dump(1'b0, 1'b1, 1'b1);
+      stale_dump(1'b1, 1'b1);
+      carrier_dumps(6, 3000, -1, 0, -1, 1'b1);
+      if (power_bits[0].size() != 6) fail($sformatf("%0d intervals after a half dump first, 6 expected",
+                                                    power_bits[0].size()));
+    end
+
+    // A half dump before activation, then an abort after a half dump that
+    // marked the interval. Neither mark may reach the first interval after
+    // the activation, which has whole dumps only.
+    reg_loop0[31:0] = LOOP0_RST & ~32'h7000_0000;
+    seq_state[2:0] = IDLE;
+    @(negedge clk);
+    stale_dump(1'b1, 1'b1, 1'b1);
+    activate(0, PULL_IN);
+    repeat (3) @(negedge clk);
+    stale_dump(1'b0, 1'b0);
+    carrier_dumps(4, 3000, -1, 0, -1, 1'b1);
+    stale_dump(1'b1, 1'b1, 1'b1);
+    reacquire(0);
+    stale_dump(1'b0, 1'b0);
+    carrier_dumps(4, 3000, -1, 0);
+
+    // intervals with and without half dumps back to back, half dumps first
+    // after activation, and an abort in a marked interval, against code
+    // errors worked out by hand
+    split_by_hand(0, "hhhw HW W HW HW W HW H A w W HW W HW");
+    if (tb_loop_code_lock(0) != 1) fail("no code lock in the model after four passing intervals by hand");
+    split_by_hand(1, "hw HWW WW WHW WW HWW H A hhw WW");
+    split_by_hand(2, "w HWHWWHW WWWW WHWWW HW A w WWWW");
 
     total = updates[0] + updates[1];
     $display("loop updates %0d and %0d, worst dump to update latency %0d cycles, %0d in the pairs", updates[0],

@@ -34,7 +34,7 @@ module tb_trk_chan;
   );
   import "DPI-C" function int trk_model_code_bit(input int index);
 
-  localparam int WATCHDOG = 500000;
+  localparam int WATCHDOG = 10000000;
   localparam int AGC_DELAY = 5;
   localparam int SETTLE = 320;
   localparam logic [31:0] CODE_FCW = 32'h0997_3333;
@@ -43,6 +43,8 @@ module tb_trk_chan;
   localparam int AFTER_SLEW = 1500;
   localparam int STROBE_GAP = 4;
   localparam int SEQ_DELAY = 7;
+  localparam int SUM_MAX = 2 ** 23 - 1;
+  localparam int SUM_MIN = -(2 ** 23);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -54,6 +56,8 @@ module tb_trk_chan;
   logic [9:0] reg_g2_init = 10'h3FF;
   logic [4:0] reg_spacing = 5'd13;
   logic [9:0] reg_dump_len = 10'd0;
+  logic [14:0] reg_sf = 15'd12;
+  logic sym_lock = 1'b1;
   logic loop_code_valid = 1'b0;
   logic [31:0] loop_code_offset = '0;
   logic seq_slew_valid = 1'b0;
@@ -67,7 +71,7 @@ module tb_trk_chan;
   logic srch_code_req = 1'b0;
   logic [9:0] srch_code_start = '0;
   logic trk_early_stb, trk_prompt_stb, trk_late_stb;
-  logic trk_chip_valid, trk_code_valid, trk_code_bit, trk_desp_valid, trk_dump_valid;
+  logic trk_chip_valid, trk_code_valid, trk_code_bit, trk_desp_valid, trk_dump_valid, trk_dump_half;
   logic [3:0] trk_chip_i, trk_chip_q;
   logic [9:0] trk_chip_index, trk_code_chip;
   logic [4:0] trk_desp_i, trk_desp_q;
@@ -95,6 +99,8 @@ module tb_trk_chan;
       .seq_slew_frac(seq_slew_frac),
       .seq_abort(seq_abort),
       .sym_boundary(sym_boundary),
+      .sym_lock(sym_lock),
+      .reg_sf(reg_sf),
       .agc_early_valid(agc_valid[0]),
       .agc_early_i(agc_i[0]),
       .agc_early_q(agc_q[0]),
@@ -119,6 +125,7 @@ module tb_trk_chan;
       .trk_desp_i(trk_desp_i),
       .trk_desp_q(trk_desp_q),
       .trk_dump_valid(trk_dump_valid),
+      .trk_dump_half(trk_dump_half),
       .trk_early_i(trk_early_i),
       .trk_early_q(trk_early_q),
       .trk_prompt_i(trk_prompt_i),
@@ -167,10 +174,13 @@ module tb_trk_chan;
   int desp_index, desp_i, desp_q, chip_i_exp, chip_q_exp;
   bit desp_known;
   bit dump_due = 0;
+  bit dump_half_exp = 0;
   pair_t dump_exp[3];
 
   // Correlator state of the specification
   pair_t early_acc, prompt_acc, late_acc, early_held, hold_early, hold_prompt;
+  pair_t flip_acc;
+  bit flip_on;
   int early_held_index;
   bit early_has_held;
   int late_last;
@@ -179,11 +189,30 @@ module tb_trk_chan;
   bit prompt_seen;
   int prompt_count, prompt_last;
   bit count_req;
+  bit half_next, half_req, hold_half, half_asked;
+  int half_checks = 0;
+  int half_model = 0;
+  int half_joins = 0;
+
+  // Prompt chips carrying data: the sign of I and of Q turns after chip
+  // flip_i and flip_q of each symbol
+  bit data_on = 0;
+  int data_flip_i, data_flip_q, data_amp_i, data_amp_q;
+
+  // Dumps after a half dump, by the sum that gave their prompt
+  int flip_picks = 0;
+  int flip_ties = 0;
+  int flip_plain = 0;
+  int flip_saturated = 0;
+  int flip_least = -1;
 
   // Symbol boundaries
   int sf = 12;
   int symbol_chips = 0;
   int boundary_at = -1;
+  int boundary_delay = -1;
+  int boundaries = 0;
+  bit lock_flips = 0;
   bit boundaries_on = 0;
   bit wrap_slew_due = 0;
   int wrap_slews = 0;
@@ -234,12 +263,33 @@ module tb_trk_chan;
     return 2 * $signed(code) + 1;
   endfunction
 
+  function automatic int saturate(longint x);
+    return x > SUM_MAX ? SUM_MAX : x < SUM_MIN ? SUM_MIN : int'(x);
+  endfunction
+
   function automatic pair_t add(pair_t a, pair_t b);
     pair_t r;
-    r.i = a.i + b.i;
-    r.q = a.q + b.q;
+    r.i = saturate(longint'(a.i) + b.i);
+    r.q = saturate(longint'(a.q) + b.q);
     r.known = a.known && b.known;
     return r;
+  endfunction
+
+  function automatic pair_t negate(pair_t a);
+    pair_t r;
+    r.i = -a.i;
+    r.q = -a.q;
+    r.known = a.known;
+    return r;
+  endfunction
+
+  function automatic int size(pair_t a);
+    return (a.i < 0 ? -a.i : a.i) + (a.q < 0 ? -a.q : a.q);
+  endfunction
+
+  // AGC code whose level is value, for an odd value
+  function automatic logic [3:0] agc_code(int value);
+    return 4'((value - 1) / 2);
   endfunction
 
   function automatic pair_t zero();
@@ -261,6 +311,8 @@ module tb_trk_chan;
     early_held = zero();
     hold_early = zero();
     hold_prompt = zero();
+    flip_acc = zero();
+    flip_on = 0;
     early_held_index = 0;
     early_has_held = 0;
     late_last = 0;
@@ -271,8 +323,13 @@ module tb_trk_chan;
     prompt_count = 0;
     prompt_last = 0;
     count_req = 0;
+    half_next = 0;
+    half_req = 0;
+    hold_half = 0;
+    half_asked = 0;
     desp_due = 0;
     dump_due = 0;
+    dump_half_exp = 0;
     arrivals.delete();
     for (int g = 0; g < 3; g++) begin
       current[g].index = 0;
@@ -336,6 +393,11 @@ module tb_trk_chan;
       errors++;
     end else if (dump_due) begin
       dump_checks++;
+      if (trk_dump_half !== dump_half_exp) begin
+        $error("cycle %0d: dump half %b, expected %b", cycle, trk_dump_half, dump_half_exp);
+        errors++;
+      end
+      if (dump_half_exp) half_checks++;
       if (dump_exp[0].known && dump_exp[1].known && dump_exp[2].known) begin
         dump_values++;
         if (cycle - last_effect <= AFTER_SLEW) dumps_after_slew++;
@@ -353,8 +415,8 @@ module tb_trk_chan;
                 trk_late_q
             ) !== dump_exp[2].q) begin
           $error(
-              "cycle %0d: dump E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d",
-              cycle, $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i),
+              "cycle %0d: dump (half %b) E %0d,%0d P %0d,%0d L %0d,%0d, expected E %0d,%0d P %0d,%0d L %0d,%0d",
+              cycle, trk_dump_half, $signed(trk_early_i), $signed(trk_early_q), $signed(trk_prompt_i),
               $signed(trk_prompt_q), $signed(trk_late_i), $signed(trk_late_q), dump_exp[0].i,
               dump_exp[0].q, dump_exp[1].i, dump_exp[1].q, dump_exp[2].i, dump_exp[2].q);
           errors++;
@@ -405,12 +467,27 @@ module tb_trk_chan;
     end
   endtask
 
-  // Dump rules for the arrivals and request of this cycle
+  function automatic int half_length();
+    int clamped;
+    clamped = int'(reg_sf) < 12 ? 12 : int'(reg_sf) > 30690 ? 30690 : int'(reg_sf);
+    return clamped / 2;
+  endfunction
+
+  // Dump rules for the arrivals and request of this cycle. A half dump
+  // closes early and late like a dump and leaves the prompt and the count.
+  // A dump request in the cycle of a half dump replaces it, and one while
+  // the half dump waits for its late chip joins it. At most one half dump
+  // is asked for between two dumps, whatever reg_sf does meanwhile. The
+  // flipped prompt sum turns the sign of the chips from the half request on,
+  // and a dump gives it when its |I| + |Q| is the larger.
   task automatic correlate(bit [2:0] arrived, chip_t chips[3], pair_t products[3]);
-    bit request, keep, ready, open, take, close, held_unknown;
+    bit request, whole, joined, keep, ready, open, take, close, held_unknown, count_now;
     int target;
     pair_t early_close, early_rest, late_out;
-    request = (sym_boundary || count_req) && prompt_seen;
+    whole = (sym_boundary || count_req) && prompt_seen;
+    request = whole || half_req;
+    joined = whole && late_wait && hold_half;
+    if (joined) half_joins++;
     dump_due = 0;
 
     // early
@@ -446,12 +523,16 @@ module tb_trk_chan;
     take   = open && arrived[2] && chips[2].index == target;
     close  = ready || (open && (arrived[2] || arrived[1]));
     if (request) begin
-      hold_early  = early_close;
+      hold_early  = joined ? add(hold_early, early_close) : early_close;
       hold_prompt = prompt_acc;
+      hold_half   = !whole;
       late_goal   = prompt_last;
     end
+    if (whole) pick_prompt();
     if (close) begin
       dump_due = 1;
+      dump_half_exp = hold_half;
+      if (hold_half) half_model++;
       dump_exp[0] = hold_early;
       dump_exp[1] = hold_prompt;
       late_out = take ? add(late_acc, products[2]) : late_acc;
@@ -470,12 +551,20 @@ module tb_trk_chan;
       late_seen = 1;
     end
 
-    // prompt and the dump count
-    if (request) prompt_acc = arrived[1] ? products[1] : zero();
-    else if (arrived[1]) prompt_acc = add(prompt_acc, products[1]);
+    // prompt and the dump counts
+    if (request && !whole) flip_on = 1;
+    if (whole) begin
+      prompt_acc = arrived[1] ? products[1] : zero();
+      flip_acc = prompt_acc;
+      flip_on = 0;
+    end else if (arrived[1]) begin
+      prompt_acc = add(prompt_acc, products[1]);
+      flip_acc   = add(flip_acc, flip_on ? negate(products[1]) : products[1]);
+    end
     if (arrived[1]) prompt_last = chips[1].index;
     count_req = 0;
-    if (request) begin
+    if (whole) begin
+      half_asked = 0;
       prompt_seen = arrived[1];
       prompt_count = arrived[1] ? 1 : 0;
       count_req = arrived[1] && reg_dump_len == 1;
@@ -484,6 +573,28 @@ module tb_trk_chan;
       prompt_count++;
       count_req = reg_dump_len != 0 && prompt_count == int'(reg_dump_len);
     end
+    half_req = half_next;
+    half_next = 0;
+    count_now = arrived[1] && prompt_count == half_length();
+    if (count_now && !sym_lock && !count_req && !half_asked) begin
+      half_next  = 1;
+      half_asked = 1;
+    end
+  endtask
+
+  // The prompt of a dump, counted by the sum it comes from once a half dump
+  // has split it
+  task automatic pick_prompt();
+    bit pick;
+    pick = size(flip_acc) > size(prompt_acc);
+    if (pick) hold_prompt = flip_acc;
+    if (!flip_on || !prompt_acc.known) return;
+    if (pick) flip_picks++;
+    else if (size(flip_acc) == size(prompt_acc) && (flip_acc.i != prompt_acc.i || flip_acc.q != prompt_acc.q))
+      flip_ties++;
+    else flip_plain++;
+    if (pick && (flip_acc.i == SUM_MAX || flip_acc.i == SUM_MIN)) flip_saturated++;
+    if (data_on && (flip_least < 0 || size(hold_prompt) < flip_least)) flip_least = size(hold_prompt);
   endtask
 
   // One cycle: checks, then inputs, then the models
@@ -508,6 +619,13 @@ module tb_trk_chan;
       agc_valid[g] = arrived[g];
       agc_i[g] = 4'($urandom());
       agc_q[g] = 4'($urandom());
+      if (arrived[g] && g == 1 && data_on) begin
+        int sign_i = symbol_chips >= data_flip_i ? -1 : 1;
+        int sign_q = symbol_chips >= data_flip_q ? -1 : 1;
+        int code_sign = chips[g].code ? -1 : 1;
+        agc_i[g] = agc_code(data_amp_i * sign_i * code_sign);
+        agc_q[g] = agc_code(data_amp_q * sign_q * code_sign);
+      end
       if (arrived[g]) begin
         int sign = chips[g].code ? -1 : 1;
         products[g].i = level(agc_i[g]) * sign;
@@ -521,7 +639,9 @@ module tb_trk_chan;
     if (cycle == boundary_at) begin
       boundary_at = -1;
       if (!arrived[1]) sym_boundary = 1'b1;
+      boundaries++;
     end
+    if (lock_flips && $urandom_range(0, 24) == 0) sym_lock = !sym_lock;
 
     // aborts, slews, rate offsets and code loads
     if (allow_slew && !quiet && abort_left == 0 && $urandom_range(0, 1499) == 0) abort_left = $urandom_range(1, 40);
@@ -595,8 +715,10 @@ module tb_trk_chan;
       chip_q_exp = int'(agc_q[1]);
       symbol_chips++;
       if (boundaries_on && symbol_chips >= sf) begin
+        int drawn;
+        drawn = $urandom_range(1, 12);
         symbol_chips = 0;
-        boundary_at  = cycle + 1 + $urandom_range(1, 12);
+        boundary_at  = cycle + 1 + (boundary_delay < 0 ? drawn : boundary_delay);
       end
     end
 
@@ -838,6 +960,257 @@ module tb_trk_chan;
     end
   endtask
 
+  // Symbols of sf_chips chips with sym_lock low, reg_sf at sf_reg and the
+  // given DUMP_LEN, starting just after a boundary. The registers change
+  // while sym_lock is high, so that no chip meets a half-dump count of the
+  // old and the new value.
+  task automatic half_run(int sf_chips, int sf_reg, int dump_len, int symbols);
+    int start_halves, start_boundaries, h;
+    bit expect_halves;
+    sym_lock = 1'b1;
+    run(20, 0);
+    reg_sf = 15'(sf_reg);
+    reg_dump_len = 10'(dump_len);
+    sf = sf_chips;
+    run(20, 0);
+    sym_lock = 1'b0;
+    start_halves = half_model;
+    start_boundaries = boundaries;
+    while (boundaries - start_boundaries < symbols) step(0);
+    h = half_length();
+    expect_halves = (dump_len == 0 || dump_len > h) && h < sf_chips;
+    $display("SF %0d (reg_sf %0d), DUMP_LEN %0d: %0d half dumps in %0d symbols", sf_chips, sf_reg, dump_len,
+             half_model - start_halves, symbols);
+    if (expect_halves ? half_model - start_halves < symbols : half_model != start_halves) begin
+      $error("SF %0d (reg_sf %0d), DUMP_LEN %0d: model gave %0d half dumps in %0d symbols", sf_chips, sf_reg,
+             dump_len, half_model - start_halves, symbols);
+      errors++;
+    end
+  endtask
+
+  // reg_sf changes after prompt chip at_chip of a symbol without lock, and
+  // the symbol ends at the new SF. Growing from 12 to 24 after the half dump
+  // at chip 6, the count meets the new H at chip 12 before the dump, and no
+  // second half dump may come.
+  task automatic half_sf_change(int from_sf, int to_sf, int at_chip, int halves_expected);
+    int start, halves;
+    sym_lock = 1'b1;
+    reg_sf = 15'(from_sf);
+    reg_dump_len = 10'd0;
+    sf = from_sf;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    sym_lock = 1'b0;
+    halves = half_model;
+    while (symbol_chips != at_chip) step(0);
+    reg_sf = 15'(to_sf);
+    sf = to_sf;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    $display("reg_sf %0d to %0d after chip %0d: %0d half dumps in the symbol", from_sf, to_sf, at_chip,
+             half_model - halves);
+    if (half_model - halves != halves_expected) begin
+      $error("reg_sf %0d to %0d after chip %0d: model gave %0d half dumps, %0d expected", from_sf, to_sf, at_chip,
+             half_model - halves, halves_expected);
+      errors++;
+    end
+    sym_lock = 1'b1;
+    run(20, 0);
+  endtask
+
+  // Half dumps at several SFs and dump lengths with the boundary two cycles
+  // after the symbol's last prompt chip, as symbol sync puts it. At SF 13
+  // with DUMP_LEN 7 a symbol ends H chips after a dump, and boundaries later
+  // than that show the half dump and the dump apart and joined. Then
+  // sym_lock rises between a half dump and its dump, and flips at random.
+  task automatic half_set();
+    int lengths[8] = '{0, 4, 6, 7, 8, 11, 12, 20};
+    int long_lengths[7] = '{0, 4, 6, 7, 8, 11, 1023};
+    int start;
+    while (trk_model_pending() || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    boundaries_on = 1;
+    boundary_delay = 1;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    foreach (lengths[i]) begin
+      half_run(12, 12, lengths[i], 4);
+      half_run(13, 13, lengths[i] == 12 ? 13 : lengths[i], 4);
+    end
+    half_run(12, 0, 0, 3);
+    half_run(12, 5, 8, 3);
+    foreach (long_lengths[i]) half_run(2046, 2046, long_lengths[i], long_lengths[i] == 0 ? 3 : 1);
+    half_run(30690, 30690, 0, 1);
+    half_run(30690, 32767, 0, 1);
+    for (int delay = 2; delay <= int'(reg_spacing) + 3; delay++) begin
+      boundary_delay = delay;
+      half_run(13, 13, 7, 2);
+    end
+    boundary_delay = -1;
+    half_run(13, 13, 7, 20);
+    half_run(12, 12, 0, 20);
+
+    // narrow spacing, where the late chip is in before the half dump's
+    // request and the half dump closes at once
+    boundary_delay = 1;
+    for (int spacing = 0; spacing <= 2; spacing++) begin
+      set_spacing(spacing);
+      run(SETTLE, 0);
+      half_run(12, 12, 0, 4);
+      half_run(13, 13, 7, 4);
+    end
+    set_spacing(10);
+    run(SETTLE, 0);
+
+    // reg_sf changes in mid-symbol, before and after the half count
+    half_sf_change(12, 24, 7, 1);
+    half_sf_change(12, 24, 3, 1);
+    half_sf_change(13, 26, 8, 1);
+    half_sf_change(24, 12, 8, 0);
+    half_sf_change(24, 12, 4, 1);
+    half_sf_change(12, 24, 6, 1);
+
+    // sym_lock rises after a half dump and before its dump
+    reg_dump_len = 10'd0;
+    sf = 12;
+    reg_sf = 15'd12;
+    for (int k = 0; k < 4; k++) begin
+      int halves;
+      sym_lock = 1'b0;
+      halves = half_model;
+      while (half_model == halves) step(0);
+      run(k * 20, 0);
+      sym_lock = 1'b1;
+      halves = half_model;
+      start = boundaries;
+      while (boundaries - start < 2) step(0);
+      if (half_model != halves) begin
+        $error("half dump %0d cycles after sym_lock rose", k * 20);
+        errors++;
+      end
+    end
+
+    // sym_lock flips at random, mid-symbol included, with DUMP_LEN 0 and 8
+    lock_flips = 1;
+    run(40000, 0);
+    reg_dump_len = 10'd8;
+    run(40000, 0);
+    lock_flips = 0;
+    boundary_delay = -1;
+    quiet = 0;
+
+    // no lock at all, with random slews, aborts, rate offsets and loads
+    sym_lock = 1'b0;
+    run(40000, 1);
+    sym_lock = 1'b1;
+    run(20, 1);
+    sf = 13;
+    reg_sf = 15'd13;
+    reg_dump_len = 10'd7;
+    run(20, 1);
+    sym_lock = 1'b0;
+    run(40000, 1);
+    sym_lock = 1'b1;
+    while (trk_model_pending() || abort_left > 0) step(0);
+    sf = 12;
+    reg_sf = 15'd12;
+    reg_dump_len = 10'd0;
+  endtask
+
+  // Symbols of 12 chips without lock whose data turn after chip flip_i (I)
+  // and flip_q (Q), starting at a boundary. The dumps after a half dump must
+  // take their prompt from the flipped sum picks times and tie ties times,
+  // and keep at least six chips of amplitude, as the specification promises.
+  task automatic flip_run(int flip_i, int flip_q, int amp_i, int amp_q, int dump_len, int symbols, int picks, int ties);
+    int start, picks_before, ties_before, plain_before, least;
+    sym_lock = 1'b1;
+    reg_sf = 15'd12;
+    reg_dump_len = 10'(dump_len);
+    sf = 12;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    sym_lock = 1'b0;
+    data_on = 1;
+    data_flip_i = flip_i;
+    data_flip_q = flip_q;
+    data_amp_i = amp_i;
+    data_amp_q = amp_q;
+    flip_least = -1;
+    picks_before = flip_picks;
+    ties_before = flip_ties;
+    plain_before = flip_plain;
+    start = boundaries;
+    while (boundaries - start < symbols) step(0);
+    data_on = 0;
+    sym_lock = 1'b1;
+    least = 6 * ((amp_i < 0 ? -amp_i : amp_i) + (amp_q < 0 ? -amp_q : amp_q));
+    $display("data turning after chips %0d and %0d, DUMP_LEN %0d: %0d flipped, %0d tied, %0d plain, least %0d",
+             flip_i, flip_q, dump_len, flip_picks - picks_before, flip_ties - ties_before,
+             flip_plain - plain_before, flip_least);
+    if (flip_picks - picks_before != picks || flip_ties - ties_before != ties ||
+        flip_plain - plain_before != symbols - picks - ties || flip_least < least) begin
+      $error("data turning after chips %0d and %0d: %0d flipped and %0d tied, expected %0d and %0d of %0d", flip_i,
+             flip_q, flip_picks - picks_before, flip_ties - ties_before, picks, ties, symbols);
+      errors++;
+    end
+    run(20, 0);
+  endtask
+
+  // One dump of 570,000 chips at level 15 whose data turn at the half of SF
+  // 30,690, so that the flipped I sum saturates and the plain one does not.
+  // The rate offset puts a chip every 5 cycles to keep the run short.
+  task automatic flip_saturation();
+    int start, saturated;
+    sym_lock = 1'b1;
+    reg_sf = 15'd30690;
+    reg_dump_len = 10'd0;
+    sf = 12;
+    start = boundaries;
+    while (boundaries - start < 2) step(0);
+    next_offset = 1;
+    next_offset_word = 32'h3333_3333 - CODE_FCW;
+    sf = 570000;
+    sym_lock = 1'b0;
+    data_on = 1;
+    data_flip_i = 15345;
+    data_flip_q = 15345;
+    data_amp_i = 15;
+    data_amp_q = 7;
+    saturated = flip_saturated;
+    start = boundaries;
+    while (boundaries == start) step(0);
+    data_on = 0;
+    sym_lock = 1'b1;
+    next_offset = 1;
+    next_offset_word = '0;
+    sf = 12;
+    reg_sf = 15'd12;
+    run(200, 0);
+    $display("saturation: %0d dumps with the flipped I sum at its limit", flip_saturated - saturated);
+    if (flip_saturated - saturated != 1) begin
+      $error("the long dump did not take a saturated flipped prompt");
+      errors++;
+    end
+  endtask
+
+  task automatic flip_set();
+    while (trk_model_pending() || abort_left > 0 || load_start >= 0 && load_got < 256) step(0);
+    quiet = 1;
+    boundaries_on = 1;
+    boundary_delay = 1;
+    flip_run(6, 6, 7, -5, 0, 4, 4, 0);
+    flip_run(6, 6, -3, 9, 8, 4, 4, 0);
+    flip_run(2, 2, 5, 3, 0, 4, 0, 0);
+    flip_run(4, 4, 5, 3, 0, 4, 4, 0);
+    flip_run(8, 8, -7, 1, 0, 4, 4, 0);
+    flip_run(12, 12, 5, 3, 0, 4, 0, 0);
+    flip_run(3, 3, 5, -3, 0, 4, 0, 4);
+    flip_run(6, 12, 5, 5, 0, 4, 0, 4);
+    flip_saturation();
+    boundary_delay = -1;
+    quiet = 0;
+  endtask
+
   // Gold code properties from the model's generator, taken from full loads
   task automatic check_gold();
     int code[LEN];
@@ -982,11 +1355,16 @@ module tb_trk_chan;
     directed_srst(-300, 60, 10);
     directed_srst(700, 200, SLEW_ALIGN - 2);
 
+    half_set();
+    flip_set();
+
     $display("strobe checks %0d, desp %0d, dumps %0d (values %0d), load bits %0d, epochs %0d", strobe_checks,
              desp_checks, dump_checks, dump_values, load_checks, wraps);
     $display("%0d directed slews, %0d dumps checked within %0d cycles after a slew", directed, dumps_after_slew,
              AFTER_SLEW);
     $display("%0d aborts, %0d of them with a slew pending", aborts, cancels);
+    $display("%0d half dumps checked of %0d, %0d joined by a dump", half_checks, half_model, half_joins);
+    $display("dumps after a half dump: %0d flipped prompts, %0d ties, %0d plain", flip_picks, flip_ties, flip_plain);
     $display("closest strobes %0d, %0d and %0d cycles apart, %0d, %0d and %0d held (early, prompt, late)",
              closest[0], closest[1], closest[2], held[0], held[1], held[2]);
     for (int g = 0; g < 3; g++) begin
@@ -999,7 +1377,8 @@ module tb_trk_chan;
         errors++;
       end
     end
-    if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000)
+    if (errors == 0 && directed_short == 0 && dump_values > 500 && load_checks > 2000 && desp_checks > 4000 &&
+        half_checks == half_model && half_checks > 100 && half_joins > 0 && flip_picks > 100 && flip_ties > 0)
       $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
