@@ -261,7 +261,7 @@ Offset    Name                 Access Reset      Contents
 0x014     ``IRQ_ENABLE``       RW     0x00000000 Interrupt enable, bits [23:0]
 0x018     ``CH_ENABLE``        RW     0x00000000 Bit c is ``CH_CTRL.ENABLE`` of
                                                  channel c
-0x01C     ``VERSION``          RO     0x00000101 [15:8] major, [7:0] minor
+0x01C     ``VERSION``          RO     0x00000102 [15:8] major, [7:0] minor
 0x020     ``DMA_CTRL``         RW     0x00000000 [0] ENABLE, [1] STOP
 0x024     ``DMA_STATUS``       RO     --         [0] IDLE, [6:4] HALT, [10:8] RANGE,
                                                  [14:12] PARITY, one bit a ring
@@ -323,8 +323,8 @@ read returns the stored ``ENABLE`` bits. The parity bit is inverted whenever
 ``ENABLE`` changes, so a ``CH_CTRL`` word that fails its parity check keeps
 failing, and its error is neither cleared nor raised by a ``CH_ENABLE``
 write. ``VERSION`` gives the release of the design, major number in
-bits [15:8] and minor number in bits [7:0], so this release (1.1) reads
-0x00000101.
+bits [15:8] and minor number in bits [7:0], so this release (1.2) reads
+0x00000102.
 
 A write of 1 to ``MEAS_TRIG`` bit 0 (with strobe 0 set) sends one register
 trigger to the measurement latch, in the cycle after the access.

@@ -23,10 +23,10 @@ extern "C" {
 #define GB_TTC_CODE_FCW_RST      0x09973333u
 #define GB_TTC_IRQ_ENABLE_MASK   0x00FFFFFFu
 
-/* VERSION fields, release 1.0 */
+/* VERSION fields */
 #define GB_TTC_VERSION_MINOR_LSB 0
 #define GB_TTC_VERSION_MAJOR_LSB 8
-#define GB_TTC_VERSION_VALUE     0x00000101u
+#define GB_TTC_VERSION_VALUE     0x00000102u
 
 /* BUILD fields */
 #define GB_TTC_BUILD_NCH_LSB     0

@@ -20,7 +20,7 @@ package gb_regs_pkg;
   localparam REG_IRQ_ENABLE_MASK = 32'h00FF_FFFF;
   localparam VERSION_MINOR_LSB = 0;
   localparam VERSION_MAJOR_LSB = 8;
-  localparam REG_VERSION_VALUE = 32'h0000_0101;
+  localparam REG_VERSION_VALUE = 32'h0000_0102;
 
   // BUILD fields
   localparam BUILD_NCH_LSB = 0;

@@ -21,7 +21,7 @@ localparam REG_CODE_FCW_RST = 32'h0997_3333;
 localparam VERSION_MINOR_LSB = 0;
 localparam VERSION_MAJOR_LSB = 8;
 localparam VERSION_FIELD_W = 8;
-localparam REG_VERSION_VALUE = 32'h0000_0101;
+localparam REG_VERSION_VALUE = 32'h0000_0102;
 
 // DMA rings
 localparam REG_RING_BASE0 = 12'h040;
