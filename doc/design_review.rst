@@ -875,3 +875,80 @@ results. The findings below were fixed after it.
      - ``top_coh_commit_small`` (commit in the load cycle, and 1, 26 and 53
        cycles into a refresh job), ``top_seu_carrier_small`` and
        ``top_seu_carrier_large`` with the checker bound.
+
+Review of the half dumps
+------------------------
+
+With dumps on symbol sync's boundaries, data that change sign in every
+symbol (the acquisition sequence ahead of a CLTU) walked the code loop off
+the correlation peak before symbol lock, and code lock was declared a chip
+off. The mend closes the early and late sums at mid-symbol while symbol sync
+has no lock. One pass, with the requirements and the plan only, covered the
+mend before it was built, and the findings below were fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-69
+     - A first plan added a half dump's early and late powers doubled, and
+       those of the dump after it. That doubled the noise terms of the code
+       test, so at SF 12 and -18 dB chip SNR it failed on average, and a
+       symbol sync restart in TRACK (a commit, the recovery without frame
+       lock) would drop code lock within 16 to 29 intervals.
+     - High
+     - Half dumps add their powers as they are, so the code test keeps the
+       noise terms of whole dumps, and the code error of an interval that
+       holds a half dump takes the carrier's shift. Before symbol lock the
+       code test then passes up to about 0.37 chip from the peak.
+     - ``loop`` (split intervals against the model), ``top_chain_small``
+       and ``top_track_sf12_small`` (every loop update against the model),
+       ``trk_rand_pull_in_sf12``.
+   * - DR-70
+     - The prompt was not split, so with the acquisition sequence at SF 12
+       and symbol sync's count k chips from the transitions the prompt kept
+       ``|12 - 2k|`` chips of amplitude and nothing at k = 6. The carrier
+       then could not lock for k from 4 to 8, and the edge search, which
+       waits for carrier lock, never started.
+     - High
+     - A dump after a half dump gives as its prompt the larger of its sum
+       and the sum with the second half's sign flipped, which keeps at least
+       6 chips at every k and all 12 at k = 0 and 6.
+     - ``trk_chan`` (the flipped sum against the model),
+       ``trk_alt_pull_in_sf12_neg``, ``_mid`` and ``_pos`` (every k).
+   * - DR-71
+     - A half dump and a dump could follow the same chip: a commit restarts
+       symbol sync so that a boundary comes exactly half a symbol after the
+       last dump, and the two requests come one cycle apart, so the loop
+       loses the half dump.
+     - Medium
+     - The half dump is requested in the cycle in which the chip's symbol
+       boundary would come, and a dump request in that cycle makes a whole
+       dump instead.
+     - ``trk_chan`` (boundaries and count dumps on the half chip, and a
+       boundary joining a half dump that waits for its late chip).
+   * - DR-72
+     - A commit of SF 12 to 24 in PULL_IN after the half dump at chip 6 set
+       the half count to 12, which the count then reached, so one dump had
+       two half dumps.
+     - Low
+     - At most one half dump between two dumps, held by a flag.
+     - ``trk_chan`` (SF changes after and before the half count).
+   * - DR-73
+     - A half dump discarded as the first dump after activation left the
+       dump after it, whose chips come before the handoff slew, to be used.
+     - Low
+     - Dumps are discarded after activation up to and including the first
+       whole dump.
+     - ``loop`` (half dumps ahead of the first whole dump).
+   * - DR-74
+     - The loop's schedule figures left out half dumps.
+     - Low
+     - The half-dump job and the load are given in the tracking
+       specification.
+     - ``loop`` (half dumps on both channels).
