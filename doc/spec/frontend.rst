@@ -605,8 +605,8 @@ half dump is not a dump for either count, and a dump request that follows it
 before the next prompt chip still makes a dump. If the half dump still waits
 for its late chip then, the two close together as one dump with
 ``trk_dump_half`` low, which holds every early and late chip since the last
-dump, because none can have arrived for the dump alone.
-It closes the early and late sums exactly as a dump does, by the rules above
+dump, including an early chip that a slew brings in between the two
+requests. A half dump closes the early and late sums exactly as a dump does, by the rules above
 with j the code index of the last prompt chip before it, and comes out on the
 same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
 prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
