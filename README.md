@@ -49,6 +49,12 @@ large build adds a weak-signal PMF-FFT search.
   and failing intervals. A channel sequencer acquires, tracks and reacquires
   without software, with a limit on every waiting state, and leaves TRACK
   when the code phase stands still.
+- Tracking before symbol lock: while symbol sync has not found the data
+  edges, the correlators also close the early and late sums at mid-symbol,
+  and a dump gives the larger of its prompt and the prompt with its second
+  half's sign flipped. Data that change sign in every symbol, such as the
+  acquisition sequence ahead of a CLTU, then neither walk the code off the
+  correlation peak nor cancel the carrier's prompt.
 - Weak-signal search in the large build, at SF 2,046 and up: a bank of 32
   partial matched filters at half-chip spacing, 32 zero-padded 128-point
   transforms per data bit on the shared FFT engine with a double-buffered
