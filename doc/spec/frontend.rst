@@ -603,13 +603,14 @@ symbol that ends H chips after the last dump would give a half dump and a
 dump one cycle apart, and the loop processor would lose the half dump. A
 half dump is not a dump for either count, and a dump request that follows it
 before the next prompt chip still makes a dump. If the half dump still waits
-for its late chip then, the two close together as one dump with
+for its late chip then, up to and including the cycle in which that chip
+arrives, the two close together as one dump with
 ``trk_dump_half`` low, which holds every early and late chip since the last
 dump, including an early chip that a slew brings in between the two
 requests. A half dump closes the early and late sums exactly as a dump does, by the rules above
 with j the code index of the last prompt chip before it, and comes out on the
 same outputs with ``trk_dump_half`` high beside ``trk_dump_valid``. Its
-prompt outputs hold the prompt sum so far. The prompt sum is not closed, so
+prompt outputs hold the prompt sum in the cycle of its request. The prompt sum is not closed, so
 the next dump's prompt holds every prompt chip since the last dump.
 ``trk_dump_half`` is low with every other dump.
 
