@@ -362,21 +362,22 @@ the relation whole (`doc/spec/formal.rst`, known issues).
 
 ### Other figures
 
-The requirements set no target for these. The symbol sync, search threshold,
-pull-in at SF 12, chain and weak-search rows were measured on release 1.0.
-The units they run are unchanged since, apart from the loop processor's FLL
-hold, which is inert with the reset `FLL_GAIN` of 0 that those runs use.
+The requirements set no target for these. The symbol sync, pull-in and chain
+rows were measured on this tree. The search threshold and weak-search rows
+were measured on release 1.0: the search threshold comes from the model
+alone, and the weak-search trials drive the weak search from a baseband model
+of the chip codes, whose unit is unchanged since.
 
 | Figure | Measured | Make target |
 |---|---|---|
 | Upset protection area | 93,254 µm² (3.47 % of the standard cells) in the large build and 76,605 µm² (4.25 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
-| Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | two runs of 200 restarts on the design: 0 and 1 locked more than one chip off, lock after 128 symbols, and the one wrong lock was dropped 131,584 symbols later and relocked within one chip 128 symbols after the pulse; the model: 10 of 4,000 more than one chip off | `make target-symsync` |
-| Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | the same two runs, 200 restarts each: 14 and 9 locked more than one chip off; each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all ended within one chip; the new lock took 64 symbols | `make target-symsync` |
-| Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols; edge exact in 16 of 16 restarts at each of +3, −10, −15 and −18 dB in the first run, and in the second 15 of 16 at −18 dB, the other 14 chips off; in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 4 of 4 restarts in each run, and in the model 0 of 40 | `make target-symsync` |
+| Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | 201 restarts on the design: none locked more than one chip off, lock after 128 symbols; the model: 10 of 4,000 more than one chip off | `make target-symsync LOW_SNR_SHARDS=3` |
+| Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | 201 restarts: 4 locked more than one chip off (worst 4 chips); each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all 4 ended within one chip; the new lock took 64 symbols | `make target-symsync LOW_SNR_SHARDS=3` |
+| Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols, edge exact in 18 of 18 restarts at each of +3, −10, −15 and −18 dB; in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 6 of 6 restarts, and in the model 0 of 40 | `make target-symsync LOW_SNR_SHARDS=3` |
 | Wrong locks against `SYM_PASSES` at SF 12, −18 dB | 20,000 restarts of the model for each value: 4.3 % more than one chip off at 0, 0.19 % at 1, none at 2 to 4 (table in the tracking specification) | `make symsync-passes` |
 | Search threshold against N | noise-alone mean R^ within 1 % of N/256·4/π; θ for 2.5 × 10⁻⁵ per cell from 0.06 at N = 1 to 0.30 at N = 32 and 0.49 at N = 64, tabled in the search specification (a model run) | `make srch-theta` |
-| Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.72 ms after PULL_IN, TRACK after 3.27 ms and 3.85 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
-| Pull-in at SF 2,046, −35 dB, the earlier set for 156 Hz handoffs | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 32.0 ms and 55.0 ms after PULL_IN, TRACK after 45.3 ms and 61.3 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
+| Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.88 ms after PULL_IN, TRACK after 3.27 ms and 3.67 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
+| Pull-in at SF 2,046, −35 dB, the earlier set for 156 Hz handoffs | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 32.0 ms and 48.0 ms after PULL_IN, TRACK after 56.0 ms and 74.7 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
 | Pull-in at SF 2,046, −40 dB, settings for weak signals | from −750 Hz and −0.5 chip at 300 Hz/s, spacing 13: TRACK 620.5 ms after PULL_IN with the Doppler word 3.1 Hz and the code 0.064 chip from the stimulus, held for the 8.7 million cycles run | `make test TESTS_ONLY=trk_weak_lock` |
 | Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.3 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
 | Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
