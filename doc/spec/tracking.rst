@@ -426,15 +426,13 @@ the part of a symbol until the first counted boundary, and the new search
 takes what a search takes after the PULL_IN hold, at least ``H_f`` symbols.
 ``make target-symsync`` runs 200 restarts at SF 12 and -18 dB chip SNR with
 the reset values and takes every lock more than one chip off into TRACK
-without frame lock. Two runs, with 4 and 2 shards (``LOW_SNR_SHARDS``), which
-draw different edges and noise, gave 0 and 1 such locks. The one was dropped
-131,584 symbols (514.5 ms) after the wrong lock and locked within one chip 128
-symbols (0.50 ms) after the pulse. Such locks are too rare at the reset value
-to measure the recovery, so the target runs a second batch of 200 restarts
-with ``SYM_PASSES`` 0 and the other values at reset. It gave 14 and 9 such
-locks, every one dropped 131,584 symbols after the wrong lock and locked
-within one chip 64 symbols (0.25 ms) after the pulse. The time from there to
-frame lock is not measured at this level.
+without frame lock. A run with 3 shards (``LOW_SNR_SHARDS``), 201 restarts,
+gave no such lock. Such locks are too rare at the reset value to measure the
+recovery, so the target runs a second batch with ``SYM_PASSES`` 0 and the
+other values at reset. It gave 4 such locks in 201 restarts, every one
+dropped 131,584 symbols (514.5 ms) after the wrong lock and locked within
+one chip 64 symbols (0.25 ms) after the pulse. The time from there to frame
+lock is not measured at this level.
 
 Other events meet the recovery as follows.
 
