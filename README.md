@@ -178,21 +178,21 @@ limits of its tests and figures.
 
 ## Results
 
-This tree holds release 1.1 and the work since: the telecommand decoder, the
-chip strobe hold-off of the tracking channel with symbol sync's fix at a
-level's end, the removal of the modulator's unused DAC pair, new tests of the
-carrier's commit rules, and faster CI runs. The version register still reads
-1.1. The synthesis, test, coverage, formal and mutant rows were measured
-on this tree by the make target named beside them, and the CI row is an
-estimate built on the last whole CI run, as it says. The detection,
-false-alarm and frequency-lock rows were measured on release 1.0, because the
-RTL of every unit those targets run (DDC, AGC, tracking channel, code search,
-frequency acquisition and FFT engine) was unchanged until release 1.1; the
-hold-off since then changes the chip strobes of the tracking channel only
-after a slew, and the targets were not run again. The layout rows are those
-of release 1.1 and were not run on this tree. The targets are the
-requirements' own figures. Run times come from a machine shared with other
-jobs and vary two-fold from run to run.
+This tree is release 1.2: release 1.1 with the telecommand decoder, the chip
+strobe hold-off of the tracking channel with symbol sync's fix at a level's
+end, the half dumps and the flipped prompt of the tracking channel before
+symbol lock, the removal of the modulator's unused DAC pair, new tests of the
+carrier's commit rules, and faster CI runs. The version register reads 1.2.
+Every row was measured on this tree by the make target named beside it, with
+one exception: the detection, false-alarm, frequency-lock, symbol sync and
+weak-signal tracking targets ran on the commit before the half dumps and the
+flipped prompt (f8332c6). Those change nothing but the dumps of a channel
+before symbol lock with dumps longer than half a symbol, which none of these
+targets' units use (the weak-signal settings dump every 682 chips), and the
+reduced `target_pd`, `target_fll` and `symsync_snr` runs of `make test` give
+the same logs on both commits. The targets are the requirements' own figures.
+Run times come from a machine shared with other jobs and vary two-fold from
+run to run.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
