@@ -379,7 +379,7 @@ of the chip codes, whose unit is unchanged since.
 | Pull-in at SF 12, 0 dB, reset settings | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 2.84 ms and 3.88 ms after PULL_IN, TRACK after 3.27 ms and 3.67 ms | `make test TESTS_ONLY=trk_pull_in_sf12` |
 | Pull-in at SF 2,046, −35 dB, the earlier set for 156 Hz handoffs | from +156 Hz and −156 Hz at 300 Hz/s: within 20 Hz 32.0 ms and 48.0 ms after PULL_IN, TRACK after 56.0 ms and 74.7 ms | `make test TESTS_ONLY=trk_pull_in_sf2046_weak` |
 | Pull-in at SF 2,046, −40 dB, settings for weak signals | from −750 Hz and −0.5 chip at 300 Hz/s, spacing 13: TRACK 620.5 ms after PULL_IN with the Doppler word 3.1 Hz and the code 0.064 chip from the stimulus, held for the 8.7 million cycles run | `make test TESTS_ONLY=trk_weak_lock` |
-| Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.5 to 4.3 million cycles, first frame 0.1 to 0.3 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
+| Chain at SF 12, −18 dB | from reset to 100 frames in memory on each of four stimulus seeds: TRACK after 2.4 to 3.0 million cycles, first frame 0.26 to 0.42 million cycles later, 400 frames with no CRC or header failure and none missing | `make target-chain-low-snr CHAIN_FRAMES=100` |
 | Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak search at the top level, settings of release 1.0 | measured on release 1.0: −35 dB chip SNR, spacing 3 handed over within ±1/2 chip; spacing 13 handed over 0.35 chip off and no TRACK within 20 million cycles of PULL_IN on stimulus seed 1 (seeds 53 to 55 reach TRACK); −40 dB at spacing 26 handed over without TRACK; the settings for weak signals of this release are measured by `make target-weak-track` (Results) | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
