@@ -370,6 +370,22 @@ The Doppler word for PULL_IN is
 
    weak_dop_word = (W + ((k_f * STEP + 64) >>> 7)) mod 2^32
 
+The handoff is as good as the winning cell. The hypotheses lie half a chip
+apart and the bins one bin apart, so when the signal's own cell wins the
+handoff is within a quarter chip and half a bin of the received code and
+carrier, apart from the drift left over from ``s``. At the weak signals the
+search is built for, a neighbouring cell can win the last dwell instead
+(the verification looks at the same cells again and accepts it as well), and
+the handoff is then up to three quarters of a chip or one and a half bins
+off. The tracking loops with the settings for weak signals pull in from half
+a chip and half a bin (tracking specification, "Pull-in from the weak
+search") and often from further off, but not always. A channel that does not
+reach TRACK is sent back to acquisition by ``LIMIT_PULL_IN`` (tracking
+specification, "States and transitions") and searches again with fresh
+noise. For example, at -35 dB chip SNR, SF 2,046 and spacing 13, stimulus
+seeds 63 and 65 of ``make target-weak-track`` were handed over 0.530 chip and
+0.56 bin off and reached TRACK 133 ms and 226 ms after PULL_IN.
+
 When the search fails, after the last visit or at a visit whose SF is below
 2,046, ``weak_done[c]`` comes in the cycle after the second prompt strobe of
 the channel after the failure, with ``weak_found = 0``, and
