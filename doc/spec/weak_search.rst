@@ -372,11 +372,10 @@ The Doppler word for PULL_IN is
 
 The handoff is as good as the winning cell. The hypotheses lie half a chip
 apart and the bins one bin apart, so when the signal's own cell wins the
-handoff is within a quarter chip and half a bin of the received code and
-carrier, apart from the drift left over from ``s``. At the weak signals the
-search is built for, a neighbouring cell can win the last dwell instead
-(the verification looks at the same cells again and accepts it as well), and
-the handoff is then up to three quarters of a chip or one and a half bins
+handoff is within about a quarter chip and half a bin of the received code
+and carrier. At the weak signals the search is built for, noise can make a
+neighbouring cell win the last dwell of a verified visit instead, and the
+handoff is then up to three quarters of a chip or one and a half bins
 off. The tracking loops with the settings for weak signals pull in from half
 a chip and half a bin (tracking specification, "Pull-in from the weak
 search") and often from further off, but not always. A channel that does not
