@@ -376,9 +376,10 @@ handoff is within about a quarter chip and half a bin of the received code
 and carrier. At the weak signals the search is built for, noise can make a
 neighbouring cell win the last dwell of a verified visit instead, and the
 handoff is then up to three quarters of a chip or one and a half bins
-off. The tracking loops with the settings for weak signals pull in from half
-a chip and half a bin (tracking specification, "Pull-in from the weak
-search") and often from further off, but not always. A channel that does not
+off. The tracking loops with the settings for weak signals are held to pull
+in from half a chip and half a bin (tracking specification, "Pull-in from
+the weak search"), and a handoff beyond that may or may not pull in. A
+channel that does not
 reach TRACK is sent back to acquisition by ``LIMIT_PULL_IN`` (tracking
 specification, "States and transitions") and searches again with fresh
 noise. For example, at -35 dB chip SNR, SF 2,046 and spacing 13, stimulus
