@@ -200,7 +200,7 @@ run to run.
 | False alarm | ≤ 2.5 × 10⁻⁵ per tested cell at θ = 0.3 | 1 in 408,400 cells = 2.45 × 10⁻⁶ | `make target-pd` |
 | Detection margin | reported only, −19 dB | Pd 397/400 = 0.9925, false alarm 2.45 × 10⁻⁶ (the noise seeds of the −18 dB run) | `make target-pd` |
 | Frequency lock | inside ±156 Hz within 40 FLL updates from any Doppler within ±800 kHz at −10 dB chip SNR | 96 of 96 trials (±800 kHz, half-bin offsets near the extremes and at random, uniform draws) inside ±156 Hz, the latest by update 7 | `make target-fll` |
-| Area ratio | large standard-cell area < 1.6 × small | 2,781,160 µm² / 1,851,807 µm² = 1.502, with the weak-signal search in the large build and the return-link carrier and the telecommand decoder in both; the target fails if the ratio reaches 1.6 | `make synth` |
+| Area ratio | large standard-cell area < 1.6 × small | 2,816,019 µm² / 1,875,883 µm² = 1.501, with the weak-signal search in the large build and the return-link carrier and the telecommand decoder in both; the target fails if the ratio reaches 1.6 | `make synth` |
 | Search multipliers | ≤ 80 at N = 32 | 10 multipliers and 32 sign multipliers, 42 in all, the same at every N | `make srch-mults` |
 | Correlator aggregate | equal to the direct N-segment sum bit for bit | proved at every N at L = 256: segment sums by k-induction at N = 1 to 32 and bounded (one run) at N = 64, quarter squares, and the chain recursion by k-induction at every N; the `srch` test compares R_N with the model at every N | `make formal`, `make test` |
 | FFT accuracy | within a stated bound of double precision | every transform of the NumPy check inside the bound of the FFT specification (97 cases), and the engine bit for bit against the model | `make test` |
@@ -211,15 +211,15 @@ run to run.
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
 | Telecommand delivery | every accepted codeblock reaches memory at most once and in order, exactly once unless a counter says so | the decoder's slot and piece accounting proved by k-induction at depth 4 (`tc_dec`) and frame sync's slot order with the decoder beside frames at depth 8 (`frame_sync`); the delivery checker compares every record, counter and codeblock in memory with the model in the six telecommand top-level tests, and `tc_dec` compares the unit with the model in every cycle | `make formal`, `make test` |
 | Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`; TRACK with it comes late, or at SF 60 the code swings out, in `trk_alt_pull_in_sf12_neg`, `_mid`, `_pos`, `trk_alt_pull_in_sf60` and `top_tc_alt_sf12_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
-| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 0.262 ns (large) and 1.579 ns (small), hold slack 0.501 ns and 0.244 ns; release 1.1, not run on this tree | `make pnr` |
-| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.644 ns (large) and 1.984 ns (small), hold slack 0.103 ns and 0.107 ns; release 1.1, not run on this tree | `make pnr` |
-| Routing | every net routed, no router DRC violation | both builds: every net routed (219,058 and 147,332 nets), 0 router DRC violations, no power rail without vias; release 1.1, not run on this tree | `make pnr-check` |
-| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (130 s and 126 s) and synthesized to routed netlist (11 s and 12 s); every voted copy present in the routed netlists (28 of 28 and 26 of 26); release 1.1, not run on this tree | `make pnr-equiv` |
-| Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values; release 1.1, not run on this tree | `make pnr-gates` |
+| Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 1.072 ns (large) and 1.234 ns (small), hold slack 0.368 ns and 0.398 ns | `make pnr` |
+| Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.728 ns (large) and 1.878 ns (small), hold slack 0.075 ns and 0.102 ns | `make pnr` |
+| Routing | every net routed, no router DRC violation | both builds: every net routed (231,431 and 152,837 nets), 0 router DRC violations, no power rail without vias | `make pnr-check` |
+| Equivalence | each routed netlist equal to its RTL | both builds equivalent, RTL to synthesized netlist (326 s and 125 s) and synthesized to routed netlist (18 s and 11 s); every voted copy present in the routed netlists (30 of 30 and 27 of 27) | `make pnr-equiv` |
+| Gate-level test | the synthesized netlist passes a top-level test and leaves reset from X with every control output known | both builds pass the chain test, and every control output is known in all 5,204,795 (large) and 3,041,432 (small) cycles after reset, started from unknown values | `make pnr-gates` |
 | Lint and elaboration | Verilator -Wall and slang clean, every waiver with a reason; no latch, loop, undriven or multiply driven net | both builds clean | `make lint`, `make elab` |
 | Tests | every test passes | 116 test folders, with no full run of them since the half-dump rules changed; on the present RTL the unit and top-level tests of the tracking path (`loop`, `trk_chan`, the pull-in benches, the SF 12, SF 2,046 and SF 30,690 tracking and chain tests, `top_weak_track_large` and others) pass, and of the 6 tests of the code pull-in with a data transition in every symbol 1 passes and 5 fail and are listed as failing; the NumPy check of the model's FFT and the check of the register header against the register map pass | `make test` |
 | Coverage | 90 % of RTL lines and branches, every cover point of the test plan | lines 3,772 of 3,823 (98.67 %), branches 1,783 of 1,832 (97.33 %) over both builds, 4 unreachable lines excluded with their reasons in `dv/coverage/exclusions.txt`; 182 of 182 cover bins in 58 cover points hit | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 119 s of its 420 s limit; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost or duplicated, progress within a bound | 37 proofs and 1 cover run pass, 30 unbounded (k-induction or PDR) and 7 bounded with their depths, the longest 293 s of its 420 s limit on a loaded machine; listed below, and `doc/spec/formal.rst` gives each size and environment | `make formal` |
 | Mutants | 30 drawn one-line faults, at most two waived | 60 drawn faults, 8 of them in the telecommand decoder: 55 killed by their tests, 3 proved equivalent (`make mutant-proofs`, on release 1.1) and 2 waived with their reasons in `dv/mutants/waivers.txt` | `make mutants` |
 | CI | about half an hour | estimated at about 32 minutes on 8 cores with no other job (lint and elab 12 s, test 560 s, formal beside mutants and test-verilator 500 s, coverage 850 s), from the last whole run and the changes since, which were timed run by run on a machine loaded by other jobs (load average 15 to 23 on 8 cores). The last whole run took 37 minutes on a clean clone with an empty HOME and no other job (lint 10 s, elab 2 s, test 605 s, test-verilator 25 s, mutants 223 s, formal 344 s, coverage 997 s), one step after another. The aim is missed, see the known issues | `.ci/run` |
 
@@ -232,36 +232,38 @@ chip.
 
 ### Layout
 
-The figures below are those of release 1.1, whose RTL has no telecommand
-decoder. The layout has not been run on this tree. Both builds are laid out
-whole by the stock OpenROAD flow from
+Both builds of this tree were laid out whole, as a new layout (no ECO or
+metal change was made, and no ECO script is kept). They are laid out by the
+stock OpenROAD flow from
 `syn/pnr/config_large.mk` and `config_small.mk` and the one SDC file
 `syn/gb_ttc.sdc`, with the SRAM macros placed by the flow's macro placer
 inside 20 µm halos. `syn/pnr/README.rst` describes the floorplan, the power
 grid over the macros and the checks, and `tools/README.rst` which tool runs
 each step. Cell area and utilization count every cell but fill and decap
 cells, and utilization is that area over the core area that the macros leave.
+The two builds ran side by side, each with `PNR_BUILDS` set to one build, on
+a machine shared with other jobs, so the run times are long.
 
 | Figure | Large build | Small build | Make target |
 |---|---|---|---|
 | Die | 2,800 × 2,800 µm (7.84 mm²) | 2,400 × 2,400 µm (5.76 mm²) | `make pnr-layout` |
 | Core | 7.60 mm² | 5.56 mm² | `make pnr-layout` |
 | SRAM macros | 10, 2.695 mm² | 9, 2.320 mm² | `make pnr-layout` |
-| Cells, without fill | 218,497, 3.226 mm² | 146,772, 2.157 mm² | `make pnr-layout` |
-| Utilization | 65.7 % | 66.6 % | `make pnr-layout` |
-| Setup slack, slow corner | 0.262 ns | 1.579 ns | `make pnr-check` |
-| Setup slack, fast corner | 1.644 ns | 1.984 ns | `make pnr-check` |
-| Hold slack, slow corner | 0.501 ns | 0.244 ns | `make pnr-check` |
-| Hold slack, fast corner | 0.103 ns | 0.107 ns | `make pnr-check` |
+| Cells, without fill | 230,871, 3.396 mm² | 152,268, 2.238 mm² | `make pnr-layout` |
+| Utilization | 69.2 % | 69.1 % | `make pnr-layout` |
+| Setup slack, slow corner | 1.072 ns | 1.234 ns | `make pnr-check` |
+| Setup slack, fast corner | 1.728 ns | 1.878 ns | `make pnr-check` |
+| Hold slack, slow corner | 0.368 ns | 0.398 ns | `make pnr-check` |
+| Hold slack, fast corner | 0.075 ns | 0.102 ns | `make pnr-check` |
 | Router DRC violations | 0 | 0 | `make pnr-check` |
-| Nets without wires | 0 of 219,058 | 0 of 147,332 | `make pnr-check` |
+| Nets without wires | 0 of 231,431 | 0 of 152,837 | `make pnr-check` |
 | Power rails without vias (PDN-0257) | 0 | 0 | `make pnr-check` |
-| Synthesis run time | 409 s | 391 s | `make pnr-synth` |
-| Layout run time, GDS merge included | 541 s | 326 s | `make pnr-layout` |
-| Equivalence, RTL to synthesized netlist | equivalent, 130 s | equivalent, 126 s | `make pnr-equiv` |
-| Equivalence, synthesized to routed netlist | equivalent, 11 s | equivalent, 12 s | `make pnr-equiv` |
-| Voted copies in the routed netlist | 28 of 28 | 26 of 26 | `make pnr-equiv` |
-| Gate-level chain test from unknown values | passed, control outputs known in all 5,204,795 cycles after reset, 1,280 s | passed, control outputs known in all 3,041,432 cycles after reset, 563 s | `make pnr-gates` |
+| Synthesis run time | 930 s | 897 s | `make pnr-synth` |
+| Layout run time, GDS merge included | 780 s | 601 s | `make pnr-layout` |
+| Equivalence, RTL to synthesized netlist | equivalent, 326 s | equivalent, 125 s | `make pnr-equiv` |
+| Equivalence, synthesized to routed netlist | equivalent, 18 s | equivalent, 11 s | `make pnr-equiv` |
+| Voted copies in the routed netlist | 30 of 30 | 27 of 27 | `make pnr-equiv` |
+| Gate-level chain test from unknown values | passed, control outputs known in all 5,204,795 cycles after reset, 2,701 s | passed, control outputs known in all 3,041,432 cycles after reset, 1,229 s | `make pnr-gates` |
 
 ### Area by unit
 
@@ -272,83 +274,84 @@ logic of `gb_ttc_core` itself and "other" the buffers that synthesis placed at
 the top level. Channel 1's units exist in the large build only. Synthesis
 aims at 80 % of the clock period, so that paths meet the clock before the
 layout sizes their cells. Against release 1.1 (1,804,223 µm² small and
-2,690,068 µm² large) the growth is the telecommand decoder (22,571 µm² and
-34,944 µm²), its six counters per channel in the registers (about
-17,500 µm² and 38,600 µm²), the slot sharing of frame sync (about
-4,300 µm² and 7,600 µm²) and the core's routing of symbols, events and
-aborts (about 8,100 µm² and 12,600 µm²).
+2,690,068 µm² large) the growth is the telecommand decoder (22,454 µm² and
+35,292 µm²), its six counters per channel in the registers, the slot sharing
+of frame sync, the core's routing of symbols, events and aborts, and the
+half dumps and flipped prompt sum of each tracking channel (about
+18,500 µm² a channel, against 104,628 µm² before them in the small build).
 
 | Unit | Instance | Small | Large | Macros, small | Macros, large |
 |---|---|---:|---:|---:|---:|
-| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 134,275 | 134,109 and 134,062 | | |
-| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,684 | 27,982 and 27,967 | | |
-| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 104,628 | 105,311 and 105,784 | | |
-| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 48,984 | 49,478 and 49,411 | | |
-| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,767 | 15,132 and 15,170 | | |
-| Receive channel glue | `g_ch[c].u_rx` | 2,326 | 1,395 and 1,413 | | |
-| Loop | `u_loop` | 192,133 | 248,711 |  |  |
-| FFT engine | `u_fft` | 170,452 | 177,602 | 1,966,534 | 1,966,534 |
-| Frequency acquisition | `u_freq_acq` | 103,224 | 105,023 |  |  |
-| Code search | `u_code_search` | 305,211 | 307,185 | 100,978 | 100,978 |
-| Weak search | `g_weak.u_weak_search` |  | 229,377 |  | 257,608 |
-| Viterbi decoder | `u_viterbi` | 105,111 | 157,916 | 93,180 | 150,102 |
-| Frame sync | `u_frame_sync` | 29,375 | 54,729 | 79,720 | 140,183 |
-| Telecommand decoder | `u_tc_dec` | 22,571 | 34,944 |  |  |
-| DMA | `u_dma` | 174,474 | 199,685 |  |  |
-| Registers | `u_regs` | 187,588 | 335,718 |  |  |
-| Interrupts | `u_irq` | 1,199 | 1,754 |  |  |
-| Measurement latch | `u_meas` | 74,381 | 94,504 |  |  |
-| Return link | `u_tx_mod` | 48,704 | 49,125 | 79,720 | 79,720 |
-| Return-link carrier | `u_tx_carrier` | 81,374 | 82,132 |  |  |
+| DDC, each channel | `g_ch[c].u_rx.u_ddc` | 133,725 | 134,240 and 134,457 | | |
+| AGC, each channel | `g_ch[c].u_rx.u_agc` | 27,705 | 28,142 and 28,037 | | |
+| Tracking channel, each | `g_ch[c].u_rx.u_trk` | 123,177 | 122,843 and 123,593 | | |
+| Symbol sync, each channel | `g_ch[c].u_rx.u_symsync` | 48,630 | 49,555 and 49,322 | | |
+| Channel sequencer, each | `g_ch[c].u_rx.u_seq` | 14,626 | 15,359 and 15,238 | | |
+| Receive channel glue | `g_ch[c].u_rx` | 2,520 | 1,578 and 1,468 | | |
+| Loop | `u_loop` | 192,893 | 249,675 |  |  |
+| FFT engine | `u_fft` | 173,774 | 177,400 | 1,966,534 | 1,966,534 |
+| Frequency acquisition | `u_freq_acq` | 104,361 | 105,119 |  |  |
+| Code search | `u_code_search` | 305,458 | 307,104 | 100,978 | 100,978 |
+| Weak search | `g_weak.u_weak_search` |  | 229,549 |  | 257,608 |
+| Viterbi decoder | `u_viterbi` | 105,035 | 157,650 | 93,180 | 150,102 |
+| Frame sync | `u_frame_sync` | 29,354 | 55,539 | 79,720 | 140,183 |
+| Telecommand decoder | `u_tc_dec` | 22,454 | 35,292 |  |  |
+| DMA | `u_dma` | 174,458 | 200,689 |  |  |
+| Registers | `u_regs` | 188,887 | 331,711 |  |  |
+| Interrupts | `u_irq` | 1,188 | 1,773 |  |  |
+| Measurement latch | `u_meas` | 73,859 | 94,557 |  |  |
+| Return link | `u_tx_mod` | 48,168 | 49,301 | 79,720 | 79,720 |
+| Return-link carrier | `u_tx_carrier` | 81,415 | 81,997 |  |  |
 | Synchronizers | `u_rst_sync`, `u_meas_sync` | 196 | 196 | | |
-| Core | `u_core` | 19,898 | 31,873 | | |
-| Other | top level | 3,251 | 3,471 | | |
-| Total | | 1,851,807 | 2,781,160 | 2,320,133 | 2,695,126 |
+| Core | `u_core` | 20,823 | 31,333 | | |
+| Other | top level | 3,177 | 3,302 | | |
+| Total | | 1,875,883 | 2,816,019 | 2,320,133 | 2,695,126 |
 
 ### Formal proofs
 
-One run of `make formal` in the CI run of this tree (four proofs at a time on
-8 cores, 344 s in all). Each proof has a limit of
-420 s.
+One run of `make formal` in a CI run of this tree (four proofs at a time on
+8 cores, beside `make mutants` and `make test-verilator`, on a machine also
+running layouts and simulations of other jobs, 693 s in all). Each proof has
+a limit of 420 s.
 
 | Proof | Engine | Result | Time |
 |---|---|---|---|
-| `tx_carrier_engine` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 119 s |
-| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 119 s |
-| `tx_carrier_parts_m5n7` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 57 s |
-| `tx_carrier_parts_m7n5_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 46 s |
-| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 60 s |
-| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 111 s |
-| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 52 s |
-| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 97 s |
-| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 42 s |
-| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 77 s |
-| `tx_carrier_parts_m3n1` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 45 s |
-| `meas` | smtbmc yices | bounded, depth 30 | 35 s |
-| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 35 s |
-| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 47 s |
-| `fft_arb_bound` | abc pdr | unbounded, PDR | 20 s |
-| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 26 s |
-| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 44 s |
-| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 28 s |
-| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 26 s |
-| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 25 s |
-| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 30 s |
-| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 33 s |
-| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 13 s |
-| `tx_carrier_bounds` | abc pdr | unbounded, PDR | 23 s |
+| `tx_carrier_engine` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 291 s |
+| `srch_chain_n64` | smtbmc bitwuzla | unbounded, k-induction at depth 26 | 288 s |
+| `tx_carrier_parts_m5n7` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 115 s |
+| `tx_carrier_parts_m7n5_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 113 s |
+| `srch_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 153 s |
+| `dma_ring_place` | smtbmc bitwuzla | bounded, depth 20 | 293 s |
+| `srch_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 132 s |
+| `dma_record` | smtbmc bitwuzla | bounded, depth 20 | 241 s |
+| `srch_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 111 s |
+| `dma_ring_order` | smtbmc bitwuzla | bounded, depth 20 | 151 s |
+| `tx_carrier_parts_m3n1` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 90 s |
+| `meas` | smtbmc yices | bounded, depth 30 | 74 s |
+| `srch_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 59 s |
+| `srch_chain_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 77 s |
+| `fft_arb_bound` | abc pdr | unbounded, PDR | 35 s |
+| `srch_chain_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 37 s |
+| `srch_n64` | smtbmc bitwuzla | bounded, depth 32 | 73 s |
+| `srch_chain_n2` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 43 s |
+| `tx_fifo` | smtbmc bitwuzla | bounded, depth 40 | 33 s |
+| `dma_drain` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 35 s |
+| `srch_chain_n4` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 37 s |
+| `srch_n32` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 39 s |
+| `dma_axi` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 17 s |
+| `tx_carrier_bounds` | abc pdr | unbounded, PDR | 24 s |
 | `dma_drain_cover` | smtbmc bitwuzla | cover, 3 reached by depth 20 | 14 s |
-| `tx_carrier_parts_m0n3_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 19 s |
-| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 19 s |
-| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 18 s |
-| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 7 s |
+| `tx_carrier_parts_m0n3_neg` | smtbmc bitwuzla | unbounded, k-induction at depth 1 | 25 s |
+| `srch_n16` | smtbmc bitwuzla | unbounded, k-induction at depth 3 | 23 s |
+| `srch_chain_n8` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 21 s |
+| `srch_chain_n1` | smtbmc bitwuzla | unbounded, k-induction at depth 20 | 9 s |
 | `vote_meas` | smtbmc yices | unbounded, k-induction at depth 2 | 1 s |
 | `srch_square` | smtbmc bitwuzla | bounded, depth 2 | 3 s |
-| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 8 | 2 s |
+| `frame_sync` | smtbmc yices | unbounded, k-induction at depth 8 | 3 s |
 | `fft_arb_safety` | abc pdr | unbounded, PDR | 1 s |
-| `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
-| `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
-| `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 0 s |
+| `vote_tx_code` | smtbmc yices | unbounded, k-induction at depth 2 | 1 s |
+| `vote_trk_code` | smtbmc yices | unbounded, k-induction at depth 2 | 1 s |
+| `vote_ddc` | smtbmc yices | unbounded, k-induction at depth 2 | 1 s |
 | `vote_vote_reg` | abc pdr | unbounded, PDR | 0 s |
 | `tc_dec` | smtbmc yices | unbounded, k-induction at depth 4 | 2 s |
 
@@ -370,7 +373,7 @@ of the chip codes, whose unit is unchanged since.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Upset protection area | 93,254 µm² (3.47 % of the standard cells) in the large build and 76,605 µm² (4.25 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
+| Upset protection area | 95,116 µm² (3.38 % of the standard cells) in the large build and 77,407 µm² (4.13 %) in the small build, by class in the area table; every register copy and state check of `syn/seu_keep.txt` is present in both netlists, and the three copies of every voted bit load one net | `make synth` |
 | Symbol sync at SF 12, −18 dB, reset settings (`SYM_PASSES` 1) | 201 restarts on the design: none locked more than one chip off, lock after 128 symbols; the model: 10 of 4,000 more than one chip off | `make target-symsync LOW_SNR_SHARDS=3` |
 | Symbol sync recovery at SF 12, −18 dB, `SYM_PASSES` 0 | 201 restarts: 4 locked more than one chip off (worst 4 chips); each was dropped and searched again 131,584 symbols (514 ms) after the wrong lock, and all 4 ended within one chip; the new lock took 64 symbols | `make target-symsync LOW_SNR_SHARDS=3` |
 | Symbol sync at SF 2,046 and 30,690, reset settings | SF 2,046: lock after 319 to 320 symbols, edge exact in 18 of 18 restarts at each of +3, −10, −15 and −18 dB; in the model 5 of 400 more than one chip off at −18 dB; SF 30,690 at −18 dB: lock after 383 symbols, edge exact in 6 of 6 restarts, and in the model 0 of 40 | `make target-symsync LOW_SNR_SHARDS=3` |
@@ -383,8 +386,8 @@ of the chip codes, whose unit is unchanged since.
 | Weak-search detection | one dwell at the right block and sub-band, 12 of 12 at −35 dB chip SNR with Q = 16, and 12 of 12 at −40 dB with Q = 32, from chip codes of a baseband model rather than the ADC path | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak-search false alarm per noise cell, Q = 16 | α 3: 1.97 × 10⁻², α 4: 6.1 × 10⁻³, α 5 (reset): 1.83 × 10⁻³, α 6: 7.7 × 10⁻⁴, α 8 and 10: 0 of 24,576; every one of 6 noise-only dwells passes the threshold at α 5 | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
 | Weak search at the top level, settings of release 1.0 | measured on release 1.0: −35 dB chip SNR, spacing 3 handed over within ±1/2 chip; spacing 13 handed over 0.35 chip off and no TRACK within 20 million cycles of PULL_IN on stimulus seed 1 (seeds 53 to 55 reach TRACK); −40 dB at spacing 26 handed over without TRACK; the settings for weak signals of this release are measured by `make target-weak-track` (Results) | `make target-weak WEAK_TRIALS=12 WEAK_NOISE_TRIALS=6` |
-| Weak-search area | 231,424 µm² of standard cells and its 257,608 µm² accumulator macro | `make synth` |
-| Return-link carrier area and clock | 81,450 µm² (small) and 82,024 µm² (large) of standard cells, no macro; both builds with the carrier meet 81.92 MHz at the slow corner in synthesis, with 1.65 ns (large) and 1.91 ns (small) to spare | `make synth` |
+| Weak-search area | 229,549 µm² of standard cells and its 257,608 µm² accumulator macro | `make synth` |
+| Return-link carrier area and clock | 81,415 µm² (small) and 81,997 µm² (large) of standard cells, no macro; both builds with the carrier meet 81.92 MHz at the slow corner in synthesis, with 1.55 ns (large) and 1.84 ns (small) to spare | `make synth` |
 
 `target_fll` and `target_pd` in `make test` are reduced forms of the target
 runs with three trials each.
