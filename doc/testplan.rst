@@ -41,13 +41,12 @@ telecommand decoder, and the unit tests reach the units that the top-level
 runs exercise poorly. Every test is its own testbench top, so each is built
 once.
 
-On this tree ``make coverage`` measured 3,772 of 3,823 RTL lines (98.67 %) and 1,783
-of 1,832 branches (97.33 %) over both builds, with four lines excluded, and hit
-182 of 182 cover bins in 58 cover points. It took 997 s with eight jobs and
-no other job on the machine (35 runs), with every test built alike. The tests
-are now built by run length. Each of the seven tests whose build changed was
-run with the old and the new build and wrote the same coverage data, count
-for count, but the whole set has not been run since.
+On this tree ``make coverage`` measured 3,802 of 3,854 RTL lines (98.65 %)
+and 1,809 of 1,860 branches (97.26 %) over both builds, with four lines
+excluded, and hit 189 of 189 cover bins in 65 cover points. It took 1,395 s
+with eight jobs (35 runs) in a CI run on a machine loaded by other jobs. The
+tests are built by run length, the longest at a higher optimization level and
+the shortest at none.
 
 The cover points are covergroups in ``dv/coverage``, bound to the units like
 the checkers and sampled on the clock while the unit is out of reset.
