@@ -687,7 +687,10 @@ its own, because it always sits one chip behind the NCO. The strobe hold-off
 adds three flip-flops a grid. The half dumps widen the prompt chip count to
 14 bits, which saturates, and add two 14-bit comparators for the clamp of
 SF/2, one for the count, five flip-flops and two 24-bit adders that join a
-half dump's early sums with a dump that closes with it.
+half dump's early sums with a dump that closes with it. The flipped prompt
+sum F adds two 24-bit sums with their adders, four magnitudes, two 25-bit
+adders and a comparator. Together these make the tracking channel about
+18,500 µm² larger (123,177 µm² in the small build, ``make synth``).
 
 
 Phase outputs and their latency
