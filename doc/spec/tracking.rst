@@ -681,8 +681,8 @@ discriminator on the peak. The prompt still spans the whole dump, but the
 tracking channel gives it with the second half's sign flipped when that
 makes it larger (front-end specification, "Correlators"). The plain sum of a
 symbol whose transition sits at chip k of 12 keeps ``|12 - 2k|`` chips of
-amplitude, and nothing at k = 6, so the carrier could not lock and the code
-test failed for k from 4 to 8. The larger of the two sums keeps at least 6
+amplitude, and nothing at k = 6, so with the plain sum the carrier cannot
+lock near k = 6 and the code test fails for k from 4 to 8. The larger of the two sums keeps at least 6
 chips at every k, and all 12 when there is no transition or it sits at the
 half. The choice does not change the sign-free terms the loop forms (SP, SN,
 SC and SX are the same for a prompt and its negative). Without a signal it
