@@ -1169,84 +1169,86 @@ Weak-search handoffs at the top level
 
 ``make target-weak-track`` runs channel 1 of the large build from the weak
 search to TRACK and frames in memory at SF 2,046 and 30,690, -40 and -35 dB
-chip SNR and spacings of 13 and 26, on stimulus seeds 61 to 68, and the
-pull-in bench of its folder from handoffs of ±0.5 chip and ±0.5 bin at
--35 dB. ``top_weak_track_large`` in ``make test`` is its SF 2,046, -40 dB,
-spacing 13 run on seed 61.
+chip SNR and spacings of 13 and 26, on stimulus seeds 61 to 68, with every
+register unknown at the start, and the pull-in bench of its folder from
+handoffs of ±0.5 chip and ±0.5 bin at -35 dB. ``top_weak_track_large`` in
+``make test`` is its SF 2,046, -40 dB, spacing 13 run on seed 61.
 
-With the chip strobe hold-off (front-end specification, "Chip spacing") the
-target was started with every register unknown at the start and stopped after
-12 of its 192 runs, the twelve that it schedules first. The other 180 runs,
-among them every SF 2,046 run and every pull-in, were not run on this RTL.
-The twelve gave the figures below, with no chip spacing assertion, no unknown
-word in any of the 157 readable words at TRACK or after, and no lock loss.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - seeds
-     - TRACK reached
-     - time to TRACK after PULL_IN
-     - at the end of the hold
-   * - top level, SF 30,690, -40 dB, spacing 13
-     - 62 to 68
-     - 7 of 7, held 733 ms each
-     - 99 to 290 ms
-     - code within 0.115 chip, Doppler within 10.5 Hz
-   * - top level, SF 30,690, -40 dB, spacing 26
-     - 62
-     - 1 of 1, held 733 ms
-     - 53 ms
-     - code 0.416 chip, Doppler 6.3 Hz
-   * - top level frame runs, SF 30,690, -40 and -35 dB, both spacings
-     - 61
-     - 4 of 4
-     - 254 and 420 ms at -40 dB, 43 and 46 ms at -35 dB
-     - stopped before the frame, which comes about a billion cycles after
-       TRACK
-
-The weak search handed these channels over between -0.171 and 0.337 chip and
-between -0.440 and 0.340 bin from the stimulus.
-
-The runs below came before the hold-off, when every top-level run also
-reported symbol sync's chip spacing assertion at the handoff slew.
+The target was run whole with the settings of "Settings for weak signals",
+except that at SF 30,690 no run waited for a frame (``--frame-seeds-30690
+0``), because one frame comes about a billion cycles after TRACK, which is
+several hours of simulation. Every top-level run read all 157 readable words
+at TRACK and after its frames or hold, and none had an unknown bit. No run
+lost lock. At the end of a hold the code was within 0.42 chip and the Doppler
+word within 11 Hz of the stimulus in every top-level run.
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - seeds
      - TRACK reached
-     - time to TRACK after PULL_IN
-     - lock losses
+     - time to TRACK after PULL_IN, range and median
      - frames
+     - handoff from the stimulus
    * - top level, SF 2,046, -40 dB, spacing 13
-     - 61, 62
-     - 2 of 2
-     - 421, 428 ms
-     - 0
-     - 2 each
+     - 8 of 8
+     - 146 to 766 ms, 302 ms
+     - 2 in each of 7 runs; seed 65 none in 981 ms of TRACK, with node sync
+       coming and going
+     - -0.23 to 0.30 chip, -0.44 to 0.34 bin
    * - top level, SF 2,046, -40 dB, spacing 26
-     - 61, 62
-     - 2 of 2
-     - 181, 290 ms
-     - 0
-     - 2 each
+     - 8 of 8
+     - 100 to 672 ms, 262 ms
+     - 2 in each of 8 runs
+     - the same
+   * - top level, SF 2,046, -35 dB, spacing 13
+     - 8 of 8
+     - 117 to 226 ms, 156 ms
+     - 2 in each of 8 runs
+     - -0.10 to 0.53 chip, -0.22 to 0.56 bin
+   * - top level, SF 2,046, -35 dB, spacing 26
+     - 8 of 8
+     - 128 to 249 ms, 169 ms
+     - 2 in each of 8 runs
+     - the same
+   * - top level, SF 30,690, -40 dB, spacing 13
+     - 8 of 8, held 733 ms each
+     - 100 to 290 ms, 146 ms
+     - not waited for
+     - -0.17 to 0.34 chip, -0.44 to 0.34 bin
+   * - top level, SF 30,690, -40 dB, spacing 26
+     - 8 of 8, held 733 ms each
+     - 53 to 420 ms, 135 ms
+     - not waited for
+     - the same
+   * - top level, SF 30,690, -35 dB, spacing 13
+     - 8 of 8, held 733 ms each
+     - 34 to 82 ms, 52 ms
+     - not waited for
+     - -0.17 to 0.28 chip, -0.44 to 0.34 bin
+   * - top level, SF 30,690, -35 dB, spacing 26
+     - 8 of 8, held 733 ms each
+     - 34 to 101 ms, 67 ms
+     - not waited for
+     - the same
    * - pull-in, SF 2,046, -35 dB, both spacings, four handoffs each
-     - 61, 62
-     - 16 of 16
-     - 169 to 359 ms, within 6 Hz at the end
-     - 0
+     - 64 of 64, held within 8 Hz
+     - 123 to 494 ms
      -
+     - -0.537 and 0.463 chip, ±0.5 bin
+   * - pull-in, SF 30,690, -35 dB, both spacings, four handoffs each
+     - 64 of 64, held within 8 Hz
+     - 39 to 128 ms
+     -
+     - -0.537 and 0.463 chip, ±0.5 bin
 
-With the earlier set for 156 Hz handoffs (1,023-chip dumps, ``CH_LOOP0``
-0x306C_0140, ``CH_LOOP2`` 0x30B8_5B6C, reset limits) the target on seeds
-61 to 68 (61 to 64 at SF 30,690, without frame runs there) reached TRACK at -40 dB in 1 of 16 top-level runs at SF 2,046
-and 1 of 8 at SF 30,690, and at -35 dB in 14 of 16 and 8 of 8. Of the 96
--35 dB pull-ins from half a chip and half a bin, 68 reached TRACK and 45 held
-it within 20 Hz, and 10 held TRACK 1.5 kHz off the carrier. These runs are
-why the settings above use 682-chip dumps and the FLL hold.
+The target reports two runs as missed. Seed 65 at -40 dB and spacing 13
+held TRACK within 0.06 chip and 11 Hz but delivered no frame, while the
+decoder's node sync (``CH_STATUS.NODE_LOCK``) came and went, and the cause
+was not looked into. Seed 63 at -35 dB
+was handed over 0.530 chip from the received code at both spacings, beyond
+the half chip that the test allows, and reached TRACK in 133 and 169 ms
+(weak-search specification, "Handoff", gives the bound of the handoff).
 
 Activation and aiding outside tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
