@@ -207,7 +207,7 @@ run to run.
 | Phase continuity | code and carrier phase without gaps across rate switches and reacquisition | `top_rate_switch_small`, `top_meas_rate_small`, `top_los_reacq_small` and `top_los_relock_small` pass; the return-link carrier keeps its phase across commits and the move from holding to following (`top_coh_xband_large`) | `make test` |
 | Turnaround ratio | the return-link carrier follows the chosen channel's carrier by M/N (coherent mode) | `N·P + r + σ·M·S − σ·M·ΣD_src − (N·C + K)·t` constant in every one of 11.7 million cycles of `tx_carrier` against the model, over every CCSDS ratio, N = 0 and 1, M = 0, M = N = 4,095, both signs and Doppler steps to ±2^31; 180 pairs of measurement records at 880/749 and 240/221 satisfy the ratio exactly (`top_coh_xband_large`); the engine's quotient, remainder and error-sum invariants and the 108-cycle bounds proved at reduced widths (the relation itself is not proved, see the known issues) | `make test`, `make formal` |
 | Coherence against the uplink | DAC carrier phase minus σ·M/N times the uplink phase within the bound that the return-link specification derives from the receive loop's jitter, no cycle slip | X band at 880/749, +790 kHz with 1 kHz/s: largest 1,024-sample block 0.0026 cycle against 0.0053; after reacquisition at −640 kHz 0.0018 against 0.0053; after a switch to channel 0 at 240/221 0.0023 against 0.0049; S band in the small build 0.0019 against 0.0049; no slip | `make test` (`top_coh_xband_large`, `top_coh_small`) |
-| Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | on this tree the target was stopped after 12 of its 192 runs: SF 30,690 at −40 dB, 8 of 8 top-level runs (seeds 61 to 68 at spacing 13, 61 and 62 at spacing 26) reached TRACK 53 to 420 ms after PULL_IN with no lock loss, and the two −35 dB runs of seed 61 in 43 and 46 ms; the SF 2,046 runs and the pull-ins were not run on this tree (before the chip strobe hold-off, 4 of 4 SF 2,046 runs at −40 dB and 16 of 16 pull-ins at −35 dB reached TRACK); bench of one channel and the loop, on release 1.1: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip | `make target-weak-track` (partial), `trk_weak_lock` bench |
+| Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | the whole target on stimulus seeds 61 to 68, every register unknown at the start: at −40 dB 32 of 32 top-level runs reached TRACK (SF 2,046: 100 to 766 ms after PULL_IN; SF 30,690: 53 to 420 ms), at −35 dB 32 of 32 (34 to 249 ms), and 128 of 128 pull-ins from ±0.5 chip and ±0.5 bin at −35 dB held TRACK within 8 Hz (SF 2,046: 123 to 494 ms; SF 30,690: 39 to 128 ms); no lock loss and no unknown register word; frames waited for at SF 2,046 only, 2 in each run but one (seed 65 at −40 dB, spacing 13, none); two runs (seed 63 at −35 dB) were handed over 0.530 chip off, beyond the test's half chip, and reached TRACK; bench of one channel and the loop, on release 1.1: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip | `make target-weak-track WEAK_TRACK_FRAME_SEEDS_30690=0`, `trk_weak_lock` bench |
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
 | Telecommand delivery | every accepted codeblock reaches memory at most once and in order, exactly once unless a counter says so | the decoder's slot and piece accounting proved by k-induction at depth 4 (`tc_dec`) and frame sync's slot order with the decoder beside frames at depth 8 (`frame_sync`); the delivery checker compares every record, counter and codeblock in memory with the model in the six telecommand top-level tests, and `tc_dec` compares the unit with the model in every cycle | `make formal`, `make test` |
 | Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`; TRACK with it comes late, or at SF 60 the code swings out, in `trk_alt_pull_in_sf12_neg`, `_mid`, `_pos`, `trk_alt_pull_in_sf60` and `top_tc_alt_sf12_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
