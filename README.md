@@ -210,7 +210,7 @@ run to run.
 | Weak-signal tracking | a channel handed over by the weak search reaches TRACK at −40 dB chip SNR at SF 2,046 and 30,690 and pulls in at −35 dB from half a chip and half a bin | the whole target on stimulus seeds 61 to 68, every register unknown at the start: at −40 dB 32 of 32 top-level runs reached TRACK (SF 2,046: 100 to 766 ms after PULL_IN; SF 30,690: 53 to 420 ms), at −35 dB 32 of 32 (34 to 249 ms), and 128 of 128 pull-ins from ±0.5 chip and ±0.5 bin at −35 dB held TRACK within 8 Hz (SF 2,046: 123 to 494 ms; SF 30,690: 39 to 128 ms); no lock loss and no unknown register word; frames waited for at SF 2,046 only, 2 in each run but one (seed 65 at −40 dB, spacing 13, none); two runs (seed 63 at −35 dB) were handed over 0.530 chip off, beyond the test's half chip, and reached TRACK; bench of one channel and the loop, on release 1.1: 82 of 82 pull-ins from ±750 Hz and ±0.5 chip | `make target-weak-track WEAK_TRACK_FRAME_SEEDS_30690=0`, `trk_weak_lock` bench |
 | Frame delivery | every frame that passes its CRC reaches memory once and in order | frame sync slot ownership and order proved by k-induction, DMA record order and accounting bounded at depth 20, the AXI rules and the drain bound after an upset by k-induction; `fsy_model`, `dma_model` and the chain tests check every frame against the model | `make formal`, `make test` |
 | Telecommand delivery | every accepted codeblock reaches memory at most once and in order, exactly once unless a counter says so | the decoder's slot and piece accounting proved by k-induction at depth 4 (`tc_dec`) and frame sync's slot order with the decoder beside frames at depth 8 (`frame_sync`); the delivery checker compares every record, counter and codeblock in memory with the model in the six telecommand top-level tests, and `tc_dec` compares the unit with the model in every cycle | `make formal`, `make test` |
-| Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`; TRACK with it comes late, or at SF 60 the code swings out, in `trk_alt_pull_in_sf12_neg`, `_mid`, `_pos`, `trk_alt_pull_in_sf60` and `top_tc_alt_sf12_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
+| Corner cases | the five of the requirements | a transition every 12 chips (`symsync`, `srch`, `top_chain_small`, and in every symbol, at each of its 12 places and from handoffs up to half a chip either side, `trk_alt_pull_in_sf12_neg`, `_mid` and `_pos`, with `trk_alt_pull_in_sf60` and `top_tc_alt_sf12_small`), Doppler on a half bin and at ±800 kHz (`freq_acq`, `top_doppler_sign_small`, `target_fll`), code Doppler slipping a sample in a dwell (`srch`, `srch_smoke`), both FFT requests with a measurement epoch (`top_meas_fft_large`), loss of signal mid-frame and reacquisition at another rate (`top_los_reacq_small`) | `make test` |
 | Clock, slow corner | 81.92 MHz after layout, both builds | setup slack 1.072 ns (large) and 1.234 ns (small), hold slack 0.368 ns and 0.398 ns | `make pnr` |
 | Clock, fast corner | 81.92 MHz after layout, both builds | setup slack 1.728 ns (large) and 1.878 ns (small), hold slack 0.075 ns and 0.102 ns | `make pnr` |
 | Routing | every net routed, no router DRC violation | both builds: every net routed (231,431 and 152,837 nets), 0 router DRC violations, no power rail without vias | `make pnr-check` |
@@ -224,11 +224,7 @@ run to run.
 | CI | about half an hour | 49 minutes (2,944 s) on a clean clone with an empty HOME, on 8 cores that also ran two layouts, a synthesis and up to ten simulations of other jobs (load average 14 to 24): lint 13 s, elab 2 s, test 830 s, formal 693 s side by side with mutants 562 s and test-verilator 49 s, coverage 1,395 s. No run on a quiet machine was made; the estimate for 8 quiet cores is 32 to 34 minutes, so the aim is missed (known issues) | `.ci/run` |
 
 `dv/known_issues.txt` lists what remains: the limits of tests and figures,
-each with its reason. Five tests are listed as failing: with a data
-transition near the middle of symbol sync's symbols before symbol lock, the
-prompt, which spans the whole symbol, keeps so little power that the carrier
-does not lock in time, and at SF 60 the code then swings out to a quarter
-chip.
+each with its reason. No test is listed as failing.
 
 ### Layout
 
