@@ -182,7 +182,7 @@ Features
        (random data at the same bounds), ``top_tc_alt_sf12_small`` (an
        acquisition sequence in telecommand mode from the search to TRACK
        and ``CH_CODE_PHASE``)
-     -
+     - ``cg_trk_half`` (``cp_flip``), ``cg_loop_half``
    * - Symbol sync and despreading
      - ``symsync``, ``symsync_snr``, ``top_symsync_sf2046_small``,
        ``top_symsync_sf30690_small``, ``top_symsync_passes_small``
